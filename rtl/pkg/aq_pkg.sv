@@ -1,0 +1,349 @@
+// Shared widths, types and timing constants of Autun-QCU
+
+package aq_pkg;
+
+  // Build limits
+  localparam int unsigned MAX_FEEDLINES = 2;
+  localparam int unsigned MAX_QUBITS_PER_FEEDLINE = 8;
+  localparam int unsigned MAX_QUBITS = MAX_FEEDLINES * MAX_QUBITS_PER_FEEDLINE;
+  localparam int unsigned QUBIT_ID_WIDTH = 4;
+  localparam int unsigned GROUP_ID_WIDTH = 4;
+
+  // ADC samples
+  localparam int unsigned SAMPLES_PER_WORD = 4;
+  localparam int unsigned ADC_WIDTH = 12;
+  localparam int unsigned ROTATION_WIDTH = 2;
+
+  // Down-converter
+  localparam int unsigned PHASE_WIDTH = 32;
+  localparam int unsigned TABLE_INDEX_WIDTH = 10;
+  localparam int unsigned TABLE_DEPTH = 256;
+  localparam int unsigned CORRECTION_WIDTH = 8;
+  localparam int unsigned LO_WIDTH = 16;
+  localparam int unsigned DDC_WIDTH = 18;
+
+  // Integrator and discriminator
+  localparam int unsigned WEIGHT_WIDTH = 16;
+  localparam int unsigned KERNEL_DEPTH = 1024;
+  localparam int unsigned KERNEL_ADDR_WIDTH = 10;
+  localparam int unsigned ACC_WIDTH = 48;
+  localparam int unsigned IQ_WIDTH = 32;
+  localparam int unsigned INTEG_SHIFT_WIDTH = 6;
+  localparam int unsigned COEF_WIDTH = 16;
+  localparam int unsigned THRESHOLD_SHIFT_WIDTH = 5;
+  localparam int unsigned NUM_BOUNDARIES = 3;
+
+  // Windows
+  localparam int unsigned WINDOW_LEN_WIDTH = 11;
+  localparam int unsigned MIN_WINDOW = 4;
+  localparam int unsigned MAX_WINDOW = 1024;
+
+  // Time and shots
+  localparam int unsigned TIME_WIDTH = 48;
+  localparam int unsigned TIMESTAMP_WIDTH = 24;
+  localparam int unsigned SHOT_WIDTH = 32;
+  localparam int unsigned SHOT_TAG_WIDTH = 4;
+  localparam int unsigned MEAS_INDEX_WIDTH = 4;
+
+  // Sequencer
+  localparam int unsigned INSTR_WIDTH = 48;
+  localparam int unsigned INSTR_DEPTH = 512;
+  localparam int unsigned PC_WIDTH = 9;
+  localparam int unsigned OPCODE_WIDTH = 3;
+  localparam int unsigned OPERAND_WIDTH = INSTR_WIDTH - OPCODE_WIDTH - TIMESTAMP_WIDTH;
+  localparam int unsigned PULSE_ID_WIDTH = 8;
+  localparam int unsigned NUM_LOOP_COUNTERS = 4;
+  localparam int unsigned LOOP_COUNT_WIDTH = 10;
+
+  // Conditional reset
+  localparam int unsigned RETRY_WIDTH = 3;
+  localparam int unsigned ATTEMPT_WIDTH = 4;
+  localparam int unsigned SLOT_WIDTH = 16;
+
+  // Host side
+  localparam int unsigned REG_ADDR_WIDTH = 18;
+  localparam int unsigned REG_DATA_WIDTH = 32;
+  localparam int unsigned AXI_ADDR_WIDTH = 40;
+  localparam int unsigned AXI_DATA_WIDTH = 128;
+  localparam int unsigned AXI_ID_WIDTH = 4;
+  localparam int unsigned RECORD_WIDTH = 256;
+  localparam int unsigned RECORD_FIFO_DEPTH = 64;
+  localparam int unsigned SEQ_WIDTH = 24;
+  localparam int unsigned COUNTER_WIDTH = 32;
+  localparam int unsigned RING_SIZE_WIDTH = 5;
+
+  // Pipeline depths, in cycles from a unit's input to its output
+  localparam int unsigned ADC_IF_DEPTH = 2;
+  localparam int unsigned NCO_DEPTH = 4;
+  localparam int unsigned DDC_DEPTH = 4;
+  localparam int unsigned INTEG_MAC_DEPTH = 3;
+  localparam int unsigned INTEG_ROUND_DEPTH = 2;
+  localparam int unsigned INTEG_DEPTH = INTEG_MAC_DEPTH + INTEG_ROUND_DEPTH;
+  localparam int unsigned DISC_DEPTH = 5;
+  localparam int unsigned FEEDBACK_DEPTH = 3;
+  localparam int unsigned ENGINE_DEPTH = 2;
+  localparam int unsigned DRIVE_DEPTH = 2;
+
+  // Control-side delays
+  localparam int unsigned LANE_ISSUE_DEPTH = 1;
+  localparam int unsigned ENGINE_REQ_DEPTH = 1;
+  localparam int unsigned WINDOW_LEAD = 4;
+  localparam int unsigned REFETCH_GAP = 6;
+  localparam int unsigned STROBE_GAP = 2;
+  localparam int unsigned RELEASE_GAP = 2;
+  localparam int unsigned TRIG_CAPTURE_LATENCY = 2;
+  localparam int unsigned BARRIER_LATENCY = 2;
+  localparam int unsigned ENGINE_LATENCY = ENGINE_DEPTH;
+
+  // Derived latencies
+  localparam int unsigned RESULT_LATENCY =
+      ADC_IF_DEPTH + DDC_DEPTH + INTEG_DEPTH + DISC_DEPTH + FEEDBACK_DEPTH;
+  localparam int unsigned FEEDBACK_LATENCY = RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH;
+  localparam int unsigned PLAY_LATENCY = LANE_ISSUE_DEPTH + DRIVE_DEPTH;
+  localparam int unsigned MEAS_LEAD = LANE_ISSUE_DEPTH + ENGINE_REQ_DEPTH + WINDOW_LEAD;
+  localparam int unsigned FEEDBACK_LIMIT = 32;
+  localparam int unsigned GROUP_MARGIN_LIMIT = 32;
+
+  // Enough in-flight windows to cover the result path at the shortest window
+  localparam int unsigned MEAS_INFLIGHT = (RESULT_LATENCY + MEAS_LEAD) / MIN_WINDOW + 2;
+
+  // Basic types
+  typedef logic signed [ADC_WIDTH-1:0] adc_sample_t;
+  typedef logic signed [LO_WIDTH-1:0] lo_t;
+  typedef logic signed [DDC_WIDTH-1:0] ddc_t;
+  typedef logic signed [WEIGHT_WIDTH-1:0] weight_t;
+  typedef logic signed [IQ_WIDTH-1:0] iq_t;
+  typedef logic signed [COEF_WIDTH-1:0] coef_t;
+  typedef logic [TIME_WIDTH-1:0] time_t;
+  typedef logic [TIMESTAMP_WIDTH-1:0] timestamp_t;
+  typedef logic [SHOT_WIDTH-1:0] shot_t;
+  typedef logic [QUBIT_ID_WIDTH-1:0] qubit_id_t;
+  typedef logic [GROUP_ID_WIDTH-1:0] group_id_t;
+  typedef logic [PC_WIDTH-1:0] pc_t;
+  typedef logic [PULSE_ID_WIDTH-1:0] pulse_id_t;
+  typedef logic [WINDOW_LEN_WIDTH-1:0] window_len_t;
+  typedef logic [KERNEL_ADDR_WIDTH-1:0] kernel_addr_t;
+
+  // One converter word as it arrives, sample 0 first in time
+  typedef struct packed {
+    logic [SAMPLES_PER_WORD-1:0] overrange;
+    adc_sample_t [SAMPLES_PER_WORD-1:0] samples;
+  } adc_word_t;
+
+  typedef struct packed {
+    logic signed [DDC_WIDTH-1:0] q;
+    logic signed [DDC_WIDTH-1:0] i;
+  } ddc_sample_t;
+
+  typedef struct packed {
+    weight_t q;
+    weight_t i;
+  } kernel_word_t;
+
+  // Qubit states
+  typedef enum logic [1:0] {
+    STATE_GROUND = 2'd0,
+    STATE_EXCITED = 2'd1,
+    STATE_LEAKAGE = 2'd2,
+    STATE_AMBIGUOUS = 2'd3
+  } qstate_e;
+
+  // Identity of a measurement, carried from window request to result
+  typedef struct packed {
+    logic herald;
+    logic [SHOT_TAG_WIDTH-1:0] shot;
+    logic [MEAS_INDEX_WIDTH-1:0] index;
+  } meas_tag_t;
+
+  // Per-qubit window request
+  typedef struct packed {
+    window_len_t length;
+    meas_tag_t tag;
+  } window_req_t;
+
+  // Per-qubit sample tag, valid only while in_window is set
+  typedef struct packed {
+    logic in_window;
+    logic first;
+    logic last;
+    logic fault;
+    kernel_addr_t index;
+    meas_tag_t tag;
+  } window_tag_t;
+
+  typedef struct packed {
+    iq_t i;
+    iq_t q;
+    logic adc_fault;
+    meas_tag_t tag;
+  } integ_result_t;
+
+  typedef struct packed {
+    qstate_e state;
+    iq_t i;
+    iq_t q;
+    logic adc_fault;
+    meas_tag_t tag;
+  } result_t;
+
+  // Entry of the feedback network kept per source
+  typedef struct packed {
+    qstate_e state;
+    meas_tag_t tag;
+  } feedback_entry_t;
+
+  // Shot error causes, one bit each
+  typedef struct packed {
+    logic halt;
+    logic late;
+    logic drive;
+    logic state;
+    logic timeout;
+    logic adc;
+  } cause_t;
+
+  localparam int unsigned CAUSE_WIDTH = $bits(cause_t);
+
+  // Group halt causes
+  typedef enum logic [2:0] {
+    HALT_NONE = 3'd0,
+    HALT_OPCODE = 3'd1,
+    HALT_RESERVED = 3'd2,
+    HALT_WINDOW = 3'd3,
+    HALT_TARGET = 3'd4,
+    HALT_RUNOFF = 3'd5,
+    HALT_WATCHDOG = 3'd6
+  } halt_cause_e;
+
+  // Instruction set
+  typedef enum logic [OPCODE_WIDTH-1:0] {
+    OP_WAIT = 3'd0,
+    OP_PLAY = 3'd1,
+    OP_MEASURE = 3'd2,
+    OP_BRANCH = 3'd3,
+    OP_COUNT = 3'd4,
+    OP_BARRIER = 3'd5
+  } opcode_e;
+
+  typedef struct packed {
+    logic [OPCODE_WIDTH-1:0] opcode;
+    timestamp_t timestamp;
+    logic [OPERAND_WIDTH-1:0] operands;
+  } instr_t;
+
+  typedef enum logic {
+    MEAS_PLAIN = 1'b0,
+    MEAS_RESET = 1'b1
+  } meas_mode_e;
+
+  // Lane to engine
+  typedef struct packed {
+    window_len_t length;
+    meas_mode_e mode;
+    logic [MEAS_INDEX_WIDTH-1:0] index;
+  } meas_req_t;
+
+  // Lane capture request to the feedback network
+  typedef struct packed {
+    qubit_id_t source;
+    logic [SHOT_TAG_WIDTH-1:0] shot;
+    logic [MEAS_INDEX_WIDTH-1:0] index;
+  } capture_req_t;
+
+  typedef struct packed {
+    logic hit;
+    qstate_e state;
+  } capture_rsp_t;
+
+  // Drive request from lane or engine
+  typedef struct packed {
+    pulse_id_t pulse;
+    logic phase_reset;
+  } drive_req_t;
+
+  // Records
+  typedef enum logic [1:0] {
+    REC_MEASURE = 2'd0,
+    REC_RESET = 2'd1,
+    REC_SHOT_ERROR = 2'd2,
+    REC_HALT = 2'd3
+  } record_type_e;
+
+  typedef struct packed {
+    record_type_e kind;
+    qubit_id_t qubit;
+    shot_t shot;
+    time_t timestamp;
+    qstate_e state;
+    qstate_e herald_state;
+    logic [ATTEMPT_WIDTH-1:0] attempts;
+    logic leakage_seen;
+    logic heralded;
+    cause_t causes;
+    logic discard;
+    iq_t i;
+    iq_t q;
+  } record_desc_t;
+
+  // Counter events per qubit
+  typedef struct packed {
+    logic discard;
+    logic leakage;
+    logic herald_fail;
+    logic attempt;
+  } counter_event_t;
+
+  // Active per-qubit configuration
+  typedef struct packed {
+    logic [PHASE_WIDTH-1:0] nco_freq;
+    logic [PHASE_WIDTH-1:0] nco_phase;
+    logic [INTEG_SHIFT_WIDTH-1:0] integ_shift;
+    coef_t [NUM_BOUNDARIES-1:0] disc_a;
+    coef_t [NUM_BOUNDARIES-1:0] disc_b;
+    coef_t [NUM_BOUNDARIES-1:0] disc_c;
+    logic [THRESHOLD_SHIFT_WIDTH-1:0] disc_shift;
+    pulse_id_t pi_pulse;
+    pulse_id_t identity_pulse;
+    logic [SLOT_WIDTH-1:0] pulse_slot;
+    logic [SLOT_WIDTH-1:0] settle;
+    window_len_t herald_length;
+    logic [RETRY_WIDTH-1:0] retry_limit;
+    logic herald_enable;
+    group_id_t group;
+  } qubit_cfg_t;
+
+  // Shot sources of the timebase
+  typedef enum logic [1:0] {
+    SHOT_SOFTWARE = 2'd0,
+    SHOT_EXTERNAL = 2'd1,
+    SHOT_PERIODIC = 2'd2
+  } shot_source_e;
+
+  typedef struct packed {
+    shot_source_e source;
+    logic [31:0] period;
+    logic [31:0] repetitions;
+  } timebase_cfg_t;
+
+  typedef struct packed {
+    logic start;
+    logic stop;
+    logic soft_shot;
+  } timebase_cmd_t;
+
+  typedef struct packed {
+    logic enable;
+    logic full_mode;
+    logic [AXI_ADDR_WIDTH-1:0] ring_base;
+    logic [RING_SIZE_WIDTH-1:0] ring_size_log2;
+    logic [31:0] tail;
+  } stream_cfg_t;
+
+  // Latency rules of the plan, checked wherever aq_qcu elaborates
+  function automatic bit latency_budget_ok();
+    return (FEEDBACK_LATENCY <= FEEDBACK_LIMIT)
+        && (RESULT_LATENCY + ENGINE_LATENCY + BARRIER_LATENCY <= GROUP_MARGIN_LIMIT)
+        && (BARRIER_LATENCY <= 2);
+  endfunction
+
+endpackage

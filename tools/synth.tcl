@@ -1,0 +1,51 @@
+# Full-size synthesis at the slow corner
+# Words: output folder, then optional NAME=VALUE parameters of aq_qcu
+
+set out [lindex $argv 0]
+set params [lrange $argv 1 end]
+set platform $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+file mkdir $out
+
+set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 8}]
+
+# Slow-corner cells first (the first library sets the units), macros last
+foreach lib {
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  fakeram7_256x32.lib
+  fakeram_256x64.lib
+  fakeregfile_64x64.lib
+} {
+  read_liberty $platform/$lib
+}
+
+# Sources from the design's file list
+set files {}
+set list [open rtl/aq_syn.f]
+foreach line [split [read $list] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} continue
+  lappend files $line
+}
+close $list
+
+set param_args {}
+foreach p $params {
+  lappend param_args -parameter $p
+}
+read_rtl -top aq_qcu -include rtl/include {*}$param_args {*}$files
+
+read_sdc syn/constraints.sdc
+set_design_rules -same_polarity
+synthesize -effort 2
+
+report_worst_slack -max
+report_worst_slack -min
+report_tns -max
+report_checks -path_count 10 -group_path_count 10 -format end
+report_checks -path_count 1
+report_cell_usage
+write_netlist $out/aq_qcu.v

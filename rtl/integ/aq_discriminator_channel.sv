@@ -1,0 +1,279 @@
+// State discriminator of one qubit
+//
+// Each boundary tests a*I + b*Q >= c * 2^t exactly. We split I and Q into a signed upper and
+// an unsigned lower half, so the twelve products are 16 x 16 and all of them run in parallel in one
+// stage. The next stage forms the upper and lower partial sums less the matching part of the
+// threshold, and the stage after it needs only the sign of upper + (lower >> 16) for the vote. The
+// three votes then pick the state.
+
+`include "aq_assert.svh"
+
+module aq_discriminator_channel
+  import aq_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      result_valid_i,
+    input  integ_result_t                             result_i,
+    input  coef_t         [       NUM_BOUNDARIES-1:0] coef_a_i,
+    input  coef_t         [       NUM_BOUNDARIES-1:0] coef_b_i,
+    input  coef_t         [       NUM_BOUNDARIES-1:0] coef_c_i,
+    input  logic          [THRESHOLD_SHIFT_WIDTH-1:0] shift_i,
+    input  logic                                      flush_i,
+    output logic                                      result_valid_o,
+    output result_t                                   result_o
+);
+
+  localparam int unsigned HalfWidth = IQ_WIDTH / 2;
+  localparam int unsigned ProductWidth = COEF_WIDTH + HalfWidth;
+  localparam int unsigned ThresholdWidth = COEF_WIDTH + (1 << THRESHOLD_SHIFT_WIDTH) - 1;
+  localparam int unsigned ThresholdHighWidth = ThresholdWidth - HalfWidth;
+  // Room for the sum of three ProductWidth-bit operands
+  localparam int unsigned PartialWidth = ProductWidth + 2;
+
+  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [PartialWidth-1:0] partial_t;
+  typedef logic signed [PartialWidth:0] vote_t;
+  typedef logic signed [ThresholdWidth-1:0] threshold_t;
+  typedef logic signed [ThresholdHighWidth-1:0] threshold_high_t;
+  typedef logic [HalfWidth-1:0] half_t;
+
+  `AQ_STATIC_ASSERT(g_depth_check, DISC_DEPTH == 5)
+  `AQ_STATIC_ASSERT(g_half_check, COEF_WIDTH == HalfWidth)
+  `AQ_STATIC_ASSERT(g_threshold_check, ThresholdHighWidth <= ProductWidth)
+
+  // Input stage
+
+  logic                                      in_valid_q;
+  integ_result_t                             in_result_q;
+  coef_t         [       NUM_BOUNDARIES-1:0] in_coef_a_q;
+  coef_t         [       NUM_BOUNDARIES-1:0] in_coef_b_q;
+  coef_t         [       NUM_BOUNDARIES-1:0] in_coef_c_q;
+  logic          [THRESHOLD_SHIFT_WIDTH-1:0] in_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= result_valid_i && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_valid_i) begin
+      in_result_q <= result_i;
+      in_coef_a_q <= coef_a_i;
+      in_coef_b_q <= coef_b_i;
+      in_coef_c_q <= coef_c_i;
+      in_shift_q  <= shift_i;
+    end
+  end
+
+  // Products and threshold
+
+  logic signed [HalfWidth-1:0] i_high;
+  logic signed [  HalfWidth:0] i_low;
+  logic signed [HalfWidth-1:0] q_high;
+  logic signed [  HalfWidth:0] q_low;
+
+  assign i_high = in_result_q.i[IQ_WIDTH-1:HalfWidth];
+  assign i_low  = {1'b0, in_result_q.i[HalfWidth-1:0]};
+  assign q_high = in_result_q.q[IQ_WIDTH-1:HalfWidth];
+  assign q_low  = {1'b0, in_result_q.q[HalfWidth-1:0]};
+
+  logic                                 prod_valid_q;
+  integ_result_t                        prod_result_q;
+  product_t        [NUM_BOUNDARIES-1:0] prod_a_high_q;
+  product_t        [NUM_BOUNDARIES-1:0] prod_a_low_q;
+  product_t        [NUM_BOUNDARIES-1:0] prod_b_high_q;
+  product_t        [NUM_BOUNDARIES-1:0] prod_b_low_q;
+  threshold_high_t [NUM_BOUNDARIES-1:0] prod_threshold_high_q;
+  half_t           [NUM_BOUNDARIES-1:0] prod_threshold_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_valid_q <= 1'b0;
+    end else begin
+      prod_valid_q <= in_valid_q && !flush_i;
+    end
+  end
+
+  // The lower products are signed by unsigned. Their 17-bit operand keeps a zero sign bit, and the
+  // product still fits ProductWidth bits.
+  for (genvar k = 0; k < NUM_BOUNDARIES; k++) begin : g_product
+    logic signed [ProductWidth:0] a_low_full;
+    logic signed [ProductWidth:0] b_low_full;
+    threshold_t                   threshold;
+
+    assign a_low_full = in_coef_a_q[k] * i_low;
+    assign b_low_full = in_coef_b_q[k] * q_low;
+    assign threshold  = threshold_t'(in_coef_c_q[k]) <<< in_shift_q;
+
+    always_ff @(posedge clk_i) begin
+      if (in_valid_q) begin
+        prod_a_high_q[k]         <= in_coef_a_q[k] * i_high;
+        prod_a_low_q[k]          <= a_low_full[ProductWidth-1:0];
+        prod_b_high_q[k]         <= in_coef_b_q[k] * q_high;
+        prod_b_low_q[k]          <= b_low_full[ProductWidth-1:0];
+        prod_threshold_high_q[k] <= threshold[ThresholdWidth-1:HalfWidth];
+        prod_threshold_low_q[k]  <= threshold[HalfWidth-1:0];
+      end
+    end
+
+    // Top bit of a lower product is a copy of its sign
+    // verilator lint_off SYNCASYNCNET  // disable iff reads the async reset only in checkers
+    `AQ_ASSERT(a_low_fits,
+               in_valid_q |-> a_low_full[ProductWidth] == a_low_full[ProductWidth-1]
+                                          && b_low_full[ProductWidth] == b_low_full[ProductWidth-1],
+               clk_i, rst_ni)
+    // verilator lint_on SYNCASYNCNET
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_q) begin
+      prod_result_q <= in_result_q;
+    end
+  end
+
+  // Partial sums less threshold
+
+  logic                               sum_valid_q;
+  integ_result_t                      sum_result_q;
+  partial_t      [NUM_BOUNDARIES-1:0] sum_high_q;
+  partial_t      [NUM_BOUNDARIES-1:0] sum_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= prod_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prod_valid_q) begin
+      sum_result_q <= prod_result_q;
+      for (int k = 0; k < NUM_BOUNDARIES; k++) begin
+        sum_high_q[k] <= partial_t'(prod_a_high_q[k]) + partial_t'(prod_b_high_q[k])
+            - partial_t'(prod_threshold_high_q[k]);
+        sum_low_q[k] <= partial_t'(prod_a_low_q[k]) + partial_t'(prod_b_low_q[k])
+            - partial_t'({1'b0, prod_threshold_low_q[k]});
+      end
+    end
+  end
+
+  // Votes
+
+  // With D = high * 2^16 + low and low = carry * 2^16 + rest (0 <= rest < 2^16), D >= 0 exactly
+  // when high + carry >= 0, so we only add the carry part of the lower sum.
+  vote_t vote_sum[NUM_BOUNDARIES];
+
+  for (genvar k = 0; k < NUM_BOUNDARIES; k++) begin : g_vote
+    partial_t carry;
+
+    assign carry       = sum_low_q[k] >>> HalfWidth;
+    assign vote_sum[k] = vote_t'(sum_high_q[k]) + vote_t'(carry);
+  end
+
+  logic                               vote_valid_q;
+  integ_result_t                      vote_result_q;
+  logic          [NUM_BOUNDARIES-1:0] vote_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vote_valid_q <= 1'b0;
+    end else begin
+      vote_valid_q <= sum_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q) begin
+      vote_result_q <= sum_result_q;
+      for (int k = 0; k < NUM_BOUNDARIES; k++) begin
+        vote_q[k] <= !vote_sum[k][PartialWidth];
+      end
+    end
+  end
+
+  // Decision
+
+  function automatic qstate_e decide(logic [NUM_BOUNDARIES-1:0] votes);
+    if (!votes[0] && !votes[2]) begin
+      return STATE_GROUND;
+    end
+    if (votes[0] && !votes[1]) begin
+      return STATE_EXCITED;
+    end
+    if (votes[1] && votes[2]) begin
+      return STATE_LEAKAGE;
+    end
+    return STATE_AMBIGUOUS;
+  endfunction
+
+  logic    result_valid_q;
+  result_t result_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= vote_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vote_valid_q) begin
+      result_q.state     <= decide(vote_q);
+      result_q.i         <= vote_result_q.i;
+      result_q.q         <= vote_result_q.q;
+      result_q.adc_fault <= vote_result_q.adc_fault;
+      result_q.tag       <= vote_result_q.tag;
+    end
+  end
+
+  assign result_valid_o = result_valid_q;
+  assign result_o       = result_q;
+
+  // Assertions
+
+  // verilator lint_off SYNCASYNCNET  // disable iff reads the async reset only in checkers
+  `AQ_ASSERT_KNOWN(a_valid_known, {in_valid_q, prod_valid_q, sum_valid_q, vote_valid_q,
+                                   result_valid_q}, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_input_known, {result_valid_i, flush_i}, clk_i, rst_ni)
+  `AQ_ASSERT(a_result_known, result_valid_o |-> !$isunknown(result_o), clk_i, rst_ni)
+
+  // Result exactly DISC_DEPTH cycles after its input
+  `AQ_ASSERT(a_result_latency,
+             (result_valid_i && !flush_i) ##1 (!flush_i) [* DISC_DEPTH - 1] |=> result_valid_o,
+             clk_i, rst_ni)
+  `AQ_ASSERT(a_result_source, result_valid_o |-> $past(result_valid_i, DISC_DEPTH), clk_i, rst_ni)
+  `AQ_ASSERT(a_result_carried, result_valid_o |-> result_o.i == $past(result_i.i, DISC_DEPTH)
+                               && result_o.q == $past(result_i.q, DISC_DEPTH)
+                               && result_o.tag == $past(result_i.tag, DISC_DEPTH), clk_i, rst_ni)
+
+`ifdef AQ_ASSERTIONS_ON
+  // Votes against the direct wide formula
+  logic [NUM_BOUNDARIES-1:0] reference_vote;
+
+  for (genvar k = 0; k < NUM_BOUNDARIES; k++) begin : g_reference
+    logic signed [63:0] weighted_i;
+    logic signed [63:0] weighted_q;
+    logic signed [63:0] threshold;
+
+    assign weighted_i = 64'(in_coef_a_q[k]) * 64'(in_result_q.i);
+    assign weighted_q = 64'(in_coef_b_q[k]) * 64'(in_result_q.q);
+    assign threshold = 64'(in_coef_c_q[k]) <<< in_shift_q;
+    assign reference_vote[k] = weighted_i + weighted_q >= threshold;
+  end
+
+  `AQ_ASSERT(a_vote_reference, vote_valid_q |-> vote_q == $past(reference_vote, 3), clk_i, rst_ni)
+`endif
+
+  `AQ_COVER(c_ground, result_valid_o && result_o.state == STATE_GROUND, clk_i, rst_ni)
+  `AQ_COVER(c_excited, result_valid_o && result_o.state == STATE_EXCITED, clk_i, rst_ni)
+  `AQ_COVER(c_leakage, result_valid_o && result_o.state == STATE_LEAKAGE, clk_i, rst_ni)
+  `AQ_COVER(c_ambiguous, result_valid_o && result_o.state == STATE_AMBIGUOUS, clk_i, rst_ni)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,341 @@
+Feedback, conditional reset and groups
+--------------------------------------
+
+Every qubit has a reset engine that runs all measurements of its qubit. It requests the windows, checks
+that each result comes back on time, runs the conditional reset and builds every record of the qubit. The
+results of all qubits also go to a feedback network, where any lane can read the latest result of any
+qubit for a branch. Lanes and engines of one group meet at barriers, and a group halts as a whole. The
+drive channels put the plays of the lanes and the triggers of the engines on the drive ports.
+
+Measurement tags
+~~~~~~~~~~~~~~~~
+
+Every window carries a 9-bit tag from its request to its result:
+
+========= ====== ===============================================================
+field     bits   meaning
+========= ====== ===============================================================
+herald    1      1 for a herald window of a conditional reset, 0 otherwise
+shot      4      bits 3:0 of the shot number latched at the shot's start
+index     4      the measure's count within the shot, from the lane
+========= ====== ===============================================================
+
+A herald window carries the shot and index of the reset measure it belongs to.
+
+Feedback network
+~~~~~~~~~~~~~~~~
+
+A discriminator result enters the feedback network in cycle E0 + 16 and passes three register stages
+(FEEDBACK_DEPTH), so it arrives in cycle E0 + 19. In its arrival cycle every result, herald or not, is
+handed to its own reset engine. A result with herald 0 also replaces the table entry of its source at the
+end of the arrival cycle. The table holds one entry per source (a valid bit, the state and the tag), and
+every lane sees the same table. Herald results never enter the table, so a branch always sees a measure
+that a lane requested.
+
+Each lane has one capture port. A request in cycle c names a source, a shot and an index, and it is
+compared with the source's entry as it is in cycle c, which holds arrivals up to cycle c - 1. The answer
+comes in cycle c + 1:
+
+=========== ===================================================================================
+field       value
+=========== ===================================================================================
+hit         entry valid, entry shot and index equal to the request's
+state       the entry's state when hit is set, otherwise 0 (ground)
+=========== ===================================================================================
+
+A branch that acts in cycle A asks in A + 1, so A is its deadline. A result that arrives in A is taken,
+and one that arrives in A + 1 is a timeout. For example, with a result entering the network in cycle 97:
+
+=========================================== ======== =========
+request                                     cycle    answer
+=========================================== ======== =========
+result arrives                              100
+branch with deadline 100 asks               101      hit
+branch with deadline 99 asks                100      miss
+=========================================== ======== =========
+
+Only the latest result of a source is kept. If a source is measured twice in a shot, a branch on the
+first measure misses once the second one has arrived, and a branch on the second measure hits. A result
+stays in the table until the next result of its source or a flush, however long ago it arrived.
+
+Measurement control
+~~~~~~~~~~~~~~~~~~~
+
+A lane hands a measure to its engine with ``meas_valid`` and the request (length, mode and index), and
+holds it until ``meas_ready`` is high. ``meas_ready`` is a register. It is high in cycle c when a request
+presented in c is accepted and can open its window on time, which needs all of the following:
+
+* the window would start at port cycle c + 5, after the port cycle of the last word of the engine's
+  previous window,
+* fewer than MEAS_INFLIGHT (8) windows are in flight,
+* no conditional reset is in progress,
+* the engine is not halted.
+
+A request of length L accepted in cycle c gives this schedule:
+
+============================= ======================
+event                         cycle
+============================= ======================
+window request (win_req)      c + 1
+first word at the port        c + 5 (the timestamp)
+last word E0                  c + L + 4
+result at the engine          E0 + 19
+measure record                E0 + 20
+============================= ======================
+
+So a measure of length L accepted in cycle c lets the next one in at cycle c + L at the earliest, and its
+window starts right after the previous one. Results come back in order. Each must arrive exactly in its
+due cycle E0 + 19 and carry the tag of its window. A window whose result is missing in that cycle (after
+a flush, for example) is closed with a timeout cause.
+
+The engine's ``busy`` output is high while any window is in flight (requested, open or awaiting its result)
+and while a conditional reset is in progress. It is low in the cycle its last measure or reset record
+appears, so a lane that waits for it at a WAIT or stop knows that all of them have been handed on.
+
+Conditional reset
+~~~~~~~~~~~~~~~~~
+
+A measure with mode MEAS_RESET starts a conditional reset. Its window runs like any other, and the engine
+decides on its result in two register stages. The trigger request is raised exactly in cycle E0 + 21 and
+reaches the drive port in E0 + 23 (FEEDBACK_LATENCY), for both branches and every qubit:
+
+============================= ================= =========================================
+first result                  trigger           outcome
+============================= ================= =========================================
+ground                        identity_pulse    success, or herald when heralding is on
+excited                       pi_pulse          success, or herald when heralding is on
+leakage or ambiguous          none              gives up (cause state)
+ADC fault                     none              gives up (cause adc)
+missing                       none              gives up (cause timeout)
+============================= ================= =========================================
+
+The trigger has phase_reset 0. With heralding off there is exactly one round:
+
+============================= ======================
+event                         cycle
+============================= ======================
+result at the engine          E0 + 19
+trigger request (trig_valid)  E0 + 21
+trigger at the drive port     E0 + 23
+drive fault report            E0 + 24
+member arrives                E0 + 21
+reset record                  E0 + 25
+============================= ======================
+
+The member arrives at its barrier ENGINE_LATENCY (2) cycles after the last result the reset uses, whether
+it succeeded or gave up. ``arrive`` then stays high until ``release``. The reset record waits until the
+fault report of the last trigger is in, so a trigger that met a low drive ready shows in that record as
+cause drive.
+
+No other measure is accepted while a reset is in progress, which lasts from its acceptance until its
+record. Measures accepted before it finish first because results come back in order.
+
+Heralding and retries
+~~~~~~~~~~~~~~~~~~~~~
+
+Heralding measures the qubit again after each trigger and retries while it still reads excited. It is set
+per qubit:
+
+================= ===================================================================
+field             meaning
+================= ===================================================================
+herald_enable     herald after every trigger
+retry_limit       extra rounds allowed, 0 to 7 (so 1 to 8 rounds)
+pulse_slot (P)    cycles reserved for the pulse after the trigger's port cycle
+settle (S)        cycles between the pulse slot and the herald window
+herald_length (W) length of the herald window, 4 to 1,024
+================= ===================================================================
+
+P + S must be at least 1, and a sum of 0 is taken as 1. Let E(0) be the E0 of the first window. Round k
+(k = 1, 2, ...) has its trigger at the drive port in E(k-1) + 23, and its herald window ends at
+E(k) = E(k-1) + R with R = FEEDBACK_LATENCY + P + S + W. The herald window's request is therefore raised in
+E(k) - W - 3, and its first word is at the port in E(k-1) + 24 + P + S. The herald result arrives in
+E(k) + 19 and decides the round:
+
+================================== ==============================================================
+herald result                      outcome
+================================== ==============================================================
+ground                             success
+excited, fewer than limit+1 rounds retry, pi_pulse at the port in E(k) + 23
+excited, limit+1 rounds done       gives up, retries exhausted
+leakage or ambiguous               gives up (cause state)
+ADC fault or missing               gives up (cause adc or timeout)
+================================== ==============================================================
+
+A herald that does not read ground on time and without an ADC fault counts as a failed herald.
+
+For example, with P = 10, S = 5, W = 6 and E(0) = 1000, R is 44. The first trigger is requested in 1021
+and reaches the port in 1023. The herald window is requested in 1035 and covers port cycles 1039 to 1044.
+Its result arrives in 1063. If it reads excited and a round is left, the second trigger is requested in
+1065 and reaches the port in 1067, and the second herald window ends at 1088.
+
+A shot error during the reset (ADC fault, timeout, drive fault or late) ends the retries. The engine acts
+on it at the next result the reset waits for. It sends no further trigger and gives up there. A drive
+fault of round k's trigger comes in E(k-1) + 24, after that round's herald window has been scheduled, so
+the herald window is still measured and the member gives up at its result in E(k) + 19. With heralding
+off a drive fault only marks the record, since no trigger follows anyway.
+
+Whatever the outcome, with E_last the last word of the last window the reset used, the member arrives in
+E_last + 21 and the reset record appears in E_last + 25.
+
+Records
+~~~~~~~
+
+The engine builds four kinds of records, each a one-cycle strobe of ``record_valid`` with a descriptor.
+The result stream takes it unconditionally, and the engine emits at most one per cycle.
+
+================ ===========================================================================
+kind             emitted
+================ ===========================================================================
+REC_MEASURE      in E0 + 20 for every plain measure, also when its result is missing
+REC_RESET        in E_last + 25 for every conditional reset
+REC_SHOT_ERROR   in the cycle after shot_end, if the shot has causes no record carried yet
+REC_HALT         in the cycle after halt, once per halt
+================ ===========================================================================
+
+The descriptor fields are:
+
+============== =============== ============== ============== ==============
+field          REC_MEASURE     REC_RESET      REC_SHOT_ERROR REC_HALT
+============== =============== ============== ============== ==============
+qubit          own qubit       own qubit      own qubit      own qubit
+shot           shot number     shot number    shot number    shot number
+timestamp      first word      first word     now            now
+state          result          first result   0              0
+i, q           result          first result   0              0
+attempts       0               triggers sent  0              0
+heralded       0               note 1         0              0
+herald_state   0               note 2         0              0
+leakage_seen   0               note 3         0              0
+causes         accumulated     accumulated    not reported   not reported, halt
+discard        note 4          note 5         1              1
+============== =============== ============== ============== ==============
+
+1. Set when at least one herald window was requested.
+2. The state of the last herald result that arrived, ground when none did (always with heralding off).
+3. Set when any result of the reset read leakage or ambiguous.
+4. Set when any cause is set.
+5. Set when the reset gave up or any cause is set.
+
+The shot number is the 32-bit number latched at the shot's start. The timestamp of a measure or reset is
+the port cycle of its first window's first word. The timestamp of a shot error or halt record is the
+cycle count in the cycle of shot_end or halt. A missing result is reported as state ground with I and Q
+of 0. With heralding off a reset record has heralded 0, herald_state ground and attempts 1, or attempts 0
+when it gave up before any trigger.
+
+Causes
+~~~~~~
+
+Each engine keeps the causes of the current shot:
+
+========= ================================================================================
+cause     set by
+========= ================================================================================
+adc       a result with an ADC fault
+timeout   a missing result (window or herald), or the lane's branch timeout strobe
+state     a result reading leakage or ambiguous
+drive     a drive fault report of the qubit's channel, from a play or a trigger
+late      the lane's late strobe
+halt      only in a halt record
+========= ================================================================================
+
+The start of a shot clears the accumulator and the set of reported causes. Every record carries the causes
+accumulated so far, including those of its own measurement, and marks them as reported. At the end of the
+shot the causes that no record carried go into a shot error record. A halt record carries the causes not
+yet reported plus halt.
+
+For example, a lane that acts late in a shot with two plain measures gets records with cause late and
+discard set for every measure after the late strobe. No shot error record follows, because the late cause
+has been reported. If the late strobe came after the last record instead, the shot would end with a shot
+error record carrying late.
+
+``cause_event`` pulses each cause one cycle after it is found, for the sticky status bits.
+
+Counter events
+~~~~~~~~~~~~~~
+
+``counter`` carries one-cycle strobes for the per-qubit event counters:
+
+============== ======================================================================
+event          strobe
+============== ======================================================================
+attempt        with every trigger request (E(k-1) + 21)
+herald_fail    the cycle after a failed herald result (E(k) + 20)
+leakage        the cycle after any result reading leakage or ambiguous
+discard        with every record that has discard set
+============== ======================================================================
+
+Groups and barriers
+~~~~~~~~~~~~~~~~~~~
+
+Each qubit belongs to one group, given by its group field (0 to N - 1), and lane and engine q act as one
+member. The group map is registered, so a change takes effect one cycle later. It must only change while
+the members concerned are stopped.
+
+Run, stop and restart commands of a group reach all its members in the next cycle. A member has arrived
+when its lane or its engine shows ``arrive``, or when its lane is not running. A member waits at a barrier
+when its engine shows ``arrive`` or its running lane does. A barrier opens when every member of the group
+has arrived and at least one of them waits, so a group of stopped lanes never releases itself. The release
+pulses for every member exactly BARRIER_LATENCY (2) cycles after the last arrival. For example, if the
+last member arrives in cycle a, all members see the release in cycle a + 2.
+
+Members must drop ``arrive`` in the cycle after their release. The group is not evaluated again in the two
+cycles after it opened, to avoid a second release on arrivals that are still up.
+
+Halts
+~~~~~
+
+A halt request of any member halts its whole group. ``halt`` pulses for every member in the cycle after
+the request, and the group's halted status is set in the same cycle. The cause, the lane and the PC of the
+first halt are latched one cycle later. When several members request in the same cycle, the
+lowest-numbered one is recorded, and a halt request wins over a watchdog trip in the same cycle. A halted
+group keeps its status and releases nothing, not even a release that was already under way in the halt
+cycle. A restart command clears the status and pulses ``restart`` for every member.
+
+The barrier watchdog of a group is set in cycles (24 bits, 0 turns it off). It counts the consecutive
+cycles in which some member waits at a barrier while not every member has arrived. If the group has waited
+in every cycle from a to a + L - 1 for a limit of L, ``halt`` pulses in cycle a + L + 1. The status
+records cause HALT_WATCHDOG, the lowest-numbered member that had not arrived in cycle a + L - 1 and the PC
+of that lane in the same cycle. For example, a group that starts to wait in cycle 500 with a limit of 100
+and is still waiting in cycle 599 is halted in cycle 601.
+
+Halt and flush
+~~~~~~~~~~~~~~
+
+The group's ``halt`` pulse flushes its qubits along the whole path in the cycle it is high (cycle h):
+
+=============== ==================================================================================
+unit            effect of the flush in cycle h
+=============== ==================================================================================
+feedback        results of the qubit in the stages or on the input are dropped, an arrival in h
+                is not handed to the engine, the table entry is empty from h + 1, and a capture
+                request of the qubit's lane in h gets no answer
+drive channel   requests on the input or in the first stage are dropped. A trigger already in its
+                port cycle stays on the port, but no fault is reported for it
+reset engine    every window, result and reset in flight is abandoned without a record of its
+                own, a halt record appears in h + 1, and meas_ready stays low
+=============== ==================================================================================
+
+A lane in another group can still branch on the flushed qubit, and it misses from h + 1. After a halt the
+engine ignores its inputs until ``restart``, which clears its causes and its reset state. The engine is
+ready again in the cycle after the restart. A restart is meant for a halted or stopped group, because it
+abandons the engine's windows without flushing the signal path. Records already handed to the result
+stream are never withdrawn.
+
+Drive channels
+~~~~~~~~~~~~~~
+
+Drive channel q takes the plays of lane q and the triggers of engine q and puts them on the ports
+``drive_valid_o[q]``, ``drive_pulse_o[q]`` and ``drive_phase_reset_o[q]``.
+
+A request in cycle c passes two register stages (DRIVE_DEPTH) and is on the port in cycle c + 2. The
+channel takes it if ``drive_ready_i`` is high in that cycle. Every trigger is on the port for exactly one
+cycle and is never held. A trigger that meets a low ready is dropped, because a late pulse would shift the
+qubit's timeline, and the fault is reported to the engine in cycle c + 3. This holds for plays and
+conditional triggers alike. ``drive_valid_o`` comes straight from a register and does not depend on
+``drive_ready_i``.
+
+A channel is busy from the cycle of a request to the cycle of its fault report (c to c + 3), so a lane
+that sees the channel idle knows that every fault of its triggers has been reported. A lane and its engine
+never request in the same cycle. Should it happen anyway, the engine's trigger is sent and a fault is
+reported. In reset ``drive_valid_o`` is low.

@@ -1,0 +1,133 @@
+// Drive channel interface: plays and conditional triggers to the drive ports.
+//
+// Each channel passes its requests through DRIVE_DEPTH register stages to the port, where the channel
+// samples drive_ready_i in the port cycle. A request that meets a low ready is dropped rather than held,
+// because a late pulse would corrupt the qubit's timeline, and fault_o reports it one cycle later.
+
+`include "aq_assert.svh"
+
+module aq_drive_if
+  import aq_pkg::*;
+#(
+    parameter int unsigned NUM_QUBITS = 16
+) (
+    input  logic                        clk_i,
+    // verilator lint_off SYNCASYNCNET // assertions read the reset in disable iff
+    input  logic                        rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // play from the lanes, at the port PLAY_LATENCY after the lane's act cycle
+    input  logic       [NUM_QUBITS-1:0] play_valid_i,
+    input  drive_req_t [NUM_QUBITS-1:0] play_i,
+    // conditional triggers from the engines
+    input  logic       [NUM_QUBITS-1:0] trig_valid_i,
+    input  drive_req_t [NUM_QUBITS-1:0] trig_i,
+    input  logic       [NUM_QUBITS-1:0] flush_i,
+    // ports, DRIVE_DEPTH after a request
+    output logic       [NUM_QUBITS-1:0] drive_valid_o,
+    output pulse_id_t  [NUM_QUBITS-1:0] drive_pulse_o,
+    output logic       [NUM_QUBITS-1:0] drive_phase_reset_o,
+    input  logic       [NUM_QUBITS-1:0] drive_ready_i,
+    output logic       [NUM_QUBITS-1:0] fault_o,
+    output logic       [NUM_QUBITS-1:0] busy_o
+);
+
+  localparam int unsigned PortStage = DRIVE_DEPTH - 1;
+
+  `AQ_STATIC_ASSERT(g_depth, DRIVE_DEPTH >= 1)
+
+  // Request select, the engine wins a collision
+  logic       [NUM_QUBITS-1:0] request_valid;
+  logic       [NUM_QUBITS-1:0] collision;
+  drive_req_t [NUM_QUBITS-1:0] request;
+
+  assign request_valid = play_valid_i | trig_valid_i;
+  assign collision = play_valid_i & trig_valid_i;
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_select
+    assign request[q] = trig_valid_i[q] ? trig_i[q] : play_i[q];
+  end
+
+  // Request stages, the last one drives the port
+  logic       [DRIVE_DEPTH-1:0][NUM_QUBITS-1:0] stage_valid_q;
+  logic       [DRIVE_DEPTH-1:0][NUM_QUBITS-1:0] stage_collision_q;
+  drive_req_t [DRIVE_DEPTH-1:0][NUM_QUBITS-1:0] stage_request_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_collision_q <= '0;
+    end else begin
+      stage_valid_q[0] <= request_valid & ~flush_i;
+      stage_collision_q[0] <= collision & ~flush_i;
+      for (int s = 1; s < DRIVE_DEPTH; s++) begin
+        stage_valid_q[s] <= stage_valid_q[s-1] & ~flush_i;
+        stage_collision_q[s] <= stage_collision_q[s-1] & ~flush_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      if (request_valid[q]) begin
+        stage_request_q[0][q] <= request[q];
+      end
+      for (int s = 1; s < DRIVE_DEPTH; s++) begin
+        if (stage_valid_q[s-1][q]) begin
+          stage_request_q[s][q] <= stage_request_q[s-1][q];
+        end
+      end
+    end
+  end
+
+  // Ports
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_port
+    assign drive_valid_o[q] = stage_valid_q[PortStage][q];
+    assign drive_pulse_o[q] = stage_request_q[PortStage][q].pulse;
+    assign drive_phase_reset_o[q] = stage_request_q[PortStage][q].phase_reset;
+  end
+
+  // Fault report one cycle after the port cycle
+  logic [NUM_QUBITS-1:0] check_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q <= '0;
+      fault_o <= '0;
+    end else begin
+      check_q <= drive_valid_o & ~flush_i;
+      fault_o <= drive_valid_o & ~flush_i & (~drive_ready_i | stage_collision_q[PortStage]);
+    end
+  end
+
+  // Busy from the request cycle through the fault cycle
+  always_comb begin
+    busy_o = request_valid | check_q;
+    for (int s = 0; s < DRIVE_DEPTH; s++) begin
+      busy_o |= stage_valid_q[s];
+    end
+  end
+
+  // Assertions
+  `AQ_ASSERT_KNOWN(a_drive_valid_known, drive_valid_o, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_fault_known, fault_o, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_play_valid_known, play_valid_i, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_trig_valid_known, trig_valid_i, clk_i, rst_ni)
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_assert
+    `AQ_ASSERT(a_no_collision, !(play_valid_i[q] && trig_valid_i[q]), clk_i, rst_ni)
+    `AQ_ASSERT(
+        a_port_depth,
+        request_valid[q] && !flush_i[q] ##1 !flush_i[q] [* DRIVE_DEPTH - 1] |=> drive_valid_o[q],
+        clk_i, rst_ni)
+    `AQ_ASSERT(a_ready_known, drive_valid_o[q] |-> !$isunknown(drive_ready_i[q]), clk_i, rst_ni)
+    `AQ_ASSERT(a_payload_known, drive_valid_o[q] |-> !$isunknown(stage_request_q[PortStage][q]),
+               clk_i, rst_ni)
+    `AQ_ASSERT(a_fault_has_cause, fault_o[q] |-> $past(drive_valid_o[q]), clk_i, rst_ni)
+    `AQ_ASSERT(a_busy_covers_fault, fault_o[q] |-> busy_o[q], clk_i, rst_ni)
+    `AQ_ASSERT(a_drop_reported, drive_valid_o[q] && !drive_ready_i[q] && !flush_i[q] |=> fault_o[q],
+               clk_i, rst_ni)
+    `AQ_COVER(c_taken, drive_valid_o[q] && drive_ready_i[q], clk_i, rst_ni)
+    `AQ_COVER(c_dropped, drive_valid_o[q] && !drive_ready_i[q], clk_i, rst_ni)
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+dv/unit/feedback/feedback_tb.sv

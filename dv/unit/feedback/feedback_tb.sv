@@ -1,0 +1,379 @@
+// Unit testbench of aq_feedback: arrival timing, capture deadline and flush
+
+module feedback_tb;
+  import aq_pkg::*;
+
+  localparam int NumQubits = 16;
+  localparam int Arrival = FEEDBACK_DEPTH;
+  localparam int MaxCycles = 20000;
+  localparam int RandomCycles = 6000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic         [NumQubits-1:0] result_valid;
+  result_t      [NumQubits-1:0] result;
+  logic         [NumQubits-1:0] flush;
+  logic         [NumQubits-1:0] own_valid;
+  result_t      [NumQubits-1:0] own_result;
+  logic         [NumQubits-1:0] capture_valid;
+  capture_req_t [NumQubits-1:0] capture;
+  logic         [NumQubits-1:0] capture_rsp_valid;
+  capture_rsp_t [NumQubits-1:0] capture_rsp;
+
+  aq_feedback #(
+      .NUM_QUBITS(NumQubits)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .result_valid_i     (result_valid),
+      .result_i           (result),
+      .flush_i            (flush),
+      .own_valid_o        (own_valid),
+      .own_result_o       (own_result),
+      .capture_valid_i    (capture_valid),
+      .capture_i          (capture),
+      .capture_rsp_valid_o(capture_rsp_valid),
+      .capture_rsp_o      (capture_rsp)
+  );
+
+  // Cycle count and watchdog
+  int cycle = 0;
+  int errors = 0;
+  int checks = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) begin
+      $fatal(1, "watchdog: no end after %0d cycles", MaxCycles);
+    end
+  end
+
+  // Reference model of the rules: a result driven in cycle t arrives in t + Arrival unless its source
+  // is flushed in any cycle from t to the arrival, and a non-herald arrival replaces the source's
+  // entry from the next cycle. A flush in cycle f empties the entry from f + 1.
+  typedef struct {
+    bit      valid;
+    bit      herald;
+    int      shot;
+    int      index;
+    qstate_e state;
+  } model_entry_t;
+
+  typedef struct {
+    int      due;
+    bit      herald;
+    int      shot;
+    int      index;
+    qstate_e state;
+  } model_flight_t;
+
+  model_entry_t  model_table     [NumQubits];
+  model_flight_t model_flight    [NumQubits] [$];
+
+  bit            expect_rsp_valid[NumQubits];
+  bit            expect_hit      [NumQubits];
+  qstate_e       expect_state    [NumQubits];
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Inputs of the current cycle are set first, then this runs before the clock edge
+  task automatic model_step();
+    bit      arrive     [NumQubits];
+    result_t arrive_data[NumQubits];
+
+    // Answers to last cycle's captures
+    for (int l = 0; l < NumQubits; l++) begin
+      check(capture_rsp_valid[l] == expect_rsp_valid[l], $sformatf("lane %0d answer valid", l));
+      if (expect_rsp_valid[l] && capture_rsp_valid[l]) begin
+        check(capture_rsp[l].hit == expect_hit[l], $sformatf(
+              "lane %0d hit %0b, expected %0b", l, capture_rsp[l].hit, expect_hit[l]));
+        if (expect_hit[l]) begin
+          check(capture_rsp[l].state == expect_state[l], $sformatf("lane %0d state", l));
+        end
+      end
+    end
+
+    // Captures of this cycle see the table as it is now
+    for (int l = 0; l < NumQubits; l++) begin
+      int src = int'(capture[l].source);
+      expect_rsp_valid[l] = capture_valid[l] && !flush[l];
+      expect_hit[l] = model_table[src].valid
+          && model_table[src].shot == int'(capture[l].shot)
+          && model_table[src].index == int'(capture[l].index);
+      expect_state[l] = model_table[src].state;
+    end
+
+    // Results entering now
+    for (int q = 0; q < NumQubits; q++) begin
+      if (result_valid[q]) begin
+        model_flight_t f;
+        f.due = cycle + Arrival;
+        f.herald = result[q].tag.herald;
+        f.shot = int'(result[q].tag.shot);
+        f.index = int'(result[q].tag.index);
+        f.state = result[q].state;
+        model_flight[q].push_back(f);
+      end
+    end
+
+    // Arrivals of this cycle
+    for (int q = 0; q < NumQubits; q++) begin
+      arrive[q] = 1'b0;
+      arrive_data[q] = '0;
+      if (model_flight[q].size() != 0 && model_flight[q][0].due == cycle) begin
+        model_flight_t f = model_flight[q].pop_front();
+        arrive[q] = !flush[q];
+        arrive_data[q].tag.herald = f.herald;
+        arrive_data[q].tag.shot = 4'(f.shot);
+        arrive_data[q].tag.index = 4'(f.index);
+        arrive_data[q].state = f.state;
+      end
+      check(own_valid[q] == arrive[q], $sformatf(
+            "source %0d own_valid %0b, expected %0b", q, own_valid[q], arrive[q]));
+      if (arrive[q] && own_valid[q]) begin
+        check(
+            own_result[q].tag == arrive_data[q].tag && own_result[q].state == arrive_data[q].state,
+            $sformatf("source %0d own result", q));
+      end
+      if (arrive[q] && !arrive_data[q].tag.herald) begin
+        model_table[q].valid = 1'b1;
+        model_table[q].shot  = int'(arrive_data[q].tag.shot);
+        model_table[q].index = int'(arrive_data[q].tag.index);
+        model_table[q].state = arrive_data[q].state;
+      end
+    end
+
+    // Flush
+    for (int q = 0; q < NumQubits; q++) begin
+      if (flush[q]) begin
+        model_table[q].valid = 1'b0;
+        model_flight[q].delete();
+      end
+    end
+  endtask
+
+  // One cycle: inputs were set after the falling edge, the model runs, the rising edge comes
+  task automatic step();
+    #0.5;
+    model_step();
+    @(negedge clk);
+    result_valid = '0;
+    flush = '0;
+    capture_valid = '0;
+    #0.05;
+  endtask
+
+  task automatic steps(input int n);
+    repeat (n) step();
+  endtask
+
+  task automatic send(input int src, input bit herald, input int shot, input int index,
+                      input qstate_e state);
+    result_valid[src] = 1'b1;
+    result[src] = '0;
+    result[src].tag.herald = herald;
+    result[src].tag.shot = 4'(shot);
+    result[src].tag.index = 4'(index);
+    result[src].state = state;
+    result[src].i = iq_t'(32'h1000 * src + index);
+    result[src].q = iq_t'(-index);
+  endtask
+
+  task automatic ask(input int lane, input int src, input int shot, input int index);
+    capture_valid[lane]  = 1'b1;
+    capture[lane].source = qubit_id_t'(src);
+    capture[lane].shot   = 4'(shot);
+    capture[lane].index  = 4'(index);
+  endtask
+
+  // Directed checks give their expectations from the deadline rule, independent of the model
+  int directed_errors = 0;
+
+  task automatic expect_answer(input int lane, input bit hit, input qstate_e state,
+                               input string what);
+    checks++;
+    if (capture_rsp_valid[lane] !== 1'b1 || capture_rsp[lane].hit !== hit
+        || (hit && capture_rsp[lane].state !== state)) begin
+      errors++;
+      directed_errors++;
+      $error("cycle %0d: %s: got valid %0b hit %0b state %0d, expected hit %0b state %0d", cycle,
+             what, capture_rsp_valid[lane], capture_rsp[lane].hit, capture_rsp[lane].state, hit,
+             state);
+    end
+  endtask
+
+  task automatic expect_own(input int src, input bit valid, input string what);
+    checks++;
+    if (own_valid[src] !== valid) begin
+      errors++;
+      directed_errors++;
+      $error("cycle %0d: %s: own_valid %0b, expected %0b", cycle, what, own_valid[src], valid);
+    end
+  endtask
+
+  int deadline;
+
+  initial begin
+    result_valid = '0;
+    result = '0;
+    flush = '0;
+    capture_valid = '0;
+    capture = '0;
+    for (int q = 0; q < NumQubits; q++) begin
+      model_table[q].valid = 1'b0;
+      expect_rsp_valid[q]  = 1'b0;
+    end
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Case 1: the result arrives in the deadline cycle A and the lane asks in A + 1, so it hits
+    deadline = cycle + 10;
+    steps(deadline - Arrival - cycle);
+    send(3, 1'b0, 5, 2, STATE_EXCITED);
+    steps(Arrival - 1);
+    expect_own(3, 1'b0, "case 1 arrival not early");
+    step();
+    expect_own(3, 1'b1, "case 1 arrival in deadline cycle");
+    step();
+    ask(7, 3, 5, 2);
+    step();
+    expect_answer(7, 1'b1, STATE_EXCITED, "case 1 on deadline");
+    expect_own(3, 1'b0, "case 1 arrival single");
+
+    // Case 2: the result arrives in A + 1, one cycle late, so the same request misses
+    deadline = cycle + 10;
+    steps(deadline - Arrival + 1 - cycle);
+    send(4, 1'b0, 5, 2, STATE_GROUND);
+    steps(Arrival);
+    expect_own(4, 1'b1, "case 2 arrival in deadline + 1");
+    ask(7, 4, 5, 2);
+    step();
+    expect_answer(7, 1'b0, STATE_GROUND, "case 2 one cycle late");
+    ask(7, 4, 5, 2);
+    step();
+    expect_answer(7, 1'b1, STATE_GROUND, "case 2 asked again after arrival");
+    step();
+
+    // Case 3: two measures of source 5, the branch uses the second one
+    send(5, 1'b0, 6, 0, STATE_GROUND);
+    steps(4);
+    send(5, 1'b0, 6, 1, STATE_EXCITED);
+    steps(Arrival);
+    ask(2, 5, 6, 1);
+    step();
+    expect_answer(2, 1'b0, STATE_GROUND, "case 3 asked in the arrival cycle");
+    ask(2, 5, 6, 1);
+    step();
+    expect_answer(2, 1'b1, STATE_EXCITED, "case 3 second measure");
+
+    // Case 4: a result that arrived long before the branch asks
+    send(6, 1'b0, 6, 3, STATE_LEAKAGE);
+    steps(200);
+    ask(9, 6, 6, 3);
+    step();
+    expect_answer(9, 1'b1, STATE_LEAKAGE, "case 4 old result");
+
+    // Case 5: the first measure of source 5 has been overwritten by the second
+    ask(9, 5, 6, 0);
+    step();
+    expect_answer(9, 1'b0, STATE_GROUND, "case 5 overwritten");
+
+    // Case 6a: flush of a source with a table entry, a request in the flush cycle still sees it
+    send(8, 1'b0, 7, 4, STATE_EXCITED);
+    steps(Arrival + 2);
+    flush[8] = 1'b1;
+    ask(1, 8, 7, 4);
+    step();
+    expect_answer(1, 1'b1, STATE_EXCITED, "case 6 request in flush cycle");
+    ask(1, 8, 7, 4);
+    step();
+    expect_answer(1, 1'b0, STATE_GROUND, "case 6 entry cleared");
+
+    // Case 6b: a flush two cycles into the broadcast stops the result, its neighbour arrives
+    send(9, 1'b0, 7, 5, STATE_EXCITED);
+    send(10, 1'b0, 7, 5, STATE_EXCITED);
+    steps(2);
+    flush[9] = 1'b1;
+    step();
+    expect_own(9, 1'b0, "case 6 flushed result gone");
+    expect_own(10, 1'b1, "case 6 neighbour arrives");
+    steps(2);
+    ask(0, 9, 7, 5);
+    ask(15, 10, 7, 5);
+    step();
+    expect_answer(0, 1'b0, STATE_GROUND, "case 6 flushed result not in table");
+    expect_answer(15, 1'b1, STATE_EXCITED, "case 6 neighbour in table");
+
+    // Case 6c: a flush in the arrival cycle itself
+    send(9, 1'b0, 7, 6, STATE_EXCITED);
+    steps(Arrival);
+    flush[9] = 1'b1;
+    #0.05;
+    expect_own(9, 1'b0, "case 6 flush in arrival cycle");
+    step();
+    ask(0, 9, 7, 6);
+    step();
+    expect_answer(0, 1'b0, STATE_GROUND, "case 6 flush in arrival cycle leaves no entry");
+
+    // Case 7: a herald result reaches its engine only, the lane still sees the earlier entry
+    send(11, 1'b0, 8, 3, STATE_EXCITED);
+    steps(2);
+    send(11, 1'b1, 8, 3, STATE_GROUND);
+    steps(Arrival);
+    expect_own(11, 1'b1, "case 7 herald arrival");
+    step();
+    ask(3, 11, 8, 3);
+    ask(4, 11, 9, 3);
+    step();
+    expect_answer(3, 1'b1, STATE_EXCITED, "case 7 herald kept out of the table");
+    expect_answer(4, 1'b0, STATE_GROUND, "case 7 other shot misses");
+
+    // Case 8: all lanes read one source in the same cycle
+    for (int l = 0; l < NumQubits; l++) begin
+      ask(l, 11, 8, 3);
+    end
+    step();
+    for (int l = 0; l < NumQubits; l++) begin
+      expect_answer(l, 1'b1, STATE_EXCITED, $sformatf("case 8 lane %0d", l));
+    end
+    step();
+
+    // Random traffic against the model
+    for (int n = 0; n < RandomCycles; n++) begin
+      for (int q = 0; q < NumQubits; q++) begin
+        if ($urandom_range(0, 99) < 20) begin
+          send(q, $urandom_range(0, 3) == 0, $urandom_range(0, 1), $urandom_range(0, 2),
+               qstate_e'($urandom_range(0, 3)));
+        end
+        if ($urandom_range(0, 999) < 8) begin
+          flush[q] = 1'b1;
+        end
+        if ($urandom_range(0, 99) < 40) begin
+          ask(q, $urandom_range(0, NumQubits - 1), $urandom_range(0, 1), $urandom_range(0, 2));
+        end
+      end
+      step();
+    end
+    steps(Arrival + 2);
+
+    $display("feedback_tb: %0d checks, %0d errors (%0d in directed cases)", checks, errors,
+             directed_errors);
+    if (errors != 0) begin
+      $fatal(1, "feedback_tb FAILED");
+    end
+    $display("feedback_tb PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,739 @@
+// Sequencer lane of one qubit
+
+`include "aq_assert.svh"
+
+// A lane runs its qubit's program and acts each instruction in cycle T0 + timestamp, with the
+// resulting play, measure and capture requests registered onto its outputs one cycle later.
+// We never form T0 + timestamp. The lane counts the offset of the next cycle from T0 instead, so
+// the prepare and head stages learn a cycle ahead, from a 25-bit compare, whether their word is
+// due or late. Shots, barriers, conditional resets and taken jumps move T0 by reloading the count.
+
+module aq_seq_lane
+  import aq_pkg::*;
+#(
+    parameter int unsigned LANE  = 0,
+    parameter int unsigned DEPTH = INSTR_DEPTH
+) (
+    input  logic                           clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions disable on this reset
+    input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  time_t                          now_i,
+    input  logic                           shot_strobe_i,
+    input  shot_t                          shot_number_i,
+    // group commands and barrier
+    input  logic                           run_i,
+    input  logic                           stop_i,
+    input  logic                           halt_i,
+    input  logic                           restart_i,
+    input  logic                           release_i,
+    // feedback capture port
+    output logic                           capture_valid_o,
+    output capture_req_t                   capture_o,
+    input  logic                           capture_rsp_valid_i,
+    input  capture_rsp_t                   capture_rsp_i,
+    // engine
+    output logic                           meas_valid_o,
+    output meas_req_t                      meas_o,
+    input  logic                           meas_ready_i,
+    input  logic                           engine_busy_i,
+    output logic                           shot_start_o,
+    output shot_t                          shot_o,
+    output logic                           shot_end_o,
+    output cause_t                         cause_o,
+    // drive
+    output logic                           play_valid_o,
+    output drive_req_t                     play_o,
+    input  logic                           drive_busy_i,
+    // group controller
+    output logic                           arrive_o,
+    output logic                           halt_req_o,
+    output halt_cause_e                    halt_cause_o,
+    output pc_t                            halt_pc_o,
+    // status
+    output logic                           running_o,
+    output logic                           halted_o,
+    output logic                           idle_o,
+    output pc_t                            pc_o,
+    // host access to the instruction RAM, only while idle
+    input  logic                           host_req_i,
+    input  logic                           host_we_i,
+    input  pc_t                            host_addr_i,
+    input  logic         [INSTR_WIDTH-1:0] host_wdata_i,
+    output logic         [INSTR_WIDTH-1:0] host_rdata_o
+);
+
+  localparam int unsigned NumStates = 4;
+  localparam int unsigned CounterWidth = $clog2(NUM_LOOP_COUNTERS);
+  localparam int unsigned OffsetWidth = TIMESTAMP_WIDTH + 1;
+  localparam logic [PC_WIDTH:0] Depth = (PC_WIDTH + 1)'(DEPTH);
+
+  // Operand layouts, fields from bit 0 up and reserved bits above them
+  typedef struct packed {
+    logic      phase_reset;
+    pulse_id_t pulse;
+  } play_ops_t;
+
+  typedef struct packed {
+    meas_mode_e  mode;
+    window_len_t length;
+  } measure_ops_t;
+
+  typedef struct packed {
+    pc_t                         target;
+    logic [NumStates-1:0]        states;
+    logic [MEAS_INDEX_WIDTH-1:0] index;
+    qubit_id_t                   source;
+  } branch_ops_t;
+
+  typedef struct packed {
+    pc_t                         target;
+    logic [LOOP_COUNT_WIDTH-1:0] iterations;
+    logic [CounterWidth-1:0]     counter;
+  } count_ops_t;
+
+  // One instruction in the prepare or head stage
+  typedef struct packed {
+    instr_t      instr;
+    pc_t         pc;
+    halt_cause_e fault;
+    logic        holds;
+  } stage_t;
+
+  typedef logic [OffsetWidth-1:0] offset_t;
+
+  typedef enum logic [3:0] {
+    LANE_STOPPED,
+    LANE_RUN,
+    LANE_BARRIER,
+    LANE_RELEASE,
+    LANE_DRAIN,
+    LANE_SHOT_END,
+    LANE_STROBE,
+    LANE_HALTING,
+    LANE_HALTED
+  } lane_state_e;
+
+  // The stage timing below is built for these values
+  `AQ_STATIC_ASSERT(lane_in_range, LANE < MAX_QUBITS)
+  `AQ_STATIC_ASSERT(depth_fits_pc, DEPTH <= 2 ** PC_WIDTH)
+  `AQ_STATIC_ASSERT(issue_depth, LANE_ISSUE_DEPTH == 1)
+  `AQ_STATIC_ASSERT(refetch_gap, REFETCH_GAP == 6)
+  `AQ_STATIC_ASSERT(strobe_gap, STROBE_GAP == 2)
+  `AQ_STATIC_ASSERT(release_gap, RELEASE_GAP == 2)
+  `AQ_STATIC_ASSERT(branch_layout, $bits(branch_ops_t) == OPERAND_WIDTH)
+  `AQ_STATIC_ASSERT(count_layout, $bits(count_ops_t) == OPERAND_WIDTH)
+  `AQ_STATIC_ASSERT(state_set_width, NumStates == 2 ** $bits(qstate_e))
+
+  localparam int unsigned PlayBits = $bits(play_ops_t);
+  localparam int unsigned MeasureBits = $bits(measure_ops_t);
+  localparam int unsigned TargetLsb = OPERAND_WIDTH - PC_WIDTH;
+
+  // Illegal instruction checks
+  function automatic halt_cause_e check(logic [OPCODE_WIDTH-1:0] opcode,
+                                        logic [OPERAND_WIDTH-1:0] operands);
+    window_len_t length;
+    logic [LOOP_COUNT_WIDTH-1:0] iterations;
+    logic [PC_WIDTH:0] target;
+    halt_cause_e cause;
+    length = operands[WINDOW_LEN_WIDTH-1:0];
+    iterations = operands[CounterWidth+:LOOP_COUNT_WIDTH];
+    target = {1'b0, operands[OPERAND_WIDTH-1:TargetLsb]};
+    cause = HALT_NONE;
+    case (opcode)
+      OP_WAIT: begin
+        if (operands[OPERAND_WIDTH-1:1] != '0) begin
+          cause = HALT_RESERVED;
+        end
+      end
+      OP_PLAY: begin
+        if (operands[OPERAND_WIDTH-1:PlayBits] != '0) begin
+          cause = HALT_RESERVED;
+        end
+      end
+      OP_MEASURE: begin
+        if (operands[OPERAND_WIDTH-1:MeasureBits] != '0) begin
+          cause = HALT_RESERVED;
+        end else if (length < window_len_t'(MIN_WINDOW) || length > window_len_t'(MAX_WINDOW)) begin
+          cause = HALT_WINDOW;
+        end
+      end
+      OP_BRANCH: begin
+        if (target >= Depth) begin
+          cause = HALT_TARGET;
+        end
+      end
+      OP_COUNT: begin
+        if (iterations == '0) begin
+          cause = HALT_RESERVED;
+        end else if (target >= Depth) begin
+          cause = HALT_TARGET;
+        end
+      end
+      OP_BARRIER: begin
+        if (operands != '0) begin
+          cause = HALT_RESERVED;
+        end
+      end
+      default: cause = HALT_OPCODE;
+    endcase
+    return cause;
+  endfunction
+
+  // Offsets stop at 2^24, past every timestamp
+  function automatic offset_t advance(offset_t offset);
+    return offset[OffsetWidth-1] ? offset : offset + 1'b1;
+  endfunction
+
+  lane_state_e state_q;
+  lane_state_e state_d;
+
+  // Time since T0
+  offset_t next_offset_q;
+  offset_t held_offset_q;
+  logic retime;
+
+  // Fetch
+  logic pipe_active;
+  logic fetch_busy;
+  logic fetch_read;
+  logic [PC_WIDTH:0] fetch_seek_pc;
+  logic queue_valid;
+  instr_t queue_instr;
+  pc_t queue_pc;
+  logic queue_runoff;
+  logic queue_target;
+  stage_t queue_stage;
+
+  // Prepare stage
+  logic prep_valid_q;
+  stage_t prep_q;
+  logic prep_load;
+  logic prep_due;
+  logic prep_late;
+
+  // Head stage
+  logic head_valid_q;
+  stage_t head_q;
+  logic head_due_q;
+  logic head_late_q;
+  logic head_due;
+  logic head_late;
+  logic head_load;
+  logic head_ready;
+  logic head_act;
+  logic head_fault;
+  logic head_legal;
+  play_ops_t head_play;
+  measure_ops_t head_measure;
+  branch_ops_t head_branch;
+  count_ops_t head_count;
+  logic act_wait;
+  logic act_play;
+  logic act_measure;
+  logic act_branch;
+  logic act_count;
+  logic meas_free;
+
+  // Loops and jumps
+  logic [NUM_LOOP_COUNTERS-1:0][LOOP_COUNT_WIDTH-1:0] loops_q;
+  logic [LOOP_COUNT_WIDTH-1:0] loop_next;
+  logic loop_again;
+  logic [1:0] jump_age_q;
+  logic jump_branch_q;
+  pc_t jump_target_q;
+  timestamp_t jump_ts_q;
+  logic [NumStates-1:0] jump_states_q;
+  logic jump_resolve;
+  logic branch_hit;
+  logic branch_taken;
+  logic redirect;
+
+  // Shots
+  logic held_valid_q;
+  shot_t held_shot_q;
+  logic lost_q;
+  logic strobe_seen;
+  logic strobe_hold;
+  logic strobe_lost;
+  logic take;
+  shot_t take_shot;
+  shot_t shot_q;
+  logic [MEAS_INDEX_WIDTH-1:0] meas_index_q;
+
+  // Control
+  logic stop_pending_q;
+  logic stop_request;
+  logic wait_stop_q;
+  pc_t wait_pc_q;
+  logic drain_armed_q;
+  logic drain_done;
+  logic release_take;
+  logic clear;
+  logic start;
+  logic resume;
+  logic stop_now;
+  logic pipe_flush;
+  pc_t pc_q;
+
+  // Registered outputs
+  logic play_valid_q;
+  drive_req_t play_q;
+  logic meas_valid_q;
+  logic meas_first_q;
+  meas_req_t meas_q;
+  logic capture_valid_q;
+  capture_req_t capture_q;
+  logic halt_req_q;
+  halt_cause_e halt_cause_q;
+  pc_t halt_pc_q;
+  cause_t cause_q;
+
+  // Commands
+  assign clear = halt_i || restart_i;
+  assign start = state_q == LANE_STOPPED && run_i && !clear;
+  assign resume = state_q == LANE_STROBE && host_req_i && host_we_i;
+  assign stop_request = stop_pending_q || stop_i;
+  assign stop_now = (state_q == LANE_SHOT_END && (wait_stop_q || stop_request))
+      || (state_q == LANE_STROBE && stop_request);
+  assign pipe_flush = clear || start || resume || stop_now || redirect;
+  assign pipe_active = state_q inside {LANE_RUN, LANE_BARRIER, LANE_RELEASE, LANE_DRAIN,
+                                       LANE_SHOT_END, LANE_STROBE};
+
+  // Fetch
+  // A host write while we wait for a strobe may change the words we hold, so we fetch them again.
+  assign fetch_seek_pc = start ? '0 : (PC_WIDTH + 1)'(wait_pc_q) + 1'b1;
+
+  aq_seq_fetch #(
+      .DEPTH(DEPTH)
+  ) u_fetch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (pipe_active),
+      .flush_i     (pipe_flush),
+      .seek_i      (start || resume),
+      .seek_pc_i   (fetch_seek_pc),
+      .jump_i      (redirect),
+      .jump_pc_i   (jump_target_q),
+      .pop_i       (prep_load),
+      .busy_o      (fetch_busy),
+      .read_o      (fetch_read),
+      .valid_o     (queue_valid),
+      .instr_o     (queue_instr),
+      .pc_o        (queue_pc),
+      .runoff_o    (queue_runoff),
+      .target_o    (queue_target),
+      .host_req_i  (host_req_i),
+      .host_we_i   (host_we_i),
+      .host_addr_i (host_addr_i),
+      .host_wdata_i(host_wdata_i),
+      .host_rdata_o(host_rdata_o)
+  );
+
+  // Decode of the queued word
+  always_comb begin
+    queue_stage.instr = queue_instr;
+    queue_stage.pc = queue_pc;
+    queue_stage.fault = queue_runoff ? HALT_RUNOFF :
+        check(queue_instr.opcode, queue_instr.operands);
+    queue_stage.holds = queue_stage.fault != HALT_NONE
+        || queue_instr.opcode == OP_WAIT
+        || queue_instr.opcode == OP_BARRIER
+        || (queue_instr.opcode == OP_MEASURE && queue_instr.operands[WINDOW_LEN_WIDTH] == MEAS_RESET);
+  end
+
+  // Offset of the next cycle from T0
+  // A run, strobe or release in cycle c sets T0 = c, so the next cycle is at offset 2, and a held
+  // strobe keeps its own count from the cycle it came. A jump target that is not later than its
+  // jump reloads the count as it leaves the queue, which is REFETCH_GAP - 2 cycles after the jump,
+  // so the target's own timestamp falls exactly REFETCH_GAP after the jump.
+  assign retime = queue_target && queue_instr.timestamp <= jump_ts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_offset_q <= '0;
+      held_offset_q <= '0;
+    end else begin
+      if (take && held_valid_q) begin
+        next_offset_q <= held_offset_q;
+      end else if (start || take || release_take) begin
+        next_offset_q <= offset_t'(2);
+      end else if (prep_load && retime) begin
+        next_offset_q <= offset_t'(queue_instr.timestamp);
+      end else begin
+        next_offset_q <= advance(next_offset_q);
+      end
+      held_offset_q <= strobe_hold ? offset_t'(3) : advance(held_offset_q);
+    end
+  end
+
+  // Prepare stage
+  assign prep_load = queue_valid && pipe_active && !pipe_flush && (!prep_valid_q || head_load);
+  assign prep_due = prep_q.fault == HALT_RUNOFF || next_offset_q >= offset_t'(prep_q.instr.timestamp);
+  assign prep_late = next_offset_q > offset_t'(prep_q.instr.timestamp);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_valid_q <= 1'b0;
+    end else if (pipe_flush) begin
+      prep_valid_q <= 1'b0;
+    end else if (prep_load) begin
+      prep_valid_q <= 1'b1;
+    end else if (head_load) begin
+      prep_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prep_load) begin
+      prep_q <= queue_stage;
+    end
+  end
+
+  // Head stage
+  // T0 only moves while both stages are empty or the lane waits, when nothing enters the head,
+  // so a due flag computed here stays right for the cycle it is used in.
+  assign head_load = prep_valid_q && state_q == LANE_RUN && !pipe_flush
+      && (!head_valid_q || (head_act && !head_q.holds));
+  assign head_due = head_q.fault == HALT_RUNOFF || next_offset_q >= offset_t'(head_q.instr.timestamp);
+  assign head_late = next_offset_q > offset_t'(head_q.instr.timestamp);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_due_q   <= 1'b0;
+      head_late_q  <= 1'b0;
+    end else begin
+      if (pipe_flush) begin
+        head_valid_q <= 1'b0;
+      end else if (head_load) begin
+        head_valid_q <= 1'b1;
+      end else if (head_act) begin
+        head_valid_q <= 1'b0;
+      end
+      if (head_load) begin
+        head_due_q  <= prep_due;
+        head_late_q <= prep_late;
+      end else begin
+        head_due_q  <= head_valid_q && head_due;
+        head_late_q <= head_valid_q && head_late;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= prep_q;
+    end
+  end
+
+  // Act
+  assign head_play = head_q.instr.operands[PlayBits-1:0];
+  assign head_measure = head_q.instr.operands[MeasureBits-1:0];
+  assign head_branch = head_q.instr.operands;
+  assign head_count = head_q.instr.operands;
+
+  assign meas_free = !meas_valid_q || meas_ready_i;
+  assign head_ready = head_valid_q && head_due_q && state_q == LANE_RUN && jump_age_q == '0;
+  assign head_act = head_ready
+      && (head_q.fault != HALT_NONE || head_q.instr.opcode != OP_MEASURE || meas_free);
+  assign head_fault = head_act && head_q.fault != HALT_NONE;
+  assign head_legal = head_act && head_q.fault == HALT_NONE;
+
+  assign act_wait = head_legal && head_q.instr.opcode == OP_WAIT;
+  assign act_play = head_legal && head_q.instr.opcode == OP_PLAY;
+  assign act_measure = head_legal && head_q.instr.opcode == OP_MEASURE;
+  assign act_branch = head_legal && head_q.instr.opcode == OP_BRANCH;
+  assign act_count = head_legal && head_q.instr.opcode == OP_COUNT;
+
+  // Loop counters and measure index
+  assign loop_next = loops_q[head_count.counter] + 1'b1;
+  assign loop_again = loop_next < head_count.iterations;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loops_q <= '0;
+      meas_index_q <= '0;
+    end else if (clear || start || take) begin
+      loops_q <= '0;
+      meas_index_q <= '0;
+    end else begin
+      if (act_count) begin
+        loops_q[head_count.counter] <= loop_again ? loop_next : '0;
+      end
+      if (act_measure && meas_index_q != '1) begin
+        meas_index_q <= meas_index_q + 1'b1;
+      end
+    end
+  end
+
+  // Jumps
+  // A jump resolves two cycles after it acts, when a branch has its answer, and a count waits
+  // as long so that every taken jump reaches its target exactly REFETCH_GAP after acting.
+  assign jump_resolve = jump_age_q == 2'd2;
+  assign branch_hit = capture_rsp_valid_i && capture_rsp_i.hit;
+  assign branch_taken = branch_hit && jump_states_q[capture_rsp_i.state];
+  assign redirect = jump_resolve && !clear && (!jump_branch_q || branch_taken);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jump_age_q <= '0;
+      jump_branch_q <= 1'b0;
+    end else if (clear) begin
+      jump_age_q <= '0;
+    end else if (act_branch || (act_count && loop_again)) begin
+      jump_age_q <= 2'd1;
+      jump_branch_q <= act_branch;
+    end else if (jump_age_q != '0) begin
+      jump_age_q <= jump_resolve ? 2'd0 : jump_age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (act_branch || act_count) begin
+      jump_target_q <= act_branch ? head_branch.target : head_count.target;
+      jump_ts_q <= head_q.instr.timestamp;
+      jump_states_q <= head_branch.states;
+    end
+  end
+
+  // Strobes
+  assign strobe_seen = shot_strobe_i && !(state_q inside {LANE_STOPPED, LANE_HALTED});
+  assign take = state_q == LANE_STROBE && !stop_request && !clear && (held_valid_q || shot_strobe_i);
+  assign take_shot = held_valid_q ? held_shot_q : shot_number_i;
+  assign strobe_hold = strobe_seen && (take ? held_valid_q : !held_valid_q);
+  assign strobe_lost = strobe_seen && !take && held_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      lost_q <= 1'b0;
+    end else if (clear || stop_now || state_q == LANE_STOPPED) begin
+      held_valid_q <= 1'b0;
+      lost_q <= 1'b0;
+    end else begin
+      held_valid_q <= strobe_hold || (held_valid_q && !take);
+      lost_q <= strobe_lost || (lost_q && !take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (strobe_hold) begin
+      held_shot_q <= shot_number_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shot_q <= '0;
+    end else if (restart_i || start) begin
+      shot_q <= '0;
+    end else if (take) begin
+      shot_q <= take_shot;
+    end
+  end
+
+  // Waits and stops
+  assign release_take = release_i && !clear
+      && (state_q == LANE_BARRIER || (state_q == LANE_RELEASE && !meas_valid_q));
+  assign drain_done = state_q == LANE_DRAIN && drain_armed_q
+      && !engine_busy_i && !drive_busy_i && !meas_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_pending_q <= 1'b0;
+      wait_stop_q <= 1'b0;
+      wait_pc_q <= '0;
+      drain_armed_q <= 1'b0;
+    end else begin
+      if (clear || stop_now || state_q inside {LANE_STOPPED, LANE_HALTED}) begin
+        stop_pending_q <= 1'b0;
+      end else if (stop_i) begin
+        stop_pending_q <= 1'b1;
+      end
+      if (act_wait) begin
+        wait_stop_q <= head_q.instr.operands[0];
+        wait_pc_q   <= head_q.pc;
+      end
+      drain_armed_q <= state_q == LANE_DRAIN;
+    end
+  end
+
+  // Lane state
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      LANE_STOPPED: begin
+        if (run_i) begin
+          state_d = LANE_RUN;
+        end
+      end
+      LANE_RUN: begin
+        if (head_fault) begin
+          state_d = LANE_HALTING;
+        end else if (act_wait) begin
+          state_d = LANE_DRAIN;
+        end else if (head_legal && head_q.holds) begin
+          state_d = head_q.instr.opcode == OP_BARRIER ? LANE_BARRIER : LANE_RELEASE;
+        end
+      end
+      LANE_BARRIER, LANE_RELEASE: begin
+        if (release_take) begin
+          state_d = LANE_RUN;
+        end
+      end
+      LANE_DRAIN: begin
+        if (drain_done) begin
+          state_d = LANE_SHOT_END;
+        end
+      end
+      LANE_SHOT_END: begin
+        state_d = stop_now ? LANE_STOPPED : LANE_STROBE;
+      end
+      LANE_STROBE: begin
+        if (stop_now) begin
+          state_d = LANE_STOPPED;
+        end else if (take) begin
+          state_d = LANE_RUN;
+        end
+      end
+      LANE_HALTING, LANE_HALTED: begin
+      end
+      default: state_d = LANE_STOPPED;
+    endcase
+    if (restart_i) begin
+      state_d = LANE_STOPPED;
+    end
+    if (halt_i) begin
+      state_d = LANE_HALTED;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= LANE_STOPPED;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Requests
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      play_valid_q <= 1'b0;
+      meas_valid_q <= 1'b0;
+      meas_first_q <= 1'b0;
+      capture_valid_q <= 1'b0;
+      halt_req_q <= 1'b0;
+      halt_cause_q <= HALT_NONE;
+      halt_pc_q <= '0;
+      cause_q <= '0;
+      pc_q <= '0;
+    end else begin
+      play_valid_q <= act_play && !clear;
+      capture_valid_q <= act_branch && !clear;
+      halt_req_q <= head_fault && !clear;
+      meas_first_q <= act_measure && !clear;
+      if (clear) begin
+        meas_valid_q <= 1'b0;
+      end else if (act_measure) begin
+        meas_valid_q <= 1'b1;
+      end else if (meas_ready_i) begin
+        meas_valid_q <= 1'b0;
+      end
+      if (head_fault) begin
+        halt_cause_q <= head_q.fault;
+        halt_pc_q <= head_q.pc;
+      end
+
+      cause_q <= '0;
+      cause_q.late <= !clear
+          && ((head_legal && head_late_q && head_q.instr.opcode != OP_WAIT)
+              || (meas_valid_q && meas_first_q && !meas_ready_i)
+              || (take && lost_q));
+      cause_q.timeout <= !clear && jump_resolve && jump_branch_q && !branch_hit;
+
+      if (restart_i || start) begin
+        pc_q <= '0;
+      end else if (head_act) begin
+        pc_q <= head_q.pc;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (act_play) begin
+      play_q <= '{pulse: head_play.pulse, phase_reset: head_play.phase_reset};
+    end
+    if (act_measure) begin
+      meas_q <= '{length: head_measure.length, mode: head_measure.mode, index: meas_index_q};
+    end
+    if (act_branch) begin
+      capture_q <= '{
+          source: head_branch.source,
+          shot: shot_q[SHOT_TAG_WIDTH-1:0],
+          index: head_branch.index
+      };
+    end
+  end
+
+  // Outputs
+  assign play_valid_o = play_valid_q;
+  assign play_o = play_q;
+  assign meas_valid_o = meas_valid_q;
+  assign meas_o = meas_q;
+  assign capture_valid_o = capture_valid_q;
+  assign capture_o = capture_q;
+  assign halt_req_o = halt_req_q;
+  assign halt_cause_o = halt_cause_q;
+  assign halt_pc_o = halt_pc_q;
+  assign cause_o = cause_q;
+
+  assign shot_start_o = take;
+  assign shot_o = take ? take_shot : shot_q;
+  assign shot_end_o = state_q == LANE_SHOT_END;
+
+  // At the barrier of a conditional reset the engine arrives for the member, once the reset is done
+  assign arrive_o = state_q inside {LANE_STOPPED, LANE_HALTED, LANE_BARRIER};
+  assign running_o = !(state_q inside {LANE_STOPPED, LANE_HALTED});
+  assign halted_o = state_q == LANE_HALTED;
+  assign idle_o = !engine_busy_i && !drive_busy_i
+      && (state_q inside {LANE_STOPPED, LANE_HALTED} || (state_q == LANE_STROBE && !fetch_busy));
+  assign pc_o = pc_q;
+
+  // Checks
+  // The offsets count cycles, which holds only while now_i steps by one every cycle
+  `AQ_ASSERT(now_steps, now_i != '0 |-> now_i == $past(now_i) + 1'b1, clk_i, rst_ni)
+  `AQ_ASSERT(target_on_time, prep_load && queue_target |-> $past(redirect, 2), clk_i, rst_ni)
+  `AQ_ASSERT(host_only_when_idle, host_req_i |-> !fetch_read, clk_i, rst_ni)
+  `AQ_ASSERT(meas_held, meas_valid_o && !meas_ready_i && !clear |=> meas_valid_o && $stable(meas_o),
+             clk_i, rst_ni)
+  `AQ_ASSERT(capture_answered,
+             capture_valid_o && !clear |=> capture_rsp_valid_i || halt_i || restart_i, clk_i,
+             rst_ni)
+  `AQ_ASSERT(capture_asked, capture_rsp_valid_i |-> $past(capture_valid_o), clk_i, rst_ni)
+  `AQ_ASSERT(halt_req_single, halt_req_o |=> !halt_req_o, clk_i, rst_ni)
+  `AQ_ASSERT(shot_edges_apart, !(shot_start_o && shot_end_o), clk_i, rst_ni)
+  `AQ_ASSERT(
+      quiet_when_halted,
+      halted_o |-> !play_valid_o && !meas_valid_o && !capture_valid_o && !halt_req_o && cause_o == '0,
+      clk_i, rst_ni)
+  `AQ_ASSERT(head_waits_in_run, head_valid_q |-> state_q inside {LANE_RUN, LANE_HALTING}, clk_i,
+             rst_ni)
+  `AQ_ASSERT(one_output_per_act, $onehot0({play_valid_o, meas_first_q, capture_valid_o, halt_req_o
+                                            }), clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(outputs_known, {play_valid_o, meas_valid_o, capture_valid_o, halt_req_o,
+                                   cause_o, shot_start_o, shot_end_o, arrive_o, idle_o}, clk_i,
+                   rst_ni)
+
+  `AQ_COVER(acted_late, cause_o.late, clk_i, rst_ni)
+  `AQ_COVER(branch_timeout, cause_o.timeout, clk_i, rst_ni)
+  `AQ_COVER(strobe_dropped, strobe_lost, clk_i, rst_ni)
+  `AQ_COVER(held_strobe_taken, take && held_valid_q, clk_i, rst_ni)
+  `AQ_COVER(jump_moves_t0, prep_load && retime, clk_i, rst_ni)
+  `AQ_COVER(jump_keeps_t0, prep_load && queue_target && !retime, clk_i, rst_ni)
+  `AQ_COVER(ran_off, head_fault && head_q.fault == HALT_RUNOFF, clk_i, rst_ni)
+  `AQ_COVER(meas_refused, meas_valid_o && !meas_ready_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,1 @@
+dv/unit/accuracy/accuracy_tb.sv

@@ -1,0 +1,1 @@
+dv/unit/nco/nco_tb.sv

@@ -1,0 +1,1 @@
+dv/unit/lane/lane_tb.sv

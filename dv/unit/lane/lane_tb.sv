@@ -1,0 +1,1109 @@
+// Unit testbench of the sequencer lane issue timing and of the timebase
+
+module lane_tb;
+  import aq_pkg::*;
+
+  parameter int unsigned DEPTH = INSTR_DEPTH;
+
+  // Lane timing rules, in cycles
+  localparam longint Issue = longint'(LANE_ISSUE_DEPTH);
+  localparam longint RunGap = 5;
+  localparam longint FallGap = 3;
+  localparam longint DrainGap = 2;
+  localparam longint StrobeGap = longint'(STROBE_GAP);
+  localparam longint ReleaseGap = longint'(RELEASE_GAP);
+  localparam longint RefetchGap = longint'(REFETCH_GAP);
+  localparam longint TriggerLatency = longint'(TRIG_CAPTURE_LATENCY);
+  localparam longint HaltDelay = 1;
+  localparam longint CycleLimit = 300000;
+
+  typedef enum int {
+    EV_PLAY,
+    EV_MEAS,
+    EV_CAPTURE,
+    EV_HALT,
+    EV_LATE,
+    EV_TIMEOUT,
+    EV_START,
+    EV_END,
+    EV_TB_STROBE
+  } event_kind_e;
+
+  typedef enum int {
+    LV_RUNNING,
+    LV_HALTED,
+    LV_ARRIVE,
+    LV_IDLE,
+    LV_PC,
+    LV_TB_RUNNING,
+    LV_TB_DONE
+  } level_kind_e;
+
+  typedef struct {
+    event_kind_e kind;
+    longint cycle;
+    longint data;
+  } event_t;
+
+  typedef struct {
+    level_kind_e kind;
+    longint cycle;
+    longint value;
+  } level_t;
+
+  // Clock, reset and the cycle count that drives now_i
+  logic   clk;
+  /* verilator lint_off SYNCASYNCNET */  // the design's assertions disable on this reset
+  logic   rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  // Lane ports
+  logic shot_strobe;
+  shot_t shot_number;
+  logic run;
+  logic stop;
+  logic halt;
+  logic restart;
+  logic release_cmd;
+  logic capture_valid;
+  capture_req_t capture;
+  logic capture_rsp_valid;
+  capture_rsp_t capture_rsp;
+  logic meas_valid;
+  meas_req_t meas;
+  logic meas_ready;
+  logic engine_busy;
+  logic shot_start;
+  shot_t shot;
+  logic shot_end;
+  cause_t cause;
+  logic play_valid;
+  drive_req_t play;
+  logic drive_busy;
+  logic arrive;
+  logic halt_req;
+  halt_cause_e halt_cause;
+  pc_t halt_pc;
+  logic running;
+  logic halted;
+  logic idle;
+  pc_t pc;
+  logic host_req = 1'b0;
+  logic host_we = 1'b0;
+  pc_t host_addr = '0;
+  instr_t host_wdata = '0;
+  logic [INSTR_WIDTH-1:0] host_rdata;
+
+  aq_seq_lane #(
+      .LANE (0),
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .now_i              (time_t'(cycle)),
+      .shot_strobe_i      (shot_strobe),
+      .shot_number_i      (shot_number),
+      .run_i              (run),
+      .stop_i             (stop),
+      .halt_i             (halt),
+      .restart_i          (restart),
+      .release_i          (release_cmd),
+      .capture_valid_o    (capture_valid),
+      .capture_o          (capture),
+      .capture_rsp_valid_i(capture_rsp_valid),
+      .capture_rsp_i      (capture_rsp),
+      .meas_valid_o       (meas_valid),
+      .meas_o             (meas),
+      .meas_ready_i       (meas_ready),
+      .engine_busy_i      (engine_busy),
+      .shot_start_o       (shot_start),
+      .shot_o             (shot),
+      .shot_end_o         (shot_end),
+      .cause_o            (cause),
+      .play_valid_o       (play_valid),
+      .play_o             (play),
+      .drive_busy_i       (drive_busy),
+      .arrive_o           (arrive),
+      .halt_req_o         (halt_req),
+      .halt_cause_o       (halt_cause),
+      .halt_pc_o          (halt_pc),
+      .running_o          (running),
+      .halted_o           (halted),
+      .idle_o             (idle),
+      .pc_o               (pc),
+      .host_req_i         (host_req),
+      .host_we_i          (host_we),
+      .host_addr_i        (host_addr),
+      .host_wdata_i       (host_wdata),
+      .host_rdata_o       (host_rdata)
+  );
+
+  // Timebase ports
+  timebase_cfg_t tb_cfg = '0;
+  timebase_cmd_t tb_cmd;
+  logic tb_trig;
+  time_t tb_now;
+  logic tb_strobe;
+  shot_t tb_number;
+  logic tb_running;
+  logic tb_done;
+
+  aq_timebase u_timebase (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (tb_cfg),
+      .cmd_i        (tb_cmd),
+      .trig_i       (tb_trig),
+      .now_o        (tb_now),
+      .shot_strobe_o(tb_strobe),
+      .shot_number_o(tb_number),
+      .running_o    (tb_running),
+      .done_o       (tb_done)
+  );
+
+  // Stimulus plans, keyed by cycle
+  shot_t plan_strobe[longint];
+  bit plan_run[longint];
+  bit plan_stop[longint];
+  bit plan_halt[longint];
+  bit plan_restart[longint];
+  bit plan_release[longint];
+  bit plan_refuse[longint];
+  bit plan_engine_busy[longint];
+  bit plan_drive_busy[longint];
+  capture_rsp_t plan_rsp[longint];
+  bit plan_tb_start[longint];
+  bit plan_tb_stop[longint];
+  bit plan_tb_soft[longint];
+  bit plan_trig[longint];
+
+  // A burst of timebase strobes numbered from 0, one per cycle, checked without the scoreboard
+  longint burst_first = -1;
+  longint burst_last = -1;
+  longint burst_seen;
+
+  // Scripted answers of the feedback network, one per capture request
+  capture_rsp_t rsp_script[$];
+
+  // Expectations
+  event_t expected[$];
+  level_t levels[$];
+  int errors = 0;
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("lane_tb: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void expect_event(event_kind_e kind, longint at, longint data);
+    expected.push_back('{kind: kind, cycle: at, data: data});
+  endfunction
+
+  function automatic void expect_level(level_kind_e kind, longint at, longint value);
+    levels.push_back('{kind: kind, cycle: at, value: value});
+  endfunction
+
+  function automatic void observe(event_kind_e kind, longint data);
+    foreach (expected[i]) begin
+      if (expected[i].kind == kind && expected[i].cycle == cycle && expected[i].data == data) begin
+        expected.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("unexpected %s data 0x%0h", kind.name(), data));
+  endfunction
+
+  // The feedback network answers in the next cycle, and the group controller halts in the next cycle
+  function automatic void answer_capture();
+    plan_rsp[cycle+1] = rsp_script.size() != 0 ? rsp_script.pop_front() : '0;
+  endfunction
+
+  function automatic void answer_halt();
+    plan_halt[cycle+HaltDelay] = 1'b1;
+  endfunction
+
+  function automatic longint level_of(level_kind_e kind);
+    case (kind)
+      LV_RUNNING: return longint'(running);
+      LV_HALTED: return longint'(halted);
+      LV_ARRIVE: return longint'(arrive);
+      LV_IDLE: return longint'(idle);
+      LV_PC: return longint'(pc);
+      LV_TB_RUNNING: return longint'(tb_running);
+      LV_TB_DONE: return longint'(tb_done);
+      default: return -1;
+    endcase
+  endfunction
+
+  // Drivers, changed between clock edges
+  always @(negedge clk) begin
+    shot_strobe <= plan_strobe.exists(cycle);
+    shot_number <= plan_strobe.exists(cycle) ? plan_strobe[cycle] : '0;
+    run <= plan_run.exists(cycle);
+    stop <= plan_stop.exists(cycle);
+    halt <= plan_halt.exists(cycle);
+    restart <= plan_restart.exists(cycle);
+    release_cmd <= plan_release.exists(cycle);
+    meas_ready <= !plan_refuse.exists(cycle);
+    engine_busy <= plan_engine_busy.exists(cycle);
+    drive_busy <= plan_drive_busy.exists(cycle);
+    capture_rsp_valid <= plan_rsp.exists(cycle);
+    capture_rsp <= plan_rsp.exists(cycle) ? plan_rsp[cycle] : '0;
+    tb_cmd <= '{
+        start: plan_tb_start.exists(cycle),
+        stop: plan_tb_stop.exists(cycle),
+        soft_shot: plan_tb_soft.exists(cycle)
+    };
+    tb_trig <= plan_trig.exists(cycle);
+  end
+
+  // Monitor, responders and level checks
+  logic meas_waiting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_waiting <= 1'b0;
+      burst_seen   <= 0;
+    end else begin
+      if (play_valid) begin
+        observe(EV_PLAY, longint'(play));
+      end
+      if (meas_valid && !meas_waiting) begin
+        observe(EV_MEAS, longint'(meas));
+      end
+      meas_waiting <= meas_valid && !meas_ready;
+      if (capture_valid) begin
+        observe(EV_CAPTURE, longint'(capture));
+        answer_capture();
+      end
+      if (halt_req) begin
+        observe(EV_HALT, longint'({halt_cause, halt_pc}));
+        answer_halt();
+      end
+      if (cause.late) begin
+        observe(EV_LATE, 0);
+      end
+      if (cause.timeout) begin
+        observe(EV_TIMEOUT, 0);
+      end
+      if (cause.halt || cause.drive || cause.state || cause.adc) begin
+        fail("lane raised a cause it does not own");
+      end
+      if (shot_start) begin
+        observe(EV_START, longint'(shot));
+      end
+      if (shot_end) begin
+        observe(EV_END, 0);
+      end
+      if (tb_strobe && cycle >= burst_first && cycle <= burst_last) begin
+        if (longint'(tb_number) != cycle - burst_first) begin
+          fail($sformatf("burst strobe number %0d", tb_number));
+        end
+        burst_seen <= burst_seen + 1;
+      end else if (tb_strobe) begin
+        observe(EV_TB_STROBE, longint'(tb_number));
+      end
+      if (tb_now != time_t'(cycle)) begin
+        fail($sformatf("timebase now %0d", tb_now));
+      end
+      for (int i = levels.size() - 1; i >= 0; i--) begin
+        if (levels[i].cycle == cycle) begin
+          if (level_of(levels[i].kind) != levels[i].value) begin
+            fail($sformatf(
+                 "%s is %0d, expected %0d",
+                 levels[i].kind.name(),
+                 level_of(
+                     levels[i].kind
+                 ),
+                 levels[i].value
+                 ));
+          end
+          levels.delete(i);
+        end
+      end
+      if (host_req && !idle) begin
+        fail("host access while the lane is not idle");
+      end
+      if (cycle > CycleLimit) begin
+        fail("watchdog: cycle limit reached");
+        $finish;
+      end
+    end
+  end
+
+  // Instruction encoding
+  function automatic void check_field(string name, longint value, int width);
+    if (value < 0 || value >= (longint'(1) << width)) begin
+      fail($sformatf("%s %0d does not fit %0d bits", name, value, width));
+    end
+  endfunction
+
+  function automatic instr_t encode(logic [OPCODE_WIDTH-1:0] opcode, longint ts,
+                                    logic [OPERAND_WIDTH-1:0] operands);
+    check_field("timestamp", ts, TIMESTAMP_WIDTH);
+    return '{opcode: opcode, timestamp: timestamp_t'(ts), operands: operands};
+  endfunction
+
+  function automatic instr_t op_wait(longint ts, bit stop_run);
+    return encode(OP_WAIT, ts, OPERAND_WIDTH'(stop_run));
+  endfunction
+
+  function automatic instr_t op_play(longint ts, pulse_id_t pulse, bit phase_reset = 1'b0);
+    return encode(OP_PLAY, ts, OPERAND_WIDTH'({phase_reset, pulse}));
+  endfunction
+
+  function automatic instr_t op_measure(longint ts, int length, meas_mode_e mode = MEAS_PLAIN);
+    check_field("length", longint'(length), WINDOW_LEN_WIDTH);
+    return encode(OP_MEASURE, ts, OPERAND_WIDTH'({mode, window_len_t'(length)}));
+  endfunction
+
+  function automatic instr_t op_branch(longint ts, int source, int index, logic [3:0] states,
+                                       int target);
+    check_field("source", longint'(source), QUBIT_ID_WIDTH);
+    check_field("index", longint'(index), MEAS_INDEX_WIDTH);
+    check_field("target", longint'(target), PC_WIDTH);
+    return encode(OP_BRANCH, ts, {pc_t'(target), states, 4'(index), qubit_id_t'(source)});
+  endfunction
+
+  function automatic instr_t op_count(longint ts, int counter, int iterations, int target);
+    check_field("counter", longint'(counter), 2);
+    check_field("iterations", longint'(iterations), LOOP_COUNT_WIDTH);
+    check_field("target", longint'(target), PC_WIDTH);
+    return encode(OP_COUNT, ts, {pc_t'(target), 10'(iterations), 2'(counter)});
+  endfunction
+
+  function automatic instr_t op_barrier(longint ts);
+    return encode(OP_BARRIER, ts, '0);
+  endfunction
+
+  // Expected payloads
+  function automatic longint play_data(pulse_id_t pulse, bit phase_reset = 1'b0);
+    drive_req_t request;
+    request = '{pulse: pulse, phase_reset: phase_reset};
+    return longint'(request);
+  endfunction
+
+  function automatic longint meas_data(int length, meas_mode_e mode, int index);
+    meas_req_t request;
+    check_field("length", longint'(length), WINDOW_LEN_WIDTH);
+    check_field("index", longint'(index), MEAS_INDEX_WIDTH);
+    request = '{length: window_len_t'(length), mode: mode, index: MEAS_INDEX_WIDTH'(index)};
+    return longint'(request);
+  endfunction
+
+  function automatic longint capture_data(int source, logic [SHOT_TAG_WIDTH-1:0] number, int index);
+    capture_req_t request;
+    check_field("source", longint'(source), QUBIT_ID_WIDTH);
+    check_field("index", longint'(index), MEAS_INDEX_WIDTH);
+    request = '{source: qubit_id_t'(source), shot: number, index: MEAS_INDEX_WIDTH'(index)};
+    return longint'(request);
+  endfunction
+
+  function automatic longint halt_data(halt_cause_e halt_cause_value, int halt_pc_value);
+    check_field("pc", longint'(halt_pc_value), PC_WIDTH);
+    return longint'({halt_cause_value, pc_t'(halt_pc_value)});
+  endfunction
+
+  function automatic longint max2(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  // Host access
+  task automatic wait_cycle(longint at);
+    while (cycle < at) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic load(instr_t image[int]);
+    foreach (image[address]) begin
+      @(negedge clk);
+      host_req <= 1'b1;
+      host_we <= 1'b1;
+      host_addr <= pc_t'(address);
+      host_wdata <= image[address];
+    end
+    @(negedge clk);
+    host_req <= 1'b0;
+    host_we  <= 1'b0;
+    foreach (image[address]) begin
+      host_req  <= 1'b1;
+      host_addr <= pc_t'(address);
+      @(negedge clk);
+      host_req <= 1'b0;
+      #1;
+      if (host_rdata !== image[address]) begin
+        fail($sformatf("host read of %0d gave 0x%0h", address, host_rdata));
+      end
+    end
+  endtask
+
+  task automatic host_write(longint at, pc_t address, instr_t word);
+    wait_cycle(at);
+    host_req <= 1'b1;
+    host_we <= 1'b1;
+    host_addr <= address;
+    host_wdata <= word;
+    @(negedge clk);
+    host_req <= 1'b0;
+    host_we  <= 1'b0;
+  endtask
+
+  // Test bookkeeping
+  int errors_before;
+  string test_name;
+
+  task automatic begin_test(string name);
+    test_name = name;
+    errors_before = errors;
+    wait_cycle(cycle + 2);
+    if (running || !idle) begin
+      fail("lane not stopped and idle at test start");
+    end
+  endtask
+
+  task automatic end_test(longint stop_at);
+    wait_cycle(stop_at);
+    foreach (expected[i]) begin
+      fail($sformatf(
+           "%s: missing %s at %0d data 0x%0h",
+           test_name,
+           expected[i].kind.name(),
+           expected[i].cycle,
+           expected[i].data
+           ));
+    end
+    expected.delete();
+    levels.delete();
+    rsp_script.delete();
+    if (errors == errors_before) begin
+      passed++;
+      $display("lane_tb: %s passed", test_name);
+    end else begin
+      failed++;
+      $display("lane_tb: %s FAILED", test_name);
+    end
+  endtask
+
+  // Run a program whose word 0 is a WAIT for the strobe, and give the first strobe. The WAIT
+  // acts RunGap after run_i, drains in DrainGap and ends the start-up segment with shot_end.
+  task automatic begin_run(output longint strobe_at, input shot_t number);
+    longint run_at;
+    run_at = cycle + 2;
+    plan_run[run_at] = 1'b1;
+    expect_event(EV_END, run_at + RunGap + DrainGap + 1, 0);
+    strobe_at = run_at + RunGap + DrainGap + 6;
+    plan_strobe[strobe_at] = number;
+    expect_event(EV_START, strobe_at, longint'(number));
+  endtask
+
+  // A WAIT that stops, acting in cycle at with nothing left to drain
+  function automatic void expect_stop(longint at);
+    expect_event(EV_END, at + DrainGap + 1, 0);
+    expect_level(LV_RUNNING, at + DrainGap + 1, 1);
+    expect_level(LV_RUNNING, at + DrainGap + 2, 0);
+  endfunction
+
+  // Tests
+  task automatic test_straight_line();
+    instr_t image[int];
+    longint s;
+    begin_test("straight_line");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(10, 8'h11);
+    image[2] = op_play(11, 8'h12, 1'b1);
+    image[3] = op_play(12, 8'h13);
+    image[4] = op_play(13, 8'h14);
+    image[5] = op_measure(14, 100);
+    image[6] = op_measure(130, 4);
+    image[7] = op_wait(200, 1'b1);
+    load(image);
+    begin_run(s, 32'd7);
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'h11));
+    expect_event(EV_PLAY, s + 11 + Issue, play_data(8'h12, 1'b1));
+    expect_event(EV_PLAY, s + 12 + Issue, play_data(8'h13));
+    expect_event(EV_PLAY, s + 13 + Issue, play_data(8'h14));
+    expect_event(EV_MEAS, s + 14 + Issue, meas_data(100, MEAS_PLAIN, 0));
+    expect_event(EV_MEAS, s + 130 + Issue, meas_data(4, MEAS_PLAIN, 1));
+    expect_stop(s + 200);
+    end_test(s + 210);
+  endtask
+
+  task automatic test_loop();
+    instr_t image[int];
+    longint s;
+    longint t0;
+    begin_test("count_loop");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(10, 8'h21);
+    image[2] = op_play(14, 8'h22);
+    image[3] = op_count(16, 1, 5, 1);
+    image[4] = op_wait(40, 1'b1);
+    load(image);
+    begin_run(s, 32'd3);
+    t0 = s;
+    for (int k = 0; k < 5; k++) begin
+      expect_event(EV_PLAY, t0 + 10 + Issue, play_data(8'h21));
+      expect_event(EV_PLAY, t0 + 14 + Issue, play_data(8'h22));
+      // A taken COUNT moves T0 so that its target acts exactly RefetchGap after it
+      if (k < 4) begin
+        t0 = t0 + 16 + RefetchGap - 10;
+      end
+    end
+    expect_stop(t0 + 40);
+    end_test(t0 + 50);
+  endtask
+
+  task automatic test_late();
+    instr_t image[int];
+    longint s;
+    begin_test("late");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(0, 8'h31);
+    image[2] = op_play(10, 8'h32);
+    image[3] = op_play(5, 8'h33);
+    image[4] = op_play(20, 8'h34);
+    image[5] = op_measure(30, 16);
+    image[6] = op_play(31, 8'h35);
+    image[7] = op_measure(32, 8);
+    image[8] = op_wait(50, 1'b1);
+    load(image);
+    begin_run(s, 32'd1);
+    // Timestamp 0 after the strobe can act no earlier than StrobeGap after the take
+    expect_event(EV_PLAY, s + StrobeGap + Issue, play_data(8'h31));
+    expect_event(EV_LATE, s + StrobeGap + Issue, 0);
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'h32));
+    // Timestamp 5 has passed, so it follows the previous play in the next cycle
+    expect_event(EV_PLAY, s + 11 + Issue, play_data(8'h33));
+    expect_event(EV_LATE, s + 11 + Issue, 0);
+    expect_event(EV_PLAY, s + 20 + Issue, play_data(8'h34));
+    // The first measure is refused twice, the second has to wait for the first
+    plan_refuse[s+30+Issue] = 1'b1;
+    plan_refuse[s+31+Issue] = 1'b1;
+    expect_event(EV_MEAS, s + 30 + Issue, meas_data(16, MEAS_PLAIN, 0));
+    expect_event(EV_LATE, s + 30 + Issue + 1, 0);
+    expect_event(EV_PLAY, s + 31 + Issue, play_data(8'h35));
+    expect_event(EV_MEAS, s + 33 + Issue, meas_data(8, MEAS_PLAIN, 1));
+    expect_event(EV_LATE, s + 33 + Issue, 0);
+    expect_stop(s + 50);
+    end_test(s + 60);
+  endtask
+
+  task automatic test_held_strobe();
+    instr_t image[int];
+    longint s;
+    longint held_at;
+    longint take_at;
+    begin_test("held_strobe");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(10, 8'h41);
+    image[2] = op_wait(20, 1'b0);
+    image[3] = op_play(40, 8'h42);
+    image[4] = op_wait(50, 1'b1);
+    load(image);
+    begin_run(s, 32'd20);
+    held_at = s + 15;
+    plan_strobe[held_at] = 32'd21;
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'h41));
+    expect_event(EV_END, s + 20 + DrainGap + 1, 0);
+    take_at = s + 20 + DrainGap + 2;
+    expect_event(EV_START, take_at, 21);
+    // T0 is the held strobe's cycle, not the take
+    expect_event(EV_PLAY, held_at + 40 + Issue, play_data(8'h42));
+    expect_stop(held_at + 50);
+    end_test(held_at + 60);
+  endtask
+
+  task automatic test_lost_strobe();
+    instr_t image[int];
+    longint s;
+    longint held_at;
+    longint take_at;
+    longint next_at;
+    begin_test("lost_strobe");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(10, 8'h51);
+    image[2] = op_wait(20, 1'b0);
+    image[3] = op_play(30, 8'h52);
+    image[4] = op_wait(40, 1'b0);
+    image[5] = op_play(10, 8'h53);
+    image[6] = op_wait(20, 1'b1);
+    load(image);
+    begin_run(s, 32'd30);
+    held_at = s + 12;
+    plan_strobe[held_at] = 32'd31;
+    plan_strobe[s+14] = 32'd32;
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'h51));
+    expect_event(EV_END, s + 20 + DrainGap + 1, 0);
+    take_at = s + 20 + DrainGap + 2;
+    expect_event(EV_START, take_at, 31);
+    expect_event(EV_LATE, take_at + 1, 0);
+    expect_event(EV_PLAY, held_at + 30 + Issue, play_data(8'h52));
+    expect_event(EV_END, held_at + 40 + DrainGap + 1, 0);
+    next_at = held_at + 40 + DrainGap + 10;
+    plan_strobe[next_at] = 32'd33;
+    expect_event(EV_START, next_at, 33);
+    expect_event(EV_PLAY, next_at + 10 + Issue, play_data(8'h53));
+    expect_stop(next_at + 20);
+    end_test(next_at + 30);
+  endtask
+
+  // Program A: the target's timestamp is not later than the branch, so T0 moves
+  task automatic branch_run_a(string name, capture_rsp_t answer, bit taken, bit timeout,
+                              shot_t number);
+    instr_t image[int];
+    longint s;
+    longint t0;
+    begin_test(name);
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_branch(10, 3, 2, 4'b0010, 5);
+    image[2] = op_play(14, 8'h61);
+    image[3] = op_wait(30, 1'b1);
+    image[4] = op_play(0, 8'hee);
+    image[5] = op_play(4, 8'h62);
+    image[6] = op_play(5, 8'h63);
+    image[7] = op_wait(20, 1'b1);
+    load(image);
+    rsp_script.push_back(answer);
+    begin_run(s, number);
+    expect_event(EV_CAPTURE, s + 10 + Issue, capture_data(3, number[SHOT_TAG_WIDTH-1:0], 2));
+    if (taken) begin
+      t0 = s + 10 + RefetchGap - 4;
+      expect_event(EV_PLAY, t0 + 4 + Issue, play_data(8'h62));
+      expect_event(EV_PLAY, t0 + 5 + Issue, play_data(8'h63));
+      expect_stop(t0 + 20);
+      end_test(t0 + 30);
+    end else begin
+      if (timeout) begin
+        expect_event(EV_TIMEOUT, s + 10 + FallGap, 0);
+      end
+      expect_event(EV_PLAY, s + 14 + Issue, play_data(8'h61));
+      expect_stop(s + 30);
+      end_test(s + 40);
+    end
+  endtask
+
+  // Program B: the target is later than the branch, so T0 stays and the target is late
+  task automatic branch_run_b(string name, capture_rsp_t answer, bit taken, shot_t number);
+    instr_t image[int];
+    longint s;
+    begin_test(name);
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_branch(10, 1, 0, 4'b0101, 4);
+    image[2] = op_play(11, 8'h71);
+    image[3] = op_wait(30, 1'b1);
+    image[4] = op_play(12, 8'h72);
+    image[5] = op_play(40, 8'h73);
+    image[6] = op_wait(50, 1'b1);
+    load(image);
+    rsp_script.push_back(answer);
+    begin_run(s, number);
+    expect_event(EV_CAPTURE, s + 10 + Issue, capture_data(1, number[SHOT_TAG_WIDTH-1:0], 0));
+    if (taken) begin
+      expect_event(EV_PLAY, s + 10 + RefetchGap + Issue, play_data(8'h72));
+      expect_event(EV_LATE, s + 10 + RefetchGap + Issue, 0);
+      expect_event(EV_PLAY, s + 40 + Issue, play_data(8'h73));
+      expect_stop(s + 50);
+      end_test(s + 60);
+    end else begin
+      expect_event(EV_PLAY, s + 10 + FallGap + Issue, play_data(8'h71));
+      expect_event(EV_LATE, s + 10 + FallGap + Issue, 0);
+      expect_stop(s + 30);
+      end_test(s + 40);
+    end
+  endtask
+
+  task automatic test_branches();
+    branch_run_a("branch_taken", '{hit: 1'b1, state: STATE_EXCITED}, 1'b1, 1'b0, 32'd18);
+    branch_run_a("branch_not_taken", '{hit: 1'b1, state: STATE_GROUND}, 1'b0, 1'b0, 32'd19);
+    branch_run_a("branch_timeout", '{hit: 1'b0, state: STATE_EXCITED}, 1'b0, 1'b1, 32'd20);
+    branch_run_b("branch_taken_late_target", '{hit: 1'b1, state: STATE_LEAKAGE}, 1'b1, 32'd5);
+    branch_run_b("branch_fall_through_late", '{hit: 1'b1, state: STATE_EXCITED}, 1'b0, 32'd6);
+  endtask
+
+  // An illegal word at PC 2 raises halt_req in place of its act
+  task automatic illegal_run(string name, instr_t bad, halt_cause_e expected_cause);
+    instr_t image[int];
+    longint s;
+    longint h;
+    begin_test(name);
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(5, 8'h81);
+    image[2] = bad;
+    image[3] = op_play(16, 8'h82);
+    image[4] = op_wait(30, 1'b1);
+    load(image);
+    begin_run(s, 32'd2);
+    expect_event(EV_PLAY, s + 5 + Issue, play_data(8'h81));
+    h = s + 15 + Issue;
+    expect_event(EV_HALT, h, halt_data(expected_cause, 2));
+    expect_level(LV_PC, h, 2);
+    expect_level(LV_HALTED, h + HaltDelay, 0);
+    expect_level(LV_HALTED, h + HaltDelay + 1, 1);
+    expect_level(LV_RUNNING, h + HaltDelay + 1, 0);
+    expect_level(LV_ARRIVE, h + HaltDelay + 1, 1);
+    plan_restart[h+8] = 1'b1;
+    expect_level(LV_HALTED, h + 9, 0);
+    expect_level(LV_PC, h + 9, 0);
+    end_test(h + 40);
+  endtask
+
+  task automatic test_runoff();
+    instr_t image[int];
+    longint s;
+    longint t0;
+    begin_test("run_off_end");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_count(5, 0, 2, DEPTH - 2);
+    image[DEPTH-2] = op_play(0, 8'h91);
+    image[DEPTH-1] = op_play(1, 8'h92);
+    load(image);
+    begin_run(s, 32'd4);
+    t0 = s + 5 + RefetchGap;
+    expect_event(EV_PLAY, t0 + Issue, play_data(8'h91));
+    expect_event(EV_PLAY, t0 + 1 + Issue, play_data(8'h92));
+    // Past the last word the lane halts in the next cycle, naming the last PC
+    expect_event(EV_HALT, t0 + 2 + Issue, halt_data(HALT_RUNOFF, DEPTH - 1));
+    plan_restart[t0+20] = 1'b1;
+    expect_level(LV_HALTED, t0 + 2 + Issue + HaltDelay + 1, 1);
+    expect_level(LV_HALTED, t0 + 21, 0);
+    end_test(t0 + 50);
+  endtask
+
+  task automatic test_illegal();
+    illegal_run("illegal_opcode_6", encode(3'd6, 15, '0), HALT_OPCODE);
+    illegal_run("illegal_opcode_7", encode(3'd7, 15, 21'h1), HALT_OPCODE);
+    illegal_run("reserved_play", encode(OP_PLAY, 15, 21'h0200), HALT_RESERVED);
+    illegal_run("reserved_wait", encode(OP_WAIT, 15, 21'h0020), HALT_RESERVED);
+    illegal_run("reserved_barrier", encode(OP_BARRIER, 15, 21'h100000), HALT_RESERVED);
+    illegal_run("reserved_measure", encode(OP_MEASURE, 15, 21'h1000 | 21'd64), HALT_RESERVED);
+    illegal_run("count_zero_iterations", op_count(15, 0, 0, 0), HALT_RESERVED);
+    illegal_run("window_3", op_measure(15, 3), HALT_WINDOW);
+    illegal_run("window_1025", op_measure(15, 1025), HALT_WINDOW);
+    if (DEPTH < 2 ** PC_WIDTH) begin
+      illegal_run("branch_target", op_branch(15, 0, 0, 4'b1111, DEPTH), HALT_TARGET);
+      illegal_run("count_target", op_count(15, 0, 3, DEPTH), HALT_TARGET);
+    end
+    test_runoff();
+  endtask
+
+  task automatic test_drain();
+    instr_t image  [int];
+    longint s;
+    longint second;
+    begin_test("wait_drain");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(5, 8'ha1);
+    image[2] = op_measure(8, 32);
+    image[3] = op_wait(10, 1'b0);
+    image[4] = op_play(3, 8'ha2);
+    image[5] = op_measure(5, 4);
+    image[6] = op_wait(6, 1'b1);
+    load(image);
+    begin_run(s, 32'd9);
+    expect_event(EV_PLAY, s + 5 + Issue, play_data(8'ha1));
+    expect_event(EV_MEAS, s + 8 + Issue, meas_data(32, MEAS_PLAIN, 0));
+    for (longint c = s + 7; c <= s + 20; c++) begin
+      plan_drive_busy[c] = 1'b1;
+    end
+    for (longint c = s + 10; c <= s + 25; c++) begin
+      plan_engine_busy[c] = 1'b1;
+    end
+    // shot_end follows the first cycle from WAIT + DrainGap with nothing busy or pending
+    expect_event(EV_END, max2(s + 10 + DrainGap, s + 26) + 1, 0);
+    expect_level(LV_IDLE, s + 24, 0);
+    expect_level(LV_IDLE, s + 34, 1);
+    second = s + 40;
+    plan_strobe[second] = 32'd10;
+    expect_event(EV_START, second, 10);
+    expect_event(EV_PLAY, second + 3 + Issue, play_data(8'ha2));
+    expect_event(EV_MEAS, second + 5 + Issue, meas_data(4, MEAS_PLAIN, 0));
+    for (longint c = second + 6; c <= second + 12; c++) begin
+      plan_refuse[c] = 1'b1;
+    end
+    expect_event(EV_LATE, second + 7, 0);
+    expect_event(EV_END, second + 14 + 1, 0);
+    expect_level(LV_RUNNING, second + 15, 1);
+    expect_level(LV_RUNNING, second + 16, 0);
+    end_test(second + 30);
+  endtask
+
+  task automatic test_stop();
+    instr_t image  [int];
+    longint s;
+    longint run_at;
+    begin_test("stop_request");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(5, 8'hb1);
+    image[2] = op_wait(10, 1'b0);
+    image[3] = op_play(5, 8'hb2);
+    image[4] = op_wait(10, 1'b1);
+    load(image);
+    begin_run(s, 32'd11);
+    plan_stop[s+3] = 1'b1;
+    expect_event(EV_PLAY, s + 5 + Issue, play_data(8'hb1));
+    expect_stop(s + 10);
+    end_test(s + 30);
+
+    begin_test("stop_while_waiting");
+    run_at = cycle + 2;
+    plan_run[run_at] = 1'b1;
+    expect_event(EV_END, run_at + RunGap + DrainGap + 1, 0);
+    plan_stop[run_at+11] = 1'b1;
+    expect_level(LV_RUNNING, run_at + 11, 1);
+    expect_level(LV_RUNNING, run_at + 12, 0);
+    end_test(run_at + 30);
+  endtask
+
+  task automatic test_barrier();
+    instr_t image  [int];
+    longint s;
+    longint first;
+    longint second;
+    begin_test("barrier_and_reset");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_barrier(5);
+    image[2] = op_play(1, 8'hc1);
+    image[3] = op_play(10, 8'hc2);
+    image[4] = op_measure(12, 20, MEAS_RESET);
+    image[5] = op_play(3, 8'hc3);
+    image[6] = op_measure(4, 10);
+    image[7] = op_wait(20, 1'b1);
+    load(image);
+    begin_run(s, 32'd12);
+    plan_release[s+2] = 1'b1;
+    expect_level(LV_ARRIVE, s + 5, 0);
+    expect_level(LV_ARRIVE, s + 5 + Issue, 1);
+    first = s + 20;
+    plan_release[first] = 1'b1;
+    expect_level(LV_ARRIVE, first, 1);
+    expect_level(LV_ARRIVE, first + 1, 0);
+    // Timestamp 1 after the release acts ReleaseGap after it, late
+    expect_event(EV_PLAY, first + ReleaseGap + Issue, play_data(8'hc1));
+    expect_event(EV_LATE, first + ReleaseGap + Issue, 0);
+    expect_event(EV_PLAY, first + 10 + Issue, play_data(8'hc2));
+    expect_event(EV_MEAS, first + 12 + Issue, meas_data(20, MEAS_RESET, 0));
+    expect_level(LV_ARRIVE, first + 12 + Issue, 0);
+    expect_level(LV_ARRIVE, first + 12 + Issue + 1, 0);
+    expect_level(LV_ARRIVE, second - 1, 0);
+    second = first + 40;
+    plan_release[second] = 1'b1;
+    expect_event(EV_PLAY, second + 3 + Issue, play_data(8'hc3));
+    expect_event(EV_MEAS, second + 4 + Issue, meas_data(10, MEAS_PLAIN, 1));
+    expect_stop(second + 20);
+    end_test(second + 30);
+  endtask
+
+  task automatic test_timebase();
+    longint c;
+    begin_test("timebase_software");
+    tb_cfg = '{source: SHOT_SOFTWARE, period: 32'd0, repetitions: 32'd0};
+    c = cycle + 4;
+    plan_tb_soft[c-2] = 1'b1;
+    plan_tb_start[c] = 1'b1;
+    plan_tb_soft[c+3] = 1'b1;
+    plan_tb_soft[c+4] = 1'b1;
+    plan_tb_soft[c+10] = 1'b1;
+    plan_tb_stop[c+15] = 1'b1;
+    plan_tb_soft[c+20] = 1'b1;
+    expect_event(EV_TB_STROBE, c + 4, 0);
+    expect_event(EV_TB_STROBE, c + 5, 1);
+    expect_event(EV_TB_STROBE, c + 11, 2);
+    expect_level(LV_TB_RUNNING, c + 1, 1);
+    expect_level(LV_TB_RUNNING, c + 16, 0);
+    expect_level(LV_TB_DONE, c + 16, 0);
+    end_test(c + 30);
+
+    begin_test("timebase_external");
+    tb_cfg = '{source: SHOT_EXTERNAL, period: 32'd0, repetitions: 32'd2};
+    c = cycle + 4;
+    plan_tb_start[c] = 1'b1;
+    for (longint t = c + 5; t <= c + 9; t++) begin
+      plan_trig[t] = 1'b1;
+    end
+    plan_trig[c+12] = 1'b1;
+    plan_trig[c+20] = 1'b1;
+    expect_event(EV_TB_STROBE, c + 5 + TriggerLatency, 0);
+    expect_event(EV_TB_STROBE, c + 12 + TriggerLatency, 1);
+    expect_level(LV_TB_RUNNING, c + 12 + TriggerLatency, 1);
+    expect_level(LV_TB_RUNNING, c + 12 + TriggerLatency + 1, 0);
+    expect_level(LV_TB_DONE, c + 12 + TriggerLatency + 1, 1);
+    expect_level(LV_TB_DONE, c + 28, 1);
+    end_test(c + 30);
+
+    begin_test("timebase_periodic");
+    tb_cfg = '{source: SHOT_PERIODIC, period: 32'd5, repetitions: 32'd3};
+    c = cycle + 4;
+    plan_tb_start[c] = 1'b1;
+    expect_event(EV_TB_STROBE, c + 1, 0);
+    expect_event(EV_TB_STROBE, c + 6, 1);
+    expect_event(EV_TB_STROBE, c + 11, 2);
+    expect_level(LV_TB_DONE, c + 11, 0);
+    expect_level(LV_TB_DONE, c + 12, 1);
+    expect_level(LV_TB_RUNNING, c + 12, 0);
+    end_test(c + 30);
+
+    begin_test("timebase_periodic_stop");
+    tb_cfg = '{source: SHOT_PERIODIC, period: 32'd2, repetitions: 32'd0};
+    c = cycle + 4;
+    plan_tb_start[c] = 1'b1;
+    plan_tb_stop[c+6] = 1'b1;
+    expect_event(EV_TB_STROBE, c + 1, 0);
+    expect_event(EV_TB_STROBE, c + 3, 1);
+    expect_event(EV_TB_STROBE, c + 5, 2);
+    expect_level(LV_TB_DONE, c + 1, 0);
+    expect_level(LV_TB_RUNNING, c + 6, 1);
+    expect_level(LV_TB_RUNNING, c + 7, 0);
+    expect_level(LV_TB_DONE, c + 7, 0);
+    end_test(c + 30);
+
+    // Counts past 16 bits: a long period, and more strobes than 2^16
+    begin_test("timebase_long_period");
+    tb_cfg = '{source: SHOT_PERIODIC, period: 32'd70000, repetitions: 32'd3};
+    c = cycle + 4;
+    plan_tb_start[c] = 1'b1;
+    expect_event(EV_TB_STROBE, c + 1, 0);
+    expect_event(EV_TB_STROBE, c + 70001, 1);
+    expect_event(EV_TB_STROBE, c + 140001, 2);
+    expect_level(LV_TB_RUNNING, c + 140001, 1);
+    expect_level(LV_TB_DONE, c + 140002, 1);
+    end_test(c + 140010);
+
+    begin_test("timebase_many_shots");
+    tb_cfg = '{source: SHOT_SOFTWARE, period: 32'd0, repetitions: 32'd65538};
+    c = cycle + 4;
+    plan_tb_start[c] = 1'b1;
+    for (longint t = c + 1; t <= c + 65600; t++) begin
+      plan_tb_soft[t] = 1'b1;
+    end
+    burst_first = c + 2;
+    burst_last  = c + 65539;
+    expect_level(LV_TB_RUNNING, c + 65539, 1);
+    expect_level(LV_TB_RUNNING, c + 65540, 0);
+    expect_level(LV_TB_DONE, c + 65540, 1);
+    wait_cycle(c + 65610);
+    if (burst_seen != 65538) begin
+      fail($sformatf("burst gave %0d strobes", burst_seen));
+    end
+    end_test(c + 65610);
+  endtask
+
+  // A host write while the lane waits for its strobe replaces the word it had fetched
+  task automatic test_rewrite();
+    instr_t image  [int];
+    longint s;
+    longint second;
+    begin_test("rewrite_while_waiting");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(10, 8'hd1);
+    image[2] = op_wait(20, 1'b0);
+    image[3] = op_play(10, 8'hd2);
+    image[4] = op_wait(20, 1'b1);
+    load(image);
+    begin_run(s, 32'd13);
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'hd1));
+    expect_event(EV_END, s + 20 + DrainGap + 1, 0);
+    expect_level(LV_IDLE, s + 29, 1);
+    second = s + 50;
+    plan_strobe[second] = 32'd14;
+    expect_event(EV_START, second, 14);
+    expect_event(EV_PLAY, second + 10 + Issue, play_data(8'hd3));
+    expect_stop(second + 20);
+    host_write(s + 30, 3, op_play(10, 8'hd3));
+    end_test(second + 30);
+  endtask
+
+  // A group halt from elsewhere drops what the lane holds, and strobes while stopped are ignored
+  task automatic test_outside_halt();
+    instr_t image[int];
+    longint s;
+    begin_test("outside_halt");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(5, 8'he1);
+    image[2] = op_measure(8, 12);
+    image[3] = op_play(15, 8'he2);
+    image[4] = op_wait(30, 1'b1);
+    load(image);
+    plan_strobe[cycle+1] = 32'd99;
+    begin_run(s, 32'd15);
+    expect_event(EV_PLAY, s + 5 + Issue, play_data(8'he1));
+    expect_event(EV_MEAS, s + 8 + Issue, meas_data(12, MEAS_PLAIN, 0));
+    for (longint c = s + 8 + Issue; c <= s + 13; c++) begin
+      plan_refuse[c] = 1'b1;
+    end
+    expect_event(EV_LATE, s + 8 + Issue + 1, 0);
+    plan_halt[s+11] = 1'b1;
+    expect_level(LV_HALTED, s + 11, 0);
+    expect_level(LV_HALTED, s + 12, 1);
+    expect_level(LV_PC, s + 12, 2);
+    plan_restart[s+20] = 1'b1;
+    expect_level(LV_HALTED, s + 21, 0);
+    end_test(s + 40);
+  endtask
+
+  // The measure index counts measures in the shot and stays at 15
+  task automatic test_index();
+    instr_t image[int];
+    longint s;
+    longint t0;
+    begin_test("index_saturates");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_measure(10, 4);
+    image[2] = op_count(12, 2, 17, 1);
+    image[3] = op_wait(30, 1'b1);
+    load(image);
+    begin_run(s, 32'd16);
+    t0 = s;
+    for (int k = 0; k < 17; k++) begin
+      expect_event(EV_MEAS, t0 + 10 + Issue, meas_data(4, MEAS_PLAIN, k < 15 ? k : 15));
+      if (k < 16) begin
+        t0 = t0 + 12 + RefetchGap - 10;
+      end
+    end
+    expect_stop(t0 + 30);
+    end_test(t0 + 40);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    test_timebase();
+    test_straight_line();
+    test_loop();
+    test_late();
+    test_held_strobe();
+    test_lost_strobe();
+    test_branches();
+    test_illegal();
+    test_drain();
+    test_stop();
+    test_barrier();
+    test_rewrite();
+    test_outside_halt();
+    test_index();
+    $display("lane_tb: %0d passed, %0d failed", passed, failed);
+    if (failed != 0 || errors != 0) begin
+      $fatal(1, "lane_tb: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

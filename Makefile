@@ -1,0 +1,59 @@
+# Autun-QCU build and checks
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := ci
+
+BUILD := build
+SEED ?= 1
+MACROS := fakeram7_256x32 fakeram_256x64 fakeregfile_64x64
+RTL_SIM := rtl/aq_rtl.f
+RTL_SYN := rtl/aq_syn.f
+PYTHON ?= python3
+
+include tools/tools.mk
+
+# Shipped builds: feedlines x qubits per feedline
+BUILDS := 2x8 1x4
+feedlines = $(word 1,$(subst x, ,$(1)))
+qubits = $(word 2,$(subst x, ,$(1)))
+
+VERILATOR ?= verilator
+VERILATOR_BUILD_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+  -Irtl/include --timescale 1ns/1ps --build-jobs 4 -CFLAGS -O1
+SLANG ?= slang
+
+.PHONY: ci lint elab test synth doc clean
+
+ci: lint elab doc test
+
+# Lint: Verilator and slang on every shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_SIM) --top-module aq_qcu \
+	  -GNUM_FEEDLINES=$(call feedlines,$*) -GQUBITS_PER_FEEDLINE=$(call qubits,$*)
+	$(SLANG) -q -Irtl/include -f $(RTL_SIM) --top aq_qcu \
+	  -G NUM_FEEDLINES=$(call feedlines,$*) -G QUBITS_PER_FEEDLINE=$(call qubits,$*)
+
+# Elaboration by synthesis: no latch, loop, undriven or multiply driven net
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call elab_run,aq_qcu,$(call elab_param,NUM_FEEDLINES,$(call feedlines,$*)) \
+	  $(call elab_param,QUBITS_PER_FEEDLINE,$(call qubits,$*)),$(RTL_SIM))
+
+# Specification builds without warnings
+doc:
+	$(PYTHON) -m docutils --halt=warning doc/interface.rst /dev/null
+	$(PYTHON) -m docutils --halt=warning doc/design_review.rst /dev/null
+
+# Full-size synthesis at the slow corner
+synth:
+	mkdir -p $(BUILD)/syn
+	TMPDIR=/tmp $(call synth_run,tools/synth.tcl,$(BUILD)/syn) | tee $(BUILD)/syn/synth.log
+
+include dv/tests.mk
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,72 @@
+# Tests: every testbench runs in the simulator and in Verilator, from fixed seeds
+
+TESTS_DIR := $(BUILD)/tests
+VL_DIR := $(BUILD)/vl
+VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# NCO spur level and bit-exact LO
+TEST_nco_TOP := nco_tb
+TEST_nco_FILES := -f dv/unit/nco/nco_tb.f
+TEST_nco_GEN = $(PYTHON) dv/unit/nco/gen_words.py --out $(1)/words.hex
+TEST_nco_ARGS = +vectors=$(1)/words.hex +capture=$(2)/capture.txt +settle=2
+TEST_nco_CHECK = $(PYTHON) dv/unit/nco/check_spurs.py --words $(1)/words.hex --capture $(2)/capture.txt
+
+# Integrator and discriminator accuracy
+TEST_accuracy_TOP := accuracy_tb
+TEST_accuracy_FILES := -f dv/unit/accuracy/accuracy_tb.f
+TEST_accuracy_GEN = $(PYTHON) dv/unit/accuracy/gen_accuracy.py --out $(1)
+TEST_accuracy_ARGS = +stimulus=$(1)/stimulus.txt +expected=$(1)/expected.txt \
+  +capture=$(2)/capture.txt
+TEST_accuracy_CHECK = $(PYTHON) dv/unit/accuracy/check_accuracy.py --windows $(1)/windows.json \
+  --capture $(2)/capture.txt
+
+# Feedback network deadline rule
+TEST_feedback_TOP := feedback_tb
+TEST_feedback_FILES := -f dv/unit/feedback/feedback_tb.f
+TEST_feedback_GEN =
+TEST_feedback_ARGS =
+TEST_feedback_CHECK =
+
+# Sequencer lane issue timing and timebase
+TEST_lane_TOP := lane_tb
+TEST_lane_FILES := -f dv/unit/lane/lane_tb.f
+TEST_lane_GEN =
+TEST_lane_ARGS =
+TEST_lane_CHECK =
+
+UNIT_TESTS := nco accuracy feedback lane
+
+# test_rules(name): generate, then run and check in both simulators
+define test_rules
+.PHONY: gen-$(1) test-$(1) test-$(1)-sim test-$(1)-vl
+
+gen-$(1):
+	rm -rf $(TESTS_DIR)/$(1)/gen && mkdir -p $(TESTS_DIR)/$(1)/gen
+	$$(call TEST_$(1)_GEN,$(TESTS_DIR)/$(1)/gen)
+
+test-$(1)-sim: gen-$(1)
+	rm -rf $(TESTS_DIR)/$(1)/sim && mkdir -p $(TESTS_DIR)/$(1)/sim
+	$$(call sim_run,$$(TEST_$(1)_TOP),$(SEED),-f $(RTL_SIM) $$(TEST_$(1)_FILES),\
+	  $$(call TEST_$(1)_ARGS,$(TESTS_DIR)/$(1)/gen,$(TESTS_DIR)/$(1)/sim)) \
+	  > $(TESTS_DIR)/$(1)/sim/run.log 2>&1 || { tail -40 $(TESTS_DIR)/$(1)/sim/run.log; exit 1; }
+	$$(call TEST_$(1)_CHECK,$(TESTS_DIR)/$(1)/gen,$(TESTS_DIR)/$(1)/sim)
+
+$(VL_DIR)/$(1)/$$(TEST_$(1)_TOP):
+	rm -rf $(VL_DIR)/$(1) && mkdir -p $(VL_DIR)/$(1)
+	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) -f $(RTL_SIM) $$(TEST_$(1)_FILES) \
+	  --top-module $$(TEST_$(1)_TOP) --Mdir $(VL_DIR)/$(1) -o $$(TEST_$(1)_TOP) \
+	  > $(VL_DIR)/$(1)/build.log 2>&1 || { tail -40 $(VL_DIR)/$(1)/build.log; exit 1; }
+
+test-$(1)-vl: gen-$(1) $(VL_DIR)/$(1)/$$(TEST_$(1)_TOP)
+	rm -rf $(TESTS_DIR)/$(1)/vl && mkdir -p $(TESTS_DIR)/$(1)/vl
+	$(VL_DIR)/$(1)/$$(TEST_$(1)_TOP) $(VERILATOR_RUN_FLAGS) \
+	  $$(call TEST_$(1)_ARGS,$(TESTS_DIR)/$(1)/gen,$(TESTS_DIR)/$(1)/vl) \
+	  > $(TESTS_DIR)/$(1)/vl/run.log 2>&1 || { tail -40 $(TESTS_DIR)/$(1)/vl/run.log; exit 1; }
+	$$(call TEST_$(1)_CHECK,$(TESTS_DIR)/$(1)/gen,$(TESTS_DIR)/$(1)/vl)
+
+test-$(1): test-$(1)-sim test-$(1)-vl
+endef
+
+$(foreach t,$(UNIT_TESTS),$(eval $(call test_rules,$(t))))
+
+test: $(addprefix test-,$(UNIT_TESTS))

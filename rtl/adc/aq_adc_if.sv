@@ -83,19 +83,33 @@ module aq_adc_if
   logic        [NUM_FEEDLINES-1:0]                       fault;
 
   for (genvar f = 0; f < NUM_FEEDLINES; f++) begin : g_feedline
-    adc_sample_t [2*SAMPLES_PER_WORD-1:0] pair;
-    logic        [2*SAMPLES_PER_WORD-1:0] pair_overrange;
+    adc_sample_t [2*SAMPLES_PER_WORD-2:0] pair;
+    logic        [2*SAMPLES_PER_WORD-2:0] pair_overrange;
     logic        [  SAMPLES_PER_WORD-1:0] used_overrange;
-    logic        [    ROTATION_WIDTH:0] first_used;
 
-    // Rotation r delays the stream by r samples, so the word starts r samples into the previous one
-    assign pair = {word_q[f].samples, prev_q[f].samples};
-    assign pair_overrange = {word_q[f].overrange, prev_q[f].overrange};
-    assign first_used = (ROTATION_WIDTH + 1)'(SAMPLES_PER_WORD) - (ROTATION_WIDTH + 1)'(rotation_q[f]);
-    assign used_overrange = SAMPLES_PER_WORD'(pair_overrange >> first_used);
+    // Rotation r delays the stream by r samples, and sample 0 of the previous word is never needed
+    assign pair = {word_q[f].samples, prev_q[f].samples[SAMPLES_PER_WORD-1:1]};
+    assign pair_overrange = {word_q[f].overrange, prev_q[f].overrange[SAMPLES_PER_WORD-1:1]};
 
-    for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_sample
-      assign aligned[f][k] = pair[k+first_used];
+    always_comb begin
+      unique case (rotation_q[f])
+        2'd1: begin
+          aligned[f] = pair[5:2];
+          used_overrange = pair_overrange[5:2];
+        end
+        2'd2: begin
+          aligned[f] = pair[4:1];
+          used_overrange = pair_overrange[4:1];
+        end
+        2'd3: begin
+          aligned[f] = pair[3:0];
+          used_overrange = pair_overrange[3:0];
+        end
+        default: begin
+          aligned[f] = pair[6:3];
+          used_overrange = pair_overrange[6:3];
+        end
+      endcase
     end
 
     assign fault[f] = |used_overrange || !valid_q[f] || (rotation_q[f] != '0 && !prev_valid_q[f]);

@@ -1,0 +1,193 @@
+Result stream and records
+-------------------------
+
+Every record descriptor that a reset engine builds goes to the result stream, which writes it as a
+record into a ring in host memory over the AXI4 write port. Each qubit has a staging queue of two
+descriptors. A round-robin arbiter moves one record per cycle from the queues into a record FIFO of 64
+entries, and the record takes its sequence number there. An AXI4 write master drains the FIFO in bursts
+into the ring and reports how many bytes of the ring hold acknowledged records (head). Software reads
+records behind head and returns the space by moving tail.
+
+================== ====== ===============================================================================
+port               dir    meaning
+================== ====== ===============================================================================
+cfg_i              in     enable, full_mode, ring_base, ring_size_log2 and tail (stream_cfg_t)
+record_valid_i[q]  in     one-cycle strobe, a descriptor of qubit q on record_i[q]
+record_i[q]        in     record_desc_t, whose qubit field must equal q
+drop_o             out    one drop reported in this cycle
+drop_qubit_o       out    the qubit of that drop
+head_o             out    acknowledged bytes of the current run, free-running
+error_o            out    a write response failed, set until the next start
+busy_o             out    a burst is planned or issued and its response has not come back
+m_axi_*            both   AXI4 write channels, one ID (0), bready always high
+================== ====== ===============================================================================
+
+The unit has no back-pressure toward the engines. A descriptor is either taken into its queue or
+dropped, and every drop is counted in the sequence numbers and reported on the drop port.
+
+Record layout
+~~~~~~~~~~~~~
+
+A record is one 128-bit beat in states-only mode and two beats in full mode, so it takes 16 or 32 bytes
+of the ring. Words are 32 bits and little-endian in the beat, word 0 holding bits 31:0. Beat 0 is the
+same for every record type:
+
+====== ======= =================================================================================
+word   bits    field
+====== ======= =================================================================================
+0      23:0    sequence number
+0      29:24   causes (cause_t: bit 24 adc, 25 timeout, 26 state, 27 drive, 28 late, 29 halt)
+0      30      heralded
+0      31      reserved, 0
+1      31:0    shot number
+2      31:0    timestamp bits 31:0
+3      15:0    timestamp bits 47:32
+3      19:16   qubit
+3      21:20   record type (record_type_e)
+3      23:22   state (qstate_e)
+3      25:24   herald state (qstate_e)
+3      29:26   attempts
+3      30      leakage seen
+3      31      discard
+====== ======= =================================================================================
+
+Beat 1 follows in full mode only:
+
+====== ======= =================================================================================
+word   bits    field
+====== ======= =================================================================================
+0      31:0    I, two's complement
+1      31:0    Q, two's complement
+2      31:0    reserved, 0
+3      31:0    reserved, 0
+====== ======= =================================================================================
+
+The record type tells what built the record:
+
+===== ============== ==============================================================================
+value name           record
+===== ============== ==============================================================================
+0     REC_MEASURE    a plain measurement
+1     REC_RESET      a conditional reset, with its attempts and herald state
+2     REC_SHOT_ERROR a shot that ended with causes that no record had reported
+3     REC_HALT       the group of the qubit halted
+===== ============== ==============================================================================
+
+All types share the layout. The stream copies the descriptor's fields as they are, and the engines set
+the fields that do not apply to a type to 0. For example, a plain measure of qubit 5 with state 1 at
+timestamp 0x0000_1234_5678 in shot 7, sequence number 0x00002a and no cause has beat 0 words
+0x0000002a, 0x00000007, 0x12345678 and 0x00450000 (type 0, qubit 5, state 1 in bit 22).
+
+Sequence numbers and drops
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A descriptor that arrives in cycle t enters its qubit's queue at the end of t. The arbiter can move it
+in t + 1 at the earliest, and it is written into the FIFO in t + 2. A descriptor finds its queue full
+when both entries are taken and the arbiter does not move one of them in the same cycle. It is then
+dropped. Records of one qubit keep their order through the queue, the FIFO and the ring.
+
+The sequence counter is 24 bits wide and wraps. It steps by one for every record written into the FIFO
+and by one for every dropped descriptor, so consecutive records in the ring differ by one plus the
+drops counted between them. A drop in cycle t is counted in cycle t + 2. When a record is written and
+drops are counted in the same cycle, the record takes the counter's value and the drops take the next
+numbers. In this example the queue of qubit 9 is full in cycle 100 and the counter stands at 41:
+
+========= ========================================= ==========================================
+cycle     event                                     sequence numbers
+========= ========================================= ==========================================
+100       qubit 3 sends a descriptor, qubit 9 drops
+102       qubit 3's record is written, drop counted record 41, drop 42
+103       qubit 6's record is written               record 43
+========= ========================================= ==========================================
+
+Software sees 41 and 43 and knows that one record was lost between them.
+
+Up to 16 queues can drop in one cycle, while drop_o carries one drop per cycle. Every qubit has a
+32-bit backlog of drops not yet reported, and a round-robin picks one qubit with a backlog each cycle.
+A drop in cycle t appears on drop_o in t + 3 at the earliest. Under a long overload the reports lag the
+drops, but none is lost, and the drop counters see the same total as the sequence numbers.
+
+Ring protocol
+~~~~~~~~~~~~~
+
+The ring is described by three fields of cfg_i:
+
+=============== =================================================================================
+field           meaning
+=============== =================================================================================
+ring_base       byte address of the ring, aligned to its size (lower bits are ignored)
+ring_size_log2  ring size in bytes as a power of two, 12 to 24 (other values are clamped)
+tail            bytes that software has read, free-running, written by software only
+=============== =================================================================================
+
+Head and tail count bytes from the start of a run and wrap at 2^32, so the ring holds
+used = head - tail bytes (mod 2^32), and the pointer p is at address ring_base + (p mod size). The
+stream keeps a third count, issue, which is head plus the bytes of the bursts in flight. A burst is
+planned only if issue - tail stays within the ring size after it. Head moves by a burst's bytes when
+that burst's OKAY response arrives, and responses come in order, so every byte below head holds a
+finished record. The stream sees tail about three cycles late, which only delays the room it finds.
+
+A burst is an INCR burst of 1 to 16 beats of 16 bytes (awsize 4, awid 0, all strobes set). It never
+leaves the 256-byte block in which it starts. Ring sizes are multiples of 4 KB and the base is aligned,
+so no burst crosses a 4 KB boundary or the ring end. In full mode a burst holds whole records only.
+
+We send what the FIFO holds rather than wait for full bursts. A burst takes as many waiting records as
+fit into 16 beats, the rest of the block and the room of the ring. It goes out at once when it reaches
+that limit, or when no descriptor is waiting in the staging queues. While descriptors are still waiting
+it is held for at most 15 cycles to collect them. At most one burst is planned every second cycle, and
+up to 8 bursts can be in flight. The W beats of a burst can start once its address is on the AW channel,
+and the write data follow the bursts in order.
+
+A software loop reads the record at tail while head - tail is at least one record, then adds the record
+size to tail. For example, with a 4 KB ring at 0x12_3456_7000 in states-only mode, tail 0x1ff0 and head
+0x2020, the records are at 0x12_3456_7ff0, 0x12_3456_7000 and 0x12_3456_7010.
+
+Records stay in the FIFO until their burst's OKAY arrives. A full ring therefore fills the FIFO first
+and then the staging queues, and only then do descriptors drop. The stream picks up again as soon as
+tail moves. A memory that answers slowly also leaves fewer FIFO entries for new records.
+
+Enable, disable and mode
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A run starts when enable is set, no burst is in flight and the stream was not stopped by an error that
+software has not yet acknowledged. At the start the stream takes full_mode, ring_base and ring_size_log2,
+and clears head to 0. Software must write tail to 0 before it sets enable, and read what it wants from
+the previous run first. Changes of these three fields during a run have no effect until the next start.
+
+When enable is cleared, no new burst is planned from the next cycle on. Bursts in flight finish and
+busy_o stays high until the last response has arrived. Descriptors keep flowing into the FIFO while the
+stream is disabled and drop once FIFO and queues are full. Records left in the FIFO go into the next
+run, in that run's mode.
+
+Errors
+~~~~~~
+
+A response other than OKAY (SLVERR, DECERR, or an EXOKAY that a plain write must not get) stops the
+stream. error_o is set, no burst is planned after that response, and head keeps the value it had before
+the failed burst. Bursts that were already issued still send their data, and their responses are taken
+without moving head, even when they are OKAY.
+
+The records of the failed burst and of every later burst stay in the FIFO. To recover, software clears
+enable, waits for busy_o to fall, reads the ring up to head, writes tail to 0 and sets enable again.
+error_o clears at the start, and the stream writes the kept records from ring offset 0 with their
+original sequence numbers, so nothing is lost unless the queues overflowed meanwhile. Setting enable
+again without clearing it first does not restart the stream.
+
+When requests meet
+~~~~~~~~~~~~~~~~~~
+
+============================================ =======================================================
+case                                         outcome
+============================================ =======================================================
+descriptor arrives at a full queue while     taken, no drop
+the arbiter moves a record out of that queue
+record written and drops counted in a cycle  the record takes the lower number
+drops of several qubits in one cycle         all counted at once, reported one per cycle
+FIFO full                                    the arbiter waits, queues fill, then descriptors drop
+OKAY and a new burst in one cycle            both happen, head moves, the room is updated next cycle
+failed response and a planned burst          no burst is planned in the cycle of the failed response
+tail written while a burst is planned        the burst uses the older tail, which is conservative
+enable cleared while a burst waits for       the burst stays valid until accepted, then drains
+awready
+enable set again before the bursts drained   the new run starts after the last response
+============================================ =======================================================

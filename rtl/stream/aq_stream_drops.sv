@@ -1,0 +1,108 @@
+// Drop counting and drop reporting
+//
+// Several queues can drop in one cycle, but the status port takes one drop per
+// cycle. We count the drops of every cycle for the sequence counter at once,
+// keep a per-qubit backlog of drops not yet reported, and report them one per
+// cycle in round-robin order.
+
+`include "aq_assert.svh"
+
+module aq_stream_drops
+  import aq_pkg::*;
+#(
+    parameter  int unsigned NUM_QUBITS = 16,
+    localparam int unsigned CountWidth = $clog2(NUM_QUBITS + 1)
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic      [NUM_QUBITS-1:0] drop_i,
+    output logic      [CountWidth-1:0] count_o,
+    output logic                       drop_o,
+    output qubit_id_t                  drop_qubit_o
+);
+
+  // The backlog is as wide as the host's event counters, so it cannot wrap
+  // before they do.
+  localparam int unsigned BacklogWidth = COUNTER_WIDTH;
+
+  typedef logic [BacklogWidth-1:0] backlog_t;
+
+  backlog_t  [NUM_QUBITS-1:0] backlog_q;
+  logic      [NUM_QUBITS-1:0] pending_q;
+  logic      [NUM_QUBITS-1:0] pick;
+  logic      [CountWidth-1:0] count_d;
+  qubit_id_t                  pick_qubit;
+
+  // Drops of one cycle
+  always_comb begin
+    count_d = '0;
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      count_d += CountWidth'(drop_i[q]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_o <= '0;
+    end else begin
+      count_o <= count_d;
+    end
+  end
+
+  // Backlog per qubit
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_backlog
+    logic more_than_one;
+    logic exactly_one;
+
+    assign more_than_one = |backlog_q[q][BacklogWidth-1:1];
+    assign exactly_one   = !more_than_one && backlog_q[q][0];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        backlog_q[q] <= '0;
+        pending_q[q] <= 1'b0;
+      end else begin
+        if (drop_i[q] && !pick[q]) begin
+          backlog_q[q] <= backlog_q[q] + backlog_t'(1);
+        end else if (!drop_i[q] && pick[q]) begin
+          backlog_q[q] <= backlog_q[q] - backlog_t'(1);
+        end
+        pending_q[q] <= drop_i[q] || more_than_one || (exactly_one && !pick[q]);
+      end
+    end
+
+    `AQ_ASSERT(a_pending_matches, pending_q[q] == (backlog_q[q] != '0), clk_i, rst_ni)
+    `AQ_ASSERT(a_backlog_no_wrap, drop_i[q] |-> backlog_q[q] != '1, clk_i, rst_ni)
+  end
+
+  // Report one drop per cycle
+  aq_stream_arbiter #(
+      .WIDTH(NUM_QUBITS)
+  ) u_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(pending_q),
+      .ready_i  (1'b1),
+      .grant_o  (pick)
+  );
+
+  always_comb begin
+    pick_qubit = '0;
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      pick_qubit |= pick[q] ? qubit_id_t'(q) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_o       <= 1'b0;
+      drop_qubit_o <= '0;
+    end else begin
+      drop_o       <= |pick;
+      drop_qubit_o <= pick_qubit;
+    end
+  end
+
+  `AQ_STATIC_ASSERT(s_qubit_ids_fit, NUM_QUBITS <= 2 ** QUBIT_ID_WIDTH)
+
+endmodule

@@ -1,0 +1,40 @@
+// Host layout of a record, first beat and the I/Q half of the second
+
+`include "aq_assert.svh"
+
+module aq_stream_format
+  import aq_pkg::*;
+(
+    input  record_desc_t                      record_i,
+    input  logic         [     SEQ_WIDTH-1:0] sequence_i,
+    output logic         [AXI_DATA_WIDTH-1:0] beat_o,
+    output logic         [    2*IQ_WIDTH-1:0] iq_o
+);
+
+  logic [31:0] word0;
+  logic [31:0] word1;
+  logic [31:0] word2;
+  logic [31:0] word3;
+
+  assign word0 = {1'b0, record_i.heralded, record_i.causes, sequence_i};
+  assign word1 = record_i.shot;
+  assign word2 = record_i.timestamp[31:0];
+  assign word3 = {
+    record_i.discard,
+    record_i.leakage_seen,
+    record_i.attempts,
+    record_i.herald_state,
+    record_i.state,
+    record_i.kind,
+    record_i.qubit,
+    record_i.timestamp[47:32]
+  };
+
+  assign beat_o = {word3, word2, word1, word0};
+  assign iq_o = {record_i.q, record_i.i};
+
+  `AQ_STATIC_ASSERT(s_word0_fits, SEQ_WIDTH + CAUSE_WIDTH + 2 == 32)
+  `AQ_STATIC_ASSERT(s_word3_fits, TIME_WIDTH == 48 && QUBIT_ID_WIDTH == 4 && ATTEMPT_WIDTH == 4)
+  `AQ_STATIC_ASSERT(s_beat_width, AXI_DATA_WIDTH == 128 && IQ_WIDTH == 32)
+
+endmodule

@@ -34,7 +34,14 @@ TEST_lane_GEN =
 TEST_lane_ARGS =
 TEST_lane_CHECK =
 
-UNIT_TESTS := nco accuracy feedback lane
+# Result stream, record FIFO and ring writer
+TEST_stream_TOP := stream_tb
+TEST_stream_FILES := -f dv/unit/stream/stream_tb.f
+TEST_stream_GEN =
+TEST_stream_ARGS = +seed=$(SEED)
+TEST_stream_CHECK =
+
+UNIT_TESTS := nco accuracy feedback lane stream
 
 # test_rules(name): generate, then run and check in both simulators
 define test_rules

@@ -1,0 +1,2 @@
+dv/unit/stream/stream_tb_pkg.sv
+dv/unit/stream/stream_tb.sv

@@ -8,7 +8,10 @@ module aq_rst_sync #(
     output logic rst_no
 );
 
+  // The first stage samples a level that can change at any time, which is the point of it
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

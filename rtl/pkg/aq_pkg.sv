@@ -1,5 +1,7 @@
 // Shared widths, types and timing constants of Autun-QCU
 
+// Some constants serve only the testbenches and the documentation
+/* verilator lint_off UNUSEDPARAM */
 package aq_pkg;
 
   // Build limits
@@ -347,3 +349,4 @@ package aq_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

@@ -38,8 +38,9 @@ foreach p $params {
 }
 read_rtl -top aq_qcu -include rtl/include {*}$param_args {*}$files
 
-read_sdc syn/constraints.sdc
 set_design_rules -same_polarity
+set_register_copies -max_fanout 24
+read_sdc syn/constraints.sdc
 synthesize -effort 2
 
 report_worst_slack -max

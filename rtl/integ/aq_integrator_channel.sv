@@ -43,6 +43,32 @@ module aq_integrator_channel
   `AQ_STATIC_ASSERT(g_round_depth_check, INTEG_ROUND_DEPTH == 2)
   `AQ_STATIC_ASSERT(g_acc_width_check, ACC_WIDTH >= ProductWidth + 1 + KERNEL_ADDR_WIDTH + 1)
 
+  // Host port register
+
+  // The host request is registered here, next to the RAM, because one shared write word would
+  // otherwise drive the data pins of every kernel RAM in the bank. Host reads therefore return
+  // two cycles after the request at the port.
+  logic         host_req_q;
+  logic         host_we_q;
+  kernel_addr_t host_addr_q;
+  kernel_word_t host_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_req_q <= 1'b0;
+    end else begin
+      host_req_q <= host_req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (host_req_i) begin
+      host_we_q    <= host_we_i;
+      host_addr_q  <= host_addr_i;
+      host_wdata_q <= host_wdata_i;
+    end
+  end
+
   // Kernel RAM, shared with the host
 
   logic         ram_req;
@@ -50,9 +76,9 @@ module aq_integrator_channel
   kernel_addr_t ram_addr;
   kernel_word_t ram_rdata;
 
-  assign ram_req  = host_req_i || kernel_tag_i.in_window;
-  assign ram_we   = host_req_i && host_we_i;
-  assign ram_addr = host_req_i ? host_addr_i : kernel_tag_i.index;
+  assign ram_req  = host_req_q || kernel_tag_i.in_window;
+  assign ram_we   = host_req_q && host_we_q;
+  assign ram_addr = host_req_q ? host_addr_q : kernel_tag_i.index;
 
   aq_ram_1p #(
       .DEPTH(KERNEL_DEPTH),
@@ -62,7 +88,7 @@ module aq_integrator_channel
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),
-      .wdata_i(host_wdata_i),
+      .wdata_i(host_wdata_q),
       .rdata_o(ram_rdata)
   );
 
@@ -79,7 +105,7 @@ module aq_integrator_channel
       weight_read_q  <= 1'b0;
       weight_valid_q <= '0;
     end else begin
-      weight_read_q  <= kernel_tag_i.in_window && !host_req_i && !flush_i;
+      weight_read_q  <= kernel_tag_i.in_window && !host_req_q && !flush_i;
       weight_valid_q <= {weight_valid_q[WeightDelay-2:0], weight_read_q} & {WeightDelay{!flush_i}};
     end
   end
@@ -291,8 +317,8 @@ module aq_integrator_channel
   // verilator lint_off SYNCASYNCNET  // disable iff reads the async reset only in checkers
   `AQ_ASSERT_KNOWN(a_valid_known, {in_valid_q, prod_valid_q, acc_open_q, acc_done_q,
                                    shifted_valid_q, result_valid_q}, clk_i, rst_ni)
-  `AQ_ASSERT_KNOWN(a_input_known, {host_req_i, flush_i, kernel_tag_i.in_window, tag_i.in_window},
-                   clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_input_known, {host_req_i, host_req_q, flush_i, kernel_tag_i.in_window,
+                                   tag_i.in_window}, clk_i, rst_ni)
   `AQ_ASSERT(a_result_known, result_valid_o |-> !$isunknown(result_o), clk_i, rst_ni)
 
   // Every sample finds its weight
@@ -314,7 +340,7 @@ module aq_integrator_channel
   assign kernel_busy = kernel_tag_i.in_window || weight_read_q || (|weight_valid_q)
       || tag_i.in_window || in_valid_q || prod_valid_q || acc_open_q;
 
-  `AQ_ASSERT(a_host_idle, host_req_i |-> !kernel_busy, clk_i, rst_ni)
+  `AQ_ASSERT(a_host_idle, host_req_i || host_req_q |-> !kernel_busy, clk_i, rst_ni)
 
   // Result exactly INTEG_DEPTH cycles after the last sample
   logic window_end;

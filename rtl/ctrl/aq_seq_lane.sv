@@ -185,13 +185,21 @@ module aq_seq_lane
     return offset[OffsetWidth-1] ? offset : offset + 1'b1;
   endfunction
 
+  localparam int unsigned OffsetLow = 12;
+  typedef logic [OffsetLow-1:0] offset_low_t;
+
   lane_state_e state_q;
   lane_state_e state_d;
 
   // Time since T0
   offset_t next_offset_q;
+  offset_t next_offset_d;
   offset_t held_offset_q;
   logic retime;
+  logic offset_carry_q;
+  logic offset_carry_d;
+  logic offset_flush;
+  logic offset_prep_load;
 
   // Fetch
   logic pipe_active;
@@ -297,6 +305,8 @@ module aq_seq_lane
   assign stop_now = (state_q == LANE_SHOT_END && (wait_stop_q || stop_request))
       || (state_q == LANE_STROBE && stop_request);
   assign pipe_flush = clear || start || resume || stop_now || redirect;
+  assign offset_flush = (state_q == LANE_STOPPED && run_i) || resume || stop_now
+      || (jump_resolve && (!jump_branch_q || branch_taken));
   assign pipe_active = state_q inside {LANE_RUN, LANE_BARRIER, LANE_RELEASE, LANE_DRAIN,
                                        LANE_SHOT_END, LANE_STROBE};
 
@@ -349,20 +359,50 @@ module aq_seq_lane
   // so the target's own timestamp falls exactly REFETCH_GAP after the jump.
   assign retime = queue_target && queue_instr.timestamp <= jump_ts_q;
 
+  //
+  // The count is built without the halt and restart inputs. Either one stops the lane, and the
+  // count is loaded again before it is next read, so its value after a clear does not matter.
+  // The upper half steps on a carry flag that is set a cycle ahead, from the loaded value or when
+  // the lower half reaches all ones but one.
+  assign offset_prep_load = queue_valid && pipe_active && !offset_flush
+      && (!prep_valid_q || (prep_valid_q && state_q == LANE_RUN && !offset_flush
+                            && (!head_valid_q || (head_act && !head_q.holds))));
+
+  always_comb begin
+    next_offset_d  = next_offset_q;
+    offset_carry_d = 1'b0;
+    if (!next_offset_q[OffsetWidth-1]) begin
+      offset_carry_d = next_offset_q[OffsetLow-1:0] == offset_low_t'('1 - 1);
+      next_offset_d[OffsetLow-1:0] = next_offset_q[OffsetLow-1:0] + 1'b1;
+      if (offset_carry_q) begin
+        next_offset_d[OffsetWidth-1:OffsetLow] = next_offset_q[OffsetWidth-1:OffsetLow] + 1'b1;
+      end
+    end
+    if (state_q == LANE_STROBE && !stop_request && held_valid_q) begin
+      next_offset_d  = held_offset_q;
+      offset_carry_d = held_offset_q[OffsetLow-1:0] == '1;
+    end else if ((state_q == LANE_STOPPED && run_i)
+                 || (state_q == LANE_STROBE && !stop_request && shot_strobe_i)
+                 || (release_i && (state_q == LANE_BARRIER
+                                   || (state_q == LANE_RELEASE && !meas_valid_q)))) begin
+      next_offset_d  = offset_t'(2);
+      offset_carry_d = 1'b0;
+    end else if (offset_prep_load && retime) begin
+      next_offset_d  = offset_t'(queue_instr.timestamp);
+      offset_carry_d = queue_instr.timestamp[OffsetLow-1:0] == '1;
+    end
+  end
+
+  `AQ_ASSERT(a_offset_carry, offset_carry_q == (next_offset_q[OffsetLow-1:0] == '1), clk_i, rst_ni)
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_offset_q <= '0;
+      offset_carry_q <= 1'b0;
       held_offset_q <= '0;
     end else begin
-      if (take && held_valid_q) begin
-        next_offset_q <= held_offset_q;
-      end else if (start || take || release_take) begin
-        next_offset_q <= offset_t'(2);
-      end else if (prep_load && retime) begin
-        next_offset_q <= offset_t'(queue_instr.timestamp);
-      end else begin
-        next_offset_q <= advance(next_offset_q);
-      end
+      next_offset_q <= next_offset_d;
+      offset_carry_q <= offset_carry_d;
       held_offset_q <= strobe_hold ? offset_t'(3) : advance(held_offset_q);
     end
   end

@@ -46,6 +46,13 @@ module aq_timebase
   logic [31:0] repetitions_q;
   logic [CountHalf-1:0] countdown_low_q;
   logic [CountHalf-1:0] countdown_high_q;
+  logic [31:0] period_next;
+  logic period_low_zero_q;
+  logic period_low_one_q;
+  logic period_high_zero_q;
+  logic low_zero_q;
+  logic low_one_q;
+  logic high_zero_q;
   logic period_due;
   logic limit;
   logic active;
@@ -84,15 +91,23 @@ module aq_timebase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       period_q <= MinPeriod;
+      period_low_zero_q <= 1'b0;
+      period_low_one_q <= 1'b0;
+      period_high_zero_q <= 1'b1;
       repetitions_q <= '0;
     end else begin
-      period_q <= cfg_i.period < MinPeriod ? MinPeriod : cfg_i.period;
+      period_q <= period_next;
+      period_low_zero_q <= period_next[CountHalf-1:0] == '0;
+      period_low_one_q <= period_next[CountHalf-1:0] == CountHalf'(1);
+      period_high_zero_q <= period_next[31:CountHalf] == '0;
       repetitions_q <= cfg_i.repetitions;
     end
   end
 
+  assign period_next = cfg_i.period < MinPeriod ? MinPeriod : cfg_i.period;
+
   // Strobe sources
-  assign period_due = countdown_high_q == '0 && countdown_low_q <= CountHalf'(1);
+  assign period_due = high_zero_q && (low_zero_q || low_one_q);
   assign limit = repetitions_q != '0 && {decided_high_q, decided_low_q} == repetitions_q;
   assign active = running_q && !cmd_i.stop && !limit;
   assign send = active && fire;
@@ -147,19 +162,35 @@ module aq_timebase
   end
 
   // Period count, down to one
+  // The zero and one tests of both halves are kept in flags next to the count, so that the strobe
+  // decision and the borrow into the upper half start from registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       countdown_low_q  <= '0;
       countdown_high_q <= '0;
+      low_zero_q <= 1'b1;
+      low_one_q <= 1'b0;
+      high_zero_q <= 1'b1;
     end else if (cmd_i.start || send) begin
       {countdown_high_q, countdown_low_q} <= period_q;
+      low_zero_q <= period_low_zero_q;
+      low_one_q <= period_low_one_q;
+      high_zero_q <= period_high_zero_q;
     end else if (!period_due) begin
       countdown_low_q <= countdown_low_q - 1'b1;
-      if (countdown_low_q == '0) begin
+      low_zero_q <= low_one_q;
+      low_one_q <= countdown_low_q == CountHalf'(2);
+      if (low_zero_q) begin
         countdown_high_q <= countdown_high_q - 1'b1;
+        high_zero_q <= countdown_high_q == CountHalf'(1);
       end
     end
   end
+
+  `AQ_ASSERT(countdown_flags,
+             {low_zero_q, low_one_q, high_zero_q} == {countdown_low_q == '0,
+                                                      countdown_low_q == CountHalf'(1),
+                                                      countdown_high_q == '0}, clk_i, rst_ni)
 
   assign now_o = {now_high_q, now_low_q};
   assign shot_strobe_o = strobe_q;

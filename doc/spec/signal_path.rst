@@ -7,6 +7,12 @@ by the qubit's kernel and integrated, and then classified. This section gives ev
 reference model needs to reproduce the path bit for bit. There are exactly two rounding points, the
 decimation to 18 bits and the final shift of the integrator. Everything between them is exact.
 
+The LO values of the table and its correction are part of this definition. The accuracy limit of the
+specification (I and Q within 1 LSB) is therefore taken against a double-precision model that uses the
+same LO values and rounds only at the two stated points. An ideal sine and cosine would differ from the
+16-bit LO by up to half an LSB of the LO, which a window at full scale and a small shift magnifies far
+beyond 1 LSB of the result.
+
 Sample word and alignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

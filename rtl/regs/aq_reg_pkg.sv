@@ -1,0 +1,297 @@
+// Host register map of Autun-QCU, kept in step with sw/aq_regs.h
+
+package aq_reg_pkg;
+
+  import aq_pkg::*;
+
+  typedef logic [REG_ADDR_WIDTH-1:0] reg_addr_t;
+  typedef logic [REG_DATA_WIDTH-1:0] reg_data_t;
+  typedef logic [11:0] reg_offset_t;
+
+  // Bus responses
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  // Block bases and strides
+  localparam reg_addr_t GLOBAL_BASE = 18'h00000;
+  localparam reg_addr_t QCFG_BASE = 18'h01000;
+  localparam reg_addr_t GROUP_BASE = 18'h03000;
+  localparam reg_addr_t COUNTER_BASE = 18'h04000;
+  localparam reg_addr_t QSTATUS_BASE = 18'h05000;
+  localparam reg_addr_t INSTR_BASE = 18'h10000;
+  localparam reg_addr_t KERNEL_BASE = 18'h20000;
+  localparam int unsigned QCFG_STRIDE = 'h100;
+  localparam int unsigned GROUP_STRIDE = 'h20;
+  localparam int unsigned COUNTER_STRIDE = 'h10;
+  localparam int unsigned QSTATUS_STRIDE = 'h10;
+  localparam int unsigned WINDOW_STRIDE = 'h1000;
+
+  // Global block
+  localparam reg_offset_t REG_ID = 12'h000;
+  localparam reg_offset_t REG_VERSION = 12'h004;
+  localparam reg_offset_t REG_CONFIG = 12'h008;
+  localparam reg_offset_t REG_SCRATCH = 12'h00C;
+  localparam reg_offset_t REG_CMD = 12'h010;
+  localparam reg_offset_t REG_TB_SOURCE = 12'h020;
+  localparam reg_offset_t REG_TB_PERIOD = 12'h024;
+  localparam reg_offset_t REG_TB_REPEAT = 12'h028;
+  localparam reg_offset_t REG_TB_CMD = 12'h02C;
+  localparam reg_offset_t REG_TB_STATUS = 12'h030;
+  localparam reg_offset_t REG_NOW_LO = 12'h034;
+  localparam reg_offset_t REG_NOW_HI = 12'h038;
+  localparam reg_offset_t REG_SHOT_NUMBER = 12'h03C;
+  localparam reg_offset_t REG_ROTATION = 12'h040;
+  localparam reg_offset_t REG_STREAM_CTRL = 12'h080;
+  localparam reg_offset_t REG_RING_BASE_LO = 12'h084;
+  localparam reg_offset_t REG_RING_BASE_HI = 12'h088;
+  localparam reg_offset_t REG_RING_SIZE = 12'h08C;
+  localparam reg_offset_t REG_STREAM_HEAD = 12'h090;
+  localparam reg_offset_t REG_STREAM_TAIL = 12'h094;
+  localparam reg_offset_t REG_STREAM_STATUS = 12'h098;
+  localparam reg_offset_t REG_DROP_COUNT = 12'h09C;
+  localparam reg_offset_t REG_ERROR_CAUSE = 12'h0C0;
+  localparam reg_offset_t REG_ERROR_QUBIT = 12'h0C4;
+  localparam reg_offset_t REG_INT_STATUS = 12'h0C8;
+  localparam reg_offset_t REG_INT_ENABLE = 12'h0CC;
+  localparam reg_offset_t REG_GROUP_HALTED = 12'h0D0;
+  localparam reg_offset_t REG_QUBIT_IDLE = 12'h0D4;
+
+  // Per-qubit configuration block
+  localparam reg_offset_t QCFG_NCO_FREQ = 12'h000;
+  localparam reg_offset_t QCFG_NCO_PHASE = 12'h004;
+  localparam reg_offset_t QCFG_SHIFT = 12'h008;
+  localparam reg_offset_t QCFG_PULSE = 12'h00C;
+  localparam reg_offset_t QCFG_BOUNDARY0_AB = 12'h010;
+  localparam reg_offset_t QCFG_BOUNDARY0_C = 12'h014;
+  localparam reg_offset_t QCFG_BOUNDARY1_AB = 12'h018;
+  localparam reg_offset_t QCFG_BOUNDARY1_C = 12'h01C;
+  localparam reg_offset_t QCFG_BOUNDARY2_AB = 12'h020;
+  localparam reg_offset_t QCFG_BOUNDARY2_C = 12'h024;
+  localparam reg_offset_t QCFG_TIMING = 12'h028;
+  localparam reg_offset_t QCFG_HERALD = 12'h02C;
+  localparam reg_offset_t QCFG_RETRY = 12'h030;
+  localparam reg_offset_t QCFG_GROUP = 12'h034;
+  localparam reg_offset_t QCFG_APPLY = 12'h038;
+  localparam reg_offset_t QCFG_APPLIED_SHOT = 12'h03C;
+
+  // Per-group block
+  localparam reg_offset_t GROUP_CMD = 12'h000;
+  localparam reg_offset_t GROUP_STATUS = 12'h004;
+  localparam reg_offset_t GROUP_WATCHDOG = 12'h008;
+
+  // Per-qubit counter block
+  localparam reg_offset_t COUNTER_ATTEMPTS = 12'h000;
+  localparam reg_offset_t COUNTER_HERALD_FAIL = 12'h004;
+  localparam reg_offset_t COUNTER_LEAKAGE = 12'h008;
+  localparam reg_offset_t COUNTER_DISCARD = 12'h00C;
+
+  // Per-qubit status block
+  localparam reg_offset_t QSTATUS_ERROR = 12'h000;
+  localparam reg_offset_t QSTATUS_LANE = 12'h004;
+
+  // Constant registers
+  localparam reg_data_t ID_VALUE = 32'h4151_4355;
+  localparam reg_data_t VERSION_VALUE = 32'h0001_0000;
+
+  // Fields
+  localparam int unsigned CMD_COUNTER_CLEAR = 0;
+  localparam int unsigned CMD_ERROR_CLEAR = 1;
+  localparam int unsigned TB_CMD_START = 0;
+  localparam int unsigned TB_CMD_STOP = 1;
+  localparam int unsigned TB_CMD_SOFT_SHOT = 2;
+  localparam int unsigned STREAM_ENABLE = 0;
+  localparam int unsigned STREAM_FULL_MODE = 1;
+  localparam int unsigned RING_BASE_LO_LSB = 12;
+  localparam int unsigned RING_SIZE_MIN = 12;
+  localparam int unsigned RING_SIZE_MAX = 24;
+  localparam int unsigned SHIFT_DISC_LSB = 8;
+  localparam int unsigned PULSE_IDENTITY_LSB = 8;
+  localparam int unsigned BOUNDARY_B_LSB = 16;
+  localparam int unsigned TIMING_SETTLE_LSB = 16;
+  localparam int unsigned HERALD_ENABLE_BIT = 16;
+  localparam int unsigned GROUP_CMD_RUN = 0;
+  localparam int unsigned GROUP_CMD_STOP = 1;
+  localparam int unsigned GROUP_CMD_RESTART = 2;
+  localparam int unsigned GROUP_STATUS_CAUSE_LSB = 4;
+  localparam int unsigned GROUP_STATUS_LANE_LSB = 8;
+  localparam int unsigned STATUS_PC_LSB = 16;
+  localparam int unsigned LANE_RUNNING_BIT = 0;
+  localparam int unsigned LANE_HALTED_BIT = 1;
+  localparam int unsigned LANE_IDLE_BIT = 2;
+
+  // Error causes are cause_t with the overflow bit on top
+  localparam int unsigned ERROR_WIDTH = CAUSE_WIDTH + 1;
+  localparam int unsigned ERROR_OVERFLOW_BIT = CAUSE_WIDTH;
+
+  // Interrupt sources
+  localparam int unsigned INT_ERROR = 0;
+  localparam int unsigned INT_GROUP_HALT = 1;
+  localparam int unsigned INT_STREAM_ERROR = 2;
+  localparam int unsigned INT_TIMEBASE_DONE = 3;
+  localparam int unsigned INT_WIDTH = 4;
+
+  localparam int unsigned WATCHDOG_WIDTH = 24;
+
+  // Cycles from a RAM window request on the ports to its read data. The top registers each
+  // request once more next to its RAM.
+  localparam int unsigned RAM_READ_LATENCY = 2;
+
+  // Saturating counter. A load from the bus and a clear both meet an event of the same cycle by
+  // counting it on top, so the event is never lost. The increments come in precomputed to keep
+  // the adders ahead of the select.
+  //
+  // The increment is built from nibble increments that only see their own nibble, selected by the
+  // carry into each nibble. Written as value + 1 it was mapped to a 32-stage ripple chain of about
+  // 2 ns, and even a spelled-out lookahead was folded back into one.
+  function automatic reg_data_t saturating_increment(reg_data_t value);
+    localparam int unsigned Nibbles = REG_DATA_WIDTH / 4;
+    logic [Nibbles-1:0] nibble_full;
+    logic [Nibbles-1:0] nibble_carry;
+    reg_data_t result;
+
+    for (int unsigned n = 0; n < Nibbles; n++) begin
+      nibble_full[n] = &value[4*n+:4];
+    end
+    for (int unsigned n = 0; n < Nibbles; n++) begin
+      nibble_carry[n] = 1'b1;
+      for (int unsigned lower = 0; lower < n; lower++) begin
+        nibble_carry[n] &= nibble_full[lower];
+      end
+      result[4*n+:4] = nibble_carry[n] ? value[4*n+:4] + 4'd1 : value[4*n+:4];
+    end
+    return (&nibble_full) ? value : result;
+  endfunction
+
+  function automatic reg_data_t counter_next(reg_data_t count, reg_data_t count_plus_one,
+                                             logic count_event, logic clear, logic load,
+                                             reg_data_t load_value, reg_data_t load_value_plus_one);
+    if (clear) begin
+      return reg_data_t'(count_event);
+    end else if (load) begin
+      return count_event ? load_value_plus_one : load_value;
+    end else if (count_event) begin
+      return count_plus_one;
+    end
+    return count;
+  endfunction
+
+  // Decoded address
+  typedef enum logic [2:0] {
+    REGION_GLOBAL = 3'd0,
+    REGION_QCFG = 3'd1,
+    REGION_GROUP = 3'd2,
+    REGION_COUNTER = 3'd3,
+    REGION_QSTATUS = 3'd4,
+    REGION_INSTR = 3'd5,
+    REGION_KERNEL = 3'd6,
+    REGION_NONE = 3'd7
+  } region_e;
+
+  typedef struct packed {
+    region_e region;
+    qubit_id_t index;
+    reg_offset_t offset;
+  } reg_access_t;
+
+  typedef struct packed {
+    reg_access_t access;
+    logic [1:0] resp;
+  } reg_decode_t;
+
+  function automatic logic is_window(region_e region);
+    return (region == REGION_INSTR) || (region == REGION_KERNEL);
+  endfunction
+
+  function automatic logic global_mapped(reg_offset_t offset);
+    case (offset)
+      REG_ID, REG_VERSION, REG_CONFIG, REG_SCRATCH, REG_CMD,
+      REG_TB_SOURCE, REG_TB_PERIOD, REG_TB_REPEAT, REG_TB_CMD, REG_TB_STATUS,
+      REG_NOW_LO, REG_NOW_HI, REG_SHOT_NUMBER, REG_ROTATION,
+      REG_STREAM_CTRL, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
+      REG_STREAM_HEAD, REG_STREAM_TAIL, REG_STREAM_STATUS, REG_DROP_COUNT,
+      REG_ERROR_CAUSE, REG_ERROR_QUBIT, REG_INT_STATUS, REG_INT_ENABLE,
+      REG_GROUP_HALTED, REG_QUBIT_IDLE:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Index of a qubit or group block: the address bits above the block stride
+  function automatic logic [11:0] block_number(logic [11:0] low, int unsigned stride);
+    return low >> $clog2(stride);
+  endfunction
+
+  function automatic reg_offset_t block_offset(logic [11:0] low, int unsigned stride);
+    return low & 12'(stride - 1) & 12'hFFC;
+  endfunction
+
+  // Address decode shared by the read and write paths. A word that no register occupies gives
+  // DECERR, and so does the block of a qubit or group that this build does not have. A failed
+  // access carries REGION_NONE, so no block acts on it.
+  function automatic reg_decode_t decode(reg_addr_t addr, int unsigned num_qubits);
+    reg_access_t access;
+    logic [1:0] resp;
+    logic [11:0] number;
+    logic mapped;
+
+    access.region = REGION_NONE;
+    access.index = '0;
+    access.offset = '0;
+    number = '0;
+    mapped = 1'b0;
+
+    if (addr[17:12] == GLOBAL_BASE[17:12]) begin
+      access.region = REGION_GLOBAL;
+      access.offset = {addr[11:2], 2'b00};
+      mapped = global_mapped(access.offset);
+    end else if (addr[17:12] == QCFG_BASE[17:12]) begin
+      access.region = REGION_QCFG;
+      number = block_number(addr[11:0], QCFG_STRIDE);
+      access.offset = block_offset(addr[11:0], QCFG_STRIDE);
+      mapped = access.offset <= QCFG_APPLIED_SHOT;
+    end else if (addr[17:12] == GROUP_BASE[17:12]) begin
+      access.region = REGION_GROUP;
+      number = block_number(addr[11:0], GROUP_STRIDE);
+      access.offset = block_offset(addr[11:0], GROUP_STRIDE);
+      mapped = access.offset <= GROUP_WATCHDOG;
+    end else if (addr[17:12] == COUNTER_BASE[17:12]) begin
+      access.region = REGION_COUNTER;
+      number = block_number(addr[11:0], COUNTER_STRIDE);
+      access.offset = block_offset(addr[11:0], COUNTER_STRIDE);
+      mapped = access.offset <= COUNTER_DISCARD;
+    end else if (addr[17:12] == QSTATUS_BASE[17:12]) begin
+      access.region = REGION_QSTATUS;
+      number = block_number(addr[11:0], QSTATUS_STRIDE);
+      access.offset = block_offset(addr[11:0], QSTATUS_STRIDE);
+      mapped = access.offset <= QSTATUS_LANE;
+    end else if (addr[17:16] == INSTR_BASE[17:16]) begin
+      access.region = REGION_INSTR;
+      number = 12'(addr[15:12]);
+      access.offset = block_offset(addr[11:0], WINDOW_STRIDE);
+      mapped = 1'b1;
+    end else if (addr[17:16] == KERNEL_BASE[17:16]) begin
+      access.region = REGION_KERNEL;
+      number = 12'(addr[15:12]);
+      access.offset = block_offset(addr[11:0], WINDOW_STRIDE);
+      mapped = 1'b1;
+    end
+
+    access.index = number[QUBIT_ID_WIDTH-1:0];
+    if (32'(number) >= num_qubits) begin
+      mapped = 1'b0;
+    end
+
+    if (!mapped) begin
+      access.region = REGION_NONE;
+      resp = RESP_DECERR;
+    end else if (addr[1:0] != 2'b00) begin
+      access.region = REGION_NONE;
+      resp = RESP_SLVERR;
+    end else begin
+      resp = RESP_OKAY;
+    end
+    return '{access : access, resp: resp};
+  endfunction
+
+endpackage

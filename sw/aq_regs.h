@@ -1,0 +1,273 @@
+/* Autun-QCU host register map: byte addresses on the AXI4-Lite slave, fields and reset values */
+
+#ifndef AQ_REGS_H
+#define AQ_REGS_H
+
+/* Bus responses */
+#define AQ_RESP_OKAY 0x0u
+#define AQ_RESP_SLVERR 0x2u
+#define AQ_RESP_DECERR 0x3u
+
+/* Blocks */
+#define AQ_GLOBAL_BASE 0x00000u
+#define AQ_QCFG_BASE 0x01000u
+#define AQ_QCFG_STRIDE 0x100u
+#define AQ_GROUP_BASE 0x03000u
+#define AQ_GROUP_STRIDE 0x20u
+#define AQ_COUNTER_BASE 0x04000u
+#define AQ_COUNTER_STRIDE 0x10u
+#define AQ_QSTATUS_BASE 0x05000u
+#define AQ_QSTATUS_STRIDE 0x10u
+#define AQ_INSTR_BASE 0x10000u
+#define AQ_INSTR_STRIDE 0x1000u
+#define AQ_KERNEL_BASE 0x20000u
+#define AQ_KERNEL_STRIDE 0x1000u
+
+/* Identification */
+#define AQ_REG_ID 0x000u
+#define AQ_REG_ID_RESET 0x41514355u
+#define AQ_REG_VERSION 0x004u
+#define AQ_REG_VERSION_RESET 0x00010000u
+#define AQ_VERSION_MINOR_SHIFT 0
+#define AQ_VERSION_MINOR_MASK 0x0000FFFFu
+#define AQ_VERSION_MAJOR_SHIFT 16
+#define AQ_VERSION_MAJOR_MASK 0xFFFF0000u
+#define AQ_REG_CONFIG 0x008u
+#define AQ_CONFIG_FEEDLINES_SHIFT 0
+#define AQ_CONFIG_FEEDLINES_MASK 0x000000FFu
+#define AQ_CONFIG_QUBITS_PER_FEEDLINE_SHIFT 8
+#define AQ_CONFIG_QUBITS_PER_FEEDLINE_MASK 0x0000FF00u
+#define AQ_CONFIG_QUBITS_SHIFT 16
+#define AQ_CONFIG_QUBITS_MASK 0x00FF0000u
+#define AQ_CONFIG_VALUE(feedlines, per_feedline)                     \
+  (((unsigned)(feedlines) << AQ_CONFIG_FEEDLINES_SHIFT) |            \
+   ((unsigned)(per_feedline) << AQ_CONFIG_QUBITS_PER_FEEDLINE_SHIFT) | \
+   ((unsigned)((feedlines) * (per_feedline)) << AQ_CONFIG_QUBITS_SHIFT))
+#define AQ_REG_CONFIG_RESET AQ_CONFIG_VALUE(2, 8)
+#define AQ_REG_SCRATCH 0x00Cu
+#define AQ_REG_SCRATCH_RESET 0x00000000u
+
+/* Global commands, write only */
+#define AQ_REG_CMD 0x010u
+#define AQ_CMD_COUNTER_CLEAR_SHIFT 0
+#define AQ_CMD_COUNTER_CLEAR_MASK 0x1u
+#define AQ_CMD_ERROR_CLEAR_SHIFT 1
+#define AQ_CMD_ERROR_CLEAR_MASK 0x2u
+
+/* Timebase */
+#define AQ_REG_TB_SOURCE 0x020u
+#define AQ_REG_TB_SOURCE_RESET 0x00000000u
+#define AQ_TB_SOURCE_SHIFT 0
+#define AQ_TB_SOURCE_MASK 0x3u
+#define AQ_TB_SOURCE_SOFTWARE 0x0u
+#define AQ_TB_SOURCE_EXTERNAL 0x1u
+#define AQ_TB_SOURCE_PERIODIC 0x2u
+#define AQ_REG_TB_PERIOD 0x024u
+#define AQ_REG_TB_PERIOD_RESET 0x00000000u
+#define AQ_REG_TB_REPEAT 0x028u
+#define AQ_REG_TB_REPEAT_RESET 0x00000000u
+#define AQ_REG_TB_CMD 0x02Cu
+#define AQ_TB_CMD_START_SHIFT 0
+#define AQ_TB_CMD_START_MASK 0x1u
+#define AQ_TB_CMD_STOP_SHIFT 1
+#define AQ_TB_CMD_STOP_MASK 0x2u
+#define AQ_TB_CMD_SOFT_SHOT_SHIFT 2
+#define AQ_TB_CMD_SOFT_SHOT_MASK 0x4u
+#define AQ_REG_TB_STATUS 0x030u
+#define AQ_TB_STATUS_RUNNING_SHIFT 0
+#define AQ_TB_STATUS_RUNNING_MASK 0x1u
+#define AQ_TB_STATUS_DONE_SHIFT 1
+#define AQ_TB_STATUS_DONE_MASK 0x2u
+#define AQ_REG_NOW_LO 0x034u
+#define AQ_REG_NOW_HI 0x038u
+#define AQ_NOW_HI_MASK 0x0000FFFFu
+#define AQ_REG_SHOT_NUMBER 0x03Cu
+#define AQ_REG_ROTATION 0x040u
+#define AQ_REG_ROTATION_RESET 0x00000000u
+#define AQ_ROTATION_SHIFT(feedline) (2 * (feedline))
+#define AQ_ROTATION_MASK(feedline) (0x3u << AQ_ROTATION_SHIFT(feedline))
+
+/* Result stream */
+#define AQ_REG_STREAM_CTRL 0x080u
+#define AQ_REG_STREAM_CTRL_RESET 0x00000000u
+#define AQ_STREAM_CTRL_ENABLE_SHIFT 0
+#define AQ_STREAM_CTRL_ENABLE_MASK 0x1u
+#define AQ_STREAM_CTRL_FULL_MODE_SHIFT 1
+#define AQ_STREAM_CTRL_FULL_MODE_MASK 0x2u
+#define AQ_REG_RING_BASE_LO 0x084u
+#define AQ_REG_RING_BASE_LO_RESET 0x00000000u
+#define AQ_RING_BASE_LO_MASK 0xFFFFF000u
+#define AQ_REG_RING_BASE_HI 0x088u
+#define AQ_REG_RING_BASE_HI_RESET 0x00000000u
+#define AQ_RING_BASE_HI_MASK 0x000000FFu
+#define AQ_REG_RING_SIZE 0x08Cu
+#define AQ_REG_RING_SIZE_RESET 0x0000000Cu
+#define AQ_RING_SIZE_SHIFT 0
+#define AQ_RING_SIZE_MASK 0x1Fu
+#define AQ_RING_SIZE_MIN 12u
+#define AQ_RING_SIZE_MAX 24u
+#define AQ_REG_STREAM_HEAD 0x090u
+#define AQ_REG_STREAM_TAIL 0x094u
+#define AQ_REG_STREAM_TAIL_RESET 0x00000000u
+#define AQ_REG_STREAM_STATUS 0x098u
+#define AQ_STREAM_STATUS_ERROR_SHIFT 0
+#define AQ_STREAM_STATUS_ERROR_MASK 0x1u
+#define AQ_STREAM_STATUS_BUSY_SHIFT 1
+#define AQ_STREAM_STATUS_BUSY_MASK 0x2u
+#define AQ_REG_DROP_COUNT 0x09Cu
+#define AQ_REG_DROP_COUNT_RESET 0x00000000u
+
+/* Error causes, shared by ERROR_CAUSE and the per-qubit ERROR registers */
+#define AQ_CAUSE_ADC_SHIFT 0
+#define AQ_CAUSE_ADC_MASK 0x01u
+#define AQ_CAUSE_TIMEOUT_SHIFT 1
+#define AQ_CAUSE_TIMEOUT_MASK 0x02u
+#define AQ_CAUSE_STATE_SHIFT 2
+#define AQ_CAUSE_STATE_MASK 0x04u
+#define AQ_CAUSE_DRIVE_SHIFT 3
+#define AQ_CAUSE_DRIVE_MASK 0x08u
+#define AQ_CAUSE_LATE_SHIFT 4
+#define AQ_CAUSE_LATE_MASK 0x10u
+#define AQ_CAUSE_HALT_SHIFT 5
+#define AQ_CAUSE_HALT_MASK 0x20u
+#define AQ_CAUSE_OVERFLOW_SHIFT 6
+#define AQ_CAUSE_OVERFLOW_MASK 0x40u
+#define AQ_CAUSE_ALL_MASK 0x7Fu
+
+/* Errors and interrupts */
+#define AQ_REG_ERROR_CAUSE 0x0C0u
+#define AQ_REG_ERROR_CAUSE_RESET 0x00000000u
+#define AQ_REG_ERROR_QUBIT 0x0C4u
+#define AQ_REG_ERROR_QUBIT_RESET 0x00000000u
+#define AQ_REG_INT_STATUS 0x0C8u
+#define AQ_REG_INT_STATUS_RESET 0x00000000u
+#define AQ_REG_INT_ENABLE 0x0CCu
+#define AQ_REG_INT_ENABLE_RESET 0x00000000u
+#define AQ_INT_ERROR_SHIFT 0
+#define AQ_INT_ERROR_MASK 0x1u
+#define AQ_INT_GROUP_HALT_SHIFT 1
+#define AQ_INT_GROUP_HALT_MASK 0x2u
+#define AQ_INT_STREAM_ERROR_SHIFT 2
+#define AQ_INT_STREAM_ERROR_MASK 0x4u
+#define AQ_INT_TIMEBASE_DONE_SHIFT 3
+#define AQ_INT_TIMEBASE_DONE_MASK 0x8u
+#define AQ_INT_ALL_MASK 0xFu
+#define AQ_REG_GROUP_HALTED 0x0D0u
+#define AQ_REG_QUBIT_IDLE 0x0D4u
+
+/* Per-qubit configuration, written to shadows and copied by APPLY */
+#define AQ_QCFG(q, offset) (AQ_QCFG_BASE + (unsigned)(q) * AQ_QCFG_STRIDE + (offset))
+#define AQ_QCFG_NCO_FREQ 0x00u
+#define AQ_QCFG_NCO_PHASE 0x04u
+#define AQ_QCFG_SHIFT 0x08u
+#define AQ_SHIFT_INTEG_SHIFT 0
+#define AQ_SHIFT_INTEG_MASK 0x0000003Fu
+#define AQ_SHIFT_DISC_SHIFT 8
+#define AQ_SHIFT_DISC_MASK 0x00001F00u
+#define AQ_QCFG_PULSE 0x0Cu
+#define AQ_PULSE_PI_SHIFT 0
+#define AQ_PULSE_PI_MASK 0x000000FFu
+#define AQ_PULSE_IDENTITY_SHIFT 8
+#define AQ_PULSE_IDENTITY_MASK 0x0000FF00u
+#define AQ_QCFG_BOUNDARY_AB(k) (0x10u + 8u * (unsigned)(k))
+#define AQ_BOUNDARY_A_SHIFT 0
+#define AQ_BOUNDARY_A_MASK 0x0000FFFFu
+#define AQ_BOUNDARY_B_SHIFT 16
+#define AQ_BOUNDARY_B_MASK 0xFFFF0000u
+#define AQ_QCFG_BOUNDARY_C(k) (0x14u + 8u * (unsigned)(k))
+#define AQ_BOUNDARY_C_SHIFT 0
+#define AQ_BOUNDARY_C_MASK 0x0000FFFFu
+#define AQ_QCFG_TIMING 0x28u
+#define AQ_TIMING_PULSE_SLOT_SHIFT 0
+#define AQ_TIMING_PULSE_SLOT_MASK 0x0000FFFFu
+#define AQ_TIMING_SETTLE_SHIFT 16
+#define AQ_TIMING_SETTLE_MASK 0xFFFF0000u
+#define AQ_QCFG_HERALD 0x2Cu
+#define AQ_HERALD_LENGTH_SHIFT 0
+#define AQ_HERALD_LENGTH_MASK 0x000007FFu
+#define AQ_HERALD_ENABLE_SHIFT 16
+#define AQ_HERALD_ENABLE_MASK 0x00010000u
+#define AQ_QCFG_RETRY 0x30u
+#define AQ_RETRY_LIMIT_SHIFT 0
+#define AQ_RETRY_LIMIT_MASK 0x00000007u
+#define AQ_QCFG_GROUP 0x34u
+#define AQ_GROUP_ID_SHIFT 0
+#define AQ_GROUP_ID_MASK 0x0000000Fu
+#define AQ_QCFG_APPLY 0x38u
+#define AQ_APPLY_SHIFT 0
+#define AQ_APPLY_MASK 0x1u
+#define AQ_QCFG_APPLIED_SHOT 0x3Cu
+
+/* Every configuration field resets to 0 except GROUP, which resets to the qubit's own index */
+#define AQ_QCFG_RESET 0x00000000u
+#define AQ_QCFG_GROUP_RESET(q) ((unsigned)(q))
+
+/* Per-group control and status */
+#define AQ_GROUP(g, offset) (AQ_GROUP_BASE + (unsigned)(g) * AQ_GROUP_STRIDE + (offset))
+#define AQ_GROUP_CMD 0x00u
+#define AQ_GROUP_CMD_RUN_SHIFT 0
+#define AQ_GROUP_CMD_RUN_MASK 0x1u
+#define AQ_GROUP_CMD_STOP_SHIFT 1
+#define AQ_GROUP_CMD_STOP_MASK 0x2u
+#define AQ_GROUP_CMD_RESTART_SHIFT 2
+#define AQ_GROUP_CMD_RESTART_MASK 0x4u
+#define AQ_GROUP_STATUS 0x04u
+#define AQ_GROUP_STATUS_HALTED_SHIFT 0
+#define AQ_GROUP_STATUS_HALTED_MASK 0x00000001u
+#define AQ_GROUP_STATUS_CAUSE_SHIFT 4
+#define AQ_GROUP_STATUS_CAUSE_MASK 0x00000070u
+#define AQ_GROUP_STATUS_LANE_SHIFT 8
+#define AQ_GROUP_STATUS_LANE_MASK 0x00000F00u
+#define AQ_GROUP_STATUS_PC_SHIFT 16
+#define AQ_GROUP_STATUS_PC_MASK 0x01FF0000u
+#define AQ_GROUP_WATCHDOG 0x08u
+#define AQ_GROUP_WATCHDOG_RESET 0x00000000u
+#define AQ_GROUP_WATCHDOG_MASK 0x00FFFFFFu
+
+/* Halt causes in GROUP_STATUS */
+#define AQ_HALT_NONE 0u
+#define AQ_HALT_OPCODE 1u
+#define AQ_HALT_RESERVED 2u
+#define AQ_HALT_WINDOW 3u
+#define AQ_HALT_TARGET 4u
+#define AQ_HALT_RUNOFF 5u
+#define AQ_HALT_WATCHDOG 6u
+
+/* Per-qubit counters, saturating at 0xFFFFFFFF */
+#define AQ_COUNTER(q, offset) (AQ_COUNTER_BASE + (unsigned)(q) * AQ_COUNTER_STRIDE + (offset))
+#define AQ_COUNTER_ATTEMPTS 0x0u
+#define AQ_COUNTER_HERALD_FAIL 0x4u
+#define AQ_COUNTER_LEAKAGE 0x8u
+#define AQ_COUNTER_DISCARD 0xCu
+#define AQ_COUNTER_RESET 0x00000000u
+#define AQ_COUNTER_MAX 0xFFFFFFFFu
+
+/* Per-qubit status */
+#define AQ_QSTATUS(q, offset) (AQ_QSTATUS_BASE + (unsigned)(q) * AQ_QSTATUS_STRIDE + (offset))
+#define AQ_QSTATUS_ERROR 0x0u
+#define AQ_QSTATUS_ERROR_RESET 0x00000000u
+#define AQ_QSTATUS_LANE 0x4u
+#define AQ_LANE_RUNNING_SHIFT 0
+#define AQ_LANE_RUNNING_MASK 0x00000001u
+#define AQ_LANE_HALTED_SHIFT 1
+#define AQ_LANE_HALTED_MASK 0x00000002u
+#define AQ_LANE_IDLE_SHIFT 2
+#define AQ_LANE_IDLE_MASK 0x00000004u
+#define AQ_LANE_PC_SHIFT 16
+#define AQ_LANE_PC_MASK 0x01FF0000u
+
+/* Instruction RAM window: word i at +8i, low 32 bits at +0 (staged), bits 47:32 at +4 (commit) */
+#define AQ_INSTR_DEPTH 512u
+#define AQ_INSTR_LO(q, i) (AQ_INSTR_BASE + (unsigned)(q) * AQ_INSTR_STRIDE + 8u * (unsigned)(i))
+#define AQ_INSTR_HI(q, i) (AQ_INSTR_LO(q, i) + 4u)
+#define AQ_INSTR_HI_MASK 0x0000FFFFu
+
+/* Kernel RAM window: weight i at +4i, I in [15:0] and Q in [31:16] */
+#define AQ_KERNEL_DEPTH 1024u
+#define AQ_KERNEL(q, i) (AQ_KERNEL_BASE + (unsigned)(q) * AQ_KERNEL_STRIDE + 4u * (unsigned)(i))
+#define AQ_KERNEL_I_SHIFT 0
+#define AQ_KERNEL_I_MASK 0x0000FFFFu
+#define AQ_KERNEL_Q_SHIFT 16
+#define AQ_KERNEL_Q_MASK 0xFFFF0000u
+
+#endif

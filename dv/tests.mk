@@ -41,7 +41,14 @@ TEST_stream_GEN =
 TEST_stream_ARGS = +seed=$(SEED)
 TEST_stream_CHECK =
 
-UNIT_TESTS := nco accuracy feedback lane stream
+# Register block through the software header
+TEST_regs_TOP := regs_tb
+TEST_regs_FILES := -f dv/unit/regs/regs_tb.f dv/unit/regs/regs_dpi.c
+TEST_regs_GEN =
+TEST_regs_ARGS =
+TEST_regs_CHECK =
+
+UNIT_TESTS := nco accuracy feedback lane stream regs
 
 # test_rules(name): generate, then run and check in both simulators
 define test_rules
@@ -77,3 +84,42 @@ endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call test_rules,$(t))))
 
 test: $(addprefix test-,$(UNIT_TESTS))
+
+# Top level: one model run writes every case, one Verilator build runs them all
+TOP_CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.yaml)))
+TOP_CASE_DIR := $(TESTS_DIR)/top/cases
+TOP_FILES := -f $(RTL_SIM) -f dv/tb/tb.f dv/tb/tb_dpi.c
+
+.PHONY: gen-top test-top $(addprefix test-top-,$(TOP_CASES))
+
+gen-top:
+	rm -rf $(TOP_CASE_DIR) && mkdir -p $(TOP_CASE_DIR)
+	$(PYTHON) dv/model/aq_tlm.py $(addprefix dv/tests/cases/,$(addsuffix .yaml,$(TOP_CASES))) \
+	  --out $(TOP_CASE_DIR) > $(TESTS_DIR)/top/gen.log
+
+$(VL_DIR)/top/tb_qcu:
+	rm -rf $(VL_DIR)/top && mkdir -p $(VL_DIR)/top
+	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) $(TOP_FILES) --top-module tb_qcu --Mdir $(VL_DIR)/top \
+	  -o tb_qcu > $(VL_DIR)/top/build.log 2>&1 || { tail -40 $(VL_DIR)/top/build.log; exit 1; }
+
+# top_rules(case)
+define top_rules
+.PHONY: test-top-$(1)-sim test-top-$(1)-vl
+
+test-top-$(1)-sim: gen-top
+	mkdir -p $(TESTS_DIR)/top/sim
+	$$(call sim_run,tb_qcu,$(SEED),$(TOP_FILES),+case=$(TOP_CASE_DIR)/$(1)) \
+	  > $(TESTS_DIR)/top/sim/$(1).log 2>&1 || { tail -40 $(TESTS_DIR)/top/sim/$(1).log; exit 1; }
+
+test-top-$(1)-vl: gen-top $(VL_DIR)/top/tb_qcu
+	mkdir -p $(TESTS_DIR)/top/vl
+	$(VL_DIR)/top/tb_qcu $(VERILATOR_RUN_FLAGS) +case=$(TOP_CASE_DIR)/$(1) \
+	  > $(TESTS_DIR)/top/vl/$(1).log 2>&1 || { tail -40 $(TESTS_DIR)/top/vl/$(1).log; exit 1; }
+
+test-top-$(1): test-top-$(1)-sim test-top-$(1)-vl
+endef
+
+$(foreach c,$(TOP_CASES),$(eval $(call top_rules,$(c))))
+
+test-top: $(addprefix test-top-,$(TOP_CASES))
+test: test-top

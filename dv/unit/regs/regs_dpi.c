@@ -1,0 +1,262 @@
+/* Register map of sw/aq_regs.h as seen by the register testbench */
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../../../sw/aq_regs.h"
+
+/* The simulator may build this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Access kinds, mirrored in the testbench */
+enum {
+  ACCESS_RO = 0,
+  ACCESS_RW = 1,
+  ACCESS_W1C = 2,
+  ACCESS_WO = 3,
+  ACCESS_W1S = 4
+};
+
+struct reg_entry {
+  const char *name;
+  int index;
+  uint32_t addr;
+  uint32_t reset;
+  int access;
+  uint32_t mask;
+  uint32_t test_value;
+};
+
+#define MAX_ENTRIES 1024
+
+static struct reg_entry table[MAX_ENTRIES];
+static int table_size;
+
+static void add(const char *name, int index, uint32_t addr, uint32_t reset, int access,
+                uint32_t mask, uint32_t test_value) {
+  if (table_size >= MAX_ENTRIES) {
+    fprintf(stderr, "regs_dpi: register table full\n");
+    exit(1);
+  }
+  struct reg_entry *entry = &table[table_size++];
+  entry->name = name;
+  entry->index = index;
+  entry->addr = addr;
+  entry->reset = reset;
+  entry->access = access;
+  entry->mask = mask;
+  entry->test_value = test_value;
+}
+
+static const char *const boundary_ab_names[3] = {"QCFG_BOUNDARY0_AB", "QCFG_BOUNDARY1_AB",
+                                                 "QCFG_BOUNDARY2_AB"};
+static const char *const boundary_c_names[3] = {"QCFG_BOUNDARY0_C", "QCFG_BOUNDARY1_C",
+                                                "QCFG_BOUNDARY2_C"};
+
+/* Status inputs are held at zero while the reset values are read */
+int aq_reg_build(int feedlines, int per_feedline) {
+  int qubits = feedlines * per_feedline;
+  uint32_t rotation_mask = (feedlines >= 16) ? 0xFFFFFFFFu : ((1u << (2 * feedlines)) - 1u);
+  uint32_t qubit_mask = (qubits >= 32) ? 0xFFFFFFFFu : ((1u << qubits) - 1u);
+
+  table_size = 0;
+
+  add("ID", 0, AQ_REG_ID, AQ_REG_ID_RESET, ACCESS_RO, 0, 0);
+  add("VERSION", 0, AQ_REG_VERSION, AQ_REG_VERSION_RESET, ACCESS_RO, 0, 0);
+  add("CONFIG", 0, AQ_REG_CONFIG, AQ_CONFIG_VALUE(feedlines, per_feedline), ACCESS_RO, 0, 0);
+  add("SCRATCH", 0, AQ_REG_SCRATCH, AQ_REG_SCRATCH_RESET, ACCESS_RW, 0xFFFFFFFFu, 0xA5C30F96u);
+  add("CMD", 0, AQ_REG_CMD, 0, ACCESS_WO, AQ_CMD_COUNTER_CLEAR_MASK | AQ_CMD_ERROR_CLEAR_MASK, 0);
+
+  add("TB_SOURCE", 0, AQ_REG_TB_SOURCE, AQ_REG_TB_SOURCE_RESET, ACCESS_RW, AQ_TB_SOURCE_MASK,
+      AQ_TB_SOURCE_PERIODIC);
+  add("TB_PERIOD", 0, AQ_REG_TB_PERIOD, AQ_REG_TB_PERIOD_RESET, ACCESS_RW, 0xFFFFFFFFu,
+      0x12345678u);
+  add("TB_REPEAT", 0, AQ_REG_TB_REPEAT, AQ_REG_TB_REPEAT_RESET, ACCESS_RW, 0xFFFFFFFFu,
+      0x87654321u);
+  add("TB_CMD", 0, AQ_REG_TB_CMD, 0, ACCESS_WO,
+      AQ_TB_CMD_START_MASK | AQ_TB_CMD_STOP_MASK | AQ_TB_CMD_SOFT_SHOT_MASK, 0);
+  add("TB_STATUS", 0, AQ_REG_TB_STATUS, 0, ACCESS_RO, 0, 0);
+  add("NOW_LO", 0, AQ_REG_NOW_LO, 0, ACCESS_RO, 0, 0);
+  add("NOW_HI", 0, AQ_REG_NOW_HI, 0, ACCESS_RO, 0, 0);
+  add("SHOT_NUMBER", 0, AQ_REG_SHOT_NUMBER, 0, ACCESS_RO, 0, 0);
+  add("ROTATION", 0, AQ_REG_ROTATION, AQ_REG_ROTATION_RESET, ACCESS_RW, rotation_mask,
+      0xFFFFFFFFu);
+
+  add("STREAM_CTRL", 0, AQ_REG_STREAM_CTRL, AQ_REG_STREAM_CTRL_RESET, ACCESS_RW,
+      AQ_STREAM_CTRL_ENABLE_MASK | AQ_STREAM_CTRL_FULL_MODE_MASK, AQ_STREAM_CTRL_FULL_MODE_MASK);
+  add("RING_BASE_LO", 0, AQ_REG_RING_BASE_LO, AQ_REG_RING_BASE_LO_RESET, ACCESS_RW,
+      AQ_RING_BASE_LO_MASK, 0xDEADBEEFu);
+  add("RING_BASE_HI", 0, AQ_REG_RING_BASE_HI, AQ_REG_RING_BASE_HI_RESET, ACCESS_RW,
+      AQ_RING_BASE_HI_MASK, 0xFFFFFF5Au);
+  add("RING_SIZE", 0, AQ_REG_RING_SIZE, AQ_REG_RING_SIZE_RESET, ACCESS_RW, AQ_RING_SIZE_MASK,
+      AQ_RING_SIZE_MAX);
+  add("STREAM_HEAD", 0, AQ_REG_STREAM_HEAD, 0, ACCESS_RO, 0, 0);
+  add("STREAM_TAIL", 0, AQ_REG_STREAM_TAIL, AQ_REG_STREAM_TAIL_RESET, ACCESS_RW, 0xFFFFFFFFu,
+      0x0BADF00Du);
+  add("STREAM_STATUS", 0, AQ_REG_STREAM_STATUS, 0, ACCESS_RO, 0, 0);
+  add("DROP_COUNT", 0, AQ_REG_DROP_COUNT, AQ_REG_DROP_COUNT_RESET, ACCESS_RW, 0xFFFFFFFFu,
+      0x00001234u);
+
+  add("ERROR_CAUSE", 0, AQ_REG_ERROR_CAUSE, AQ_REG_ERROR_CAUSE_RESET, ACCESS_W1C,
+      AQ_CAUSE_ALL_MASK, 0);
+  add("ERROR_QUBIT", 0, AQ_REG_ERROR_QUBIT, AQ_REG_ERROR_QUBIT_RESET, ACCESS_RO, qubit_mask, 0);
+  add("INT_STATUS", 0, AQ_REG_INT_STATUS, AQ_REG_INT_STATUS_RESET, ACCESS_W1C, AQ_INT_ALL_MASK,
+      0);
+  add("INT_ENABLE", 0, AQ_REG_INT_ENABLE, AQ_REG_INT_ENABLE_RESET, ACCESS_RW, AQ_INT_ALL_MASK,
+      0xFFFFFFFFu);
+  add("GROUP_HALTED", 0, AQ_REG_GROUP_HALTED, 0, ACCESS_RO, qubit_mask, 0);
+  add("QUBIT_IDLE", 0, AQ_REG_QUBIT_IDLE, 0, ACCESS_RO, qubit_mask, 0);
+
+  for (int q = 0; q < qubits; q++) {
+    add("QCFG_NCO_FREQ", q, AQ_QCFG(q, AQ_QCFG_NCO_FREQ), AQ_QCFG_RESET, ACCESS_RW, 0xFFFFFFFFu,
+        0x13579BDFu + (uint32_t)q);
+    add("QCFG_NCO_PHASE", q, AQ_QCFG(q, AQ_QCFG_NCO_PHASE), AQ_QCFG_RESET, ACCESS_RW,
+        0xFFFFFFFFu, 0x2468ACE0u ^ (uint32_t)q);
+    add("QCFG_SHIFT", q, AQ_QCFG(q, AQ_QCFG_SHIFT), AQ_QCFG_RESET, ACCESS_RW,
+        AQ_SHIFT_INTEG_MASK | AQ_SHIFT_DISC_MASK, 0xFFFFFFFFu);
+    add("QCFG_PULSE", q, AQ_QCFG(q, AQ_QCFG_PULSE), AQ_QCFG_RESET, ACCESS_RW,
+        AQ_PULSE_PI_MASK | AQ_PULSE_IDENTITY_MASK, 0xFFFFA55Au);
+    for (int k = 0; k < 3; k++) {
+      add(boundary_ab_names[k], q, AQ_QCFG(q, AQ_QCFG_BOUNDARY_AB(k)), AQ_QCFG_RESET, ACCESS_RW,
+          AQ_BOUNDARY_A_MASK | AQ_BOUNDARY_B_MASK, 0x80017FFEu + (uint32_t)k);
+      add(boundary_c_names[k], q, AQ_QCFG(q, AQ_QCFG_BOUNDARY_C(k)), AQ_QCFG_RESET, ACCESS_RW,
+          AQ_BOUNDARY_C_MASK, 0xFFFF8000u + (uint32_t)k);
+    }
+    add("QCFG_TIMING", q, AQ_QCFG(q, AQ_QCFG_TIMING), AQ_QCFG_RESET, ACCESS_RW,
+        AQ_TIMING_PULSE_SLOT_MASK | AQ_TIMING_SETTLE_MASK, 0xCAFE0042u);
+    add("QCFG_HERALD", q, AQ_QCFG(q, AQ_QCFG_HERALD), AQ_QCFG_RESET, ACCESS_RW,
+        AQ_HERALD_LENGTH_MASK | AQ_HERALD_ENABLE_MASK, 0xFFFFFFFFu);
+    add("QCFG_RETRY", q, AQ_QCFG(q, AQ_QCFG_RETRY), AQ_QCFG_RESET, ACCESS_RW,
+        AQ_RETRY_LIMIT_MASK, 0xFFFFFFFFu);
+    add("QCFG_GROUP", q, AQ_QCFG(q, AQ_QCFG_GROUP), AQ_QCFG_GROUP_RESET(q), ACCESS_RW,
+        AQ_GROUP_ID_MASK, 0xFFFFFFF0u | (uint32_t)((q + 1) % qubits));
+    add("QCFG_APPLY", q, AQ_QCFG(q, AQ_QCFG_APPLY), AQ_QCFG_RESET, ACCESS_W1S, AQ_APPLY_MASK, 0);
+    add("QCFG_APPLIED_SHOT", q, AQ_QCFG(q, AQ_QCFG_APPLIED_SHOT), AQ_QCFG_RESET, ACCESS_RO, 0, 0);
+
+    add("COUNTER_ATTEMPTS", q, AQ_COUNTER(q, AQ_COUNTER_ATTEMPTS), AQ_COUNTER_RESET, ACCESS_RW,
+        0xFFFFFFFFu, 0x00000100u + (uint32_t)q);
+    add("COUNTER_HERALD_FAIL", q, AQ_COUNTER(q, AQ_COUNTER_HERALD_FAIL), AQ_COUNTER_RESET,
+        ACCESS_RW, 0xFFFFFFFFu, 0x00000200u + (uint32_t)q);
+    add("COUNTER_LEAKAGE", q, AQ_COUNTER(q, AQ_COUNTER_LEAKAGE), AQ_COUNTER_RESET, ACCESS_RW,
+        0xFFFFFFFFu, 0x00000300u + (uint32_t)q);
+    add("COUNTER_DISCARD", q, AQ_COUNTER(q, AQ_COUNTER_DISCARD), AQ_COUNTER_RESET, ACCESS_RW,
+        0xFFFFFFFFu, 0x00000400u + (uint32_t)q);
+
+    add("QSTATUS_ERROR", q, AQ_QSTATUS(q, AQ_QSTATUS_ERROR), AQ_QSTATUS_ERROR_RESET, ACCESS_W1C,
+        AQ_CAUSE_ALL_MASK, 0);
+    add("QSTATUS_LANE", q, AQ_QSTATUS(q, AQ_QSTATUS_LANE), 0, ACCESS_RO, 0, 0);
+
+    add("GROUP_CMD", q, AQ_GROUP(q, AQ_GROUP_CMD), 0, ACCESS_WO,
+        AQ_GROUP_CMD_RUN_MASK | AQ_GROUP_CMD_STOP_MASK | AQ_GROUP_CMD_RESTART_MASK, 0);
+    add("GROUP_STATUS", q, AQ_GROUP(q, AQ_GROUP_STATUS), 0, ACCESS_RO, 0, 0);
+    add("GROUP_WATCHDOG", q, AQ_GROUP(q, AQ_GROUP_WATCHDOG), AQ_GROUP_WATCHDOG_RESET, ACCESS_RW,
+        AQ_GROUP_WATCHDOG_MASK, 0xFFFFFFFFu - (uint32_t)q);
+  }
+  return table_size;
+}
+
+int aq_reg_addr(int i) { return (i < table_size) ? (int)table[i].addr : -1; }
+int aq_reg_reset(int i) { return (i < table_size) ? (int)table[i].reset : 0; }
+int aq_reg_access(int i) { return (i < table_size) ? table[i].access : -1; }
+int aq_reg_mask(int i) { return (i < table_size) ? (int)table[i].mask : 0; }
+int aq_reg_test_value(int i) { return (i < table_size) ? (int)table[i].test_value : 0; }
+int aq_reg_index(int i) { return (i < table_size) ? table[i].index : -1; }
+const char *aq_reg_name(int i) { return (i < table_size) ? table[i].name : "?"; }
+
+/* Address of register NAME of qubit or group INDEX. A name the table lacks is a testbench bug,
+   so we stop the run with an error status rather than hand back an address. */
+int aq_addr(const char *name, int index) {
+  for (int i = 0; i < table_size; i++) {
+    if (table[i].index == index && strcmp(table[i].name, name) == 0) {
+      return (int)table[i].addr;
+    }
+  }
+  fprintf(stderr, "regs_dpi: no register %s[%d]\n", name, index);
+  exit(1);
+}
+
+int aq_instr_lo(int q, int i) { return (int)AQ_INSTR_LO(q, i); }
+int aq_instr_hi(int q, int i) { return (int)AQ_INSTR_HI(q, i); }
+int aq_kernel(int q, int i) { return (int)AQ_KERNEL(q, i); }
+
+struct named_const {
+  const char *name;
+  uint32_t value;
+};
+
+static const struct named_const constants[] = {
+    {"RESP_OKAY", AQ_RESP_OKAY},
+    {"RESP_SLVERR", AQ_RESP_SLVERR},
+    {"RESP_DECERR", AQ_RESP_DECERR},
+    {"CMD_COUNTER_CLEAR", AQ_CMD_COUNTER_CLEAR_MASK},
+    {"CMD_ERROR_CLEAR", AQ_CMD_ERROR_CLEAR_MASK},
+    {"TB_CMD_START", AQ_TB_CMD_START_MASK},
+    {"TB_CMD_STOP", AQ_TB_CMD_STOP_MASK},
+    {"TB_CMD_SOFT_SHOT", AQ_TB_CMD_SOFT_SHOT_MASK},
+    {"TB_STATUS_RUNNING", AQ_TB_STATUS_RUNNING_MASK},
+    {"TB_STATUS_DONE", AQ_TB_STATUS_DONE_MASK},
+    {"STREAM_ENABLE", AQ_STREAM_CTRL_ENABLE_MASK},
+    {"STREAM_FULL_MODE", AQ_STREAM_CTRL_FULL_MODE_MASK},
+    {"STREAM_STATUS_ERROR", AQ_STREAM_STATUS_ERROR_MASK},
+    {"STREAM_STATUS_BUSY", AQ_STREAM_STATUS_BUSY_MASK},
+    {"RING_SIZE_MIN", AQ_RING_SIZE_MIN},
+    {"RING_SIZE_MAX", AQ_RING_SIZE_MAX},
+    {"CAUSE_ADC", AQ_CAUSE_ADC_MASK},
+    {"CAUSE_TIMEOUT", AQ_CAUSE_TIMEOUT_MASK},
+    {"CAUSE_STATE", AQ_CAUSE_STATE_MASK},
+    {"CAUSE_DRIVE", AQ_CAUSE_DRIVE_MASK},
+    {"CAUSE_LATE", AQ_CAUSE_LATE_MASK},
+    {"CAUSE_HALT", AQ_CAUSE_HALT_MASK},
+    {"CAUSE_OVERFLOW", AQ_CAUSE_OVERFLOW_MASK},
+    {"INT_ERROR", AQ_INT_ERROR_MASK},
+    {"INT_GROUP_HALT", AQ_INT_GROUP_HALT_MASK},
+    {"INT_STREAM_ERROR", AQ_INT_STREAM_ERROR_MASK},
+    {"INT_TIMEBASE_DONE", AQ_INT_TIMEBASE_DONE_MASK},
+    {"SHIFT_INTEG_SHIFT", AQ_SHIFT_INTEG_SHIFT},
+    {"SHIFT_DISC_SHIFT", AQ_SHIFT_DISC_SHIFT},
+    {"PULSE_PI_SHIFT", AQ_PULSE_PI_SHIFT},
+    {"PULSE_IDENTITY_SHIFT", AQ_PULSE_IDENTITY_SHIFT},
+    {"BOUNDARY_A_SHIFT", AQ_BOUNDARY_A_SHIFT},
+    {"BOUNDARY_B_SHIFT", AQ_BOUNDARY_B_SHIFT},
+    {"BOUNDARY_C_SHIFT", AQ_BOUNDARY_C_SHIFT},
+    {"TIMING_PULSE_SLOT_SHIFT", AQ_TIMING_PULSE_SLOT_SHIFT},
+    {"TIMING_SETTLE_SHIFT", AQ_TIMING_SETTLE_SHIFT},
+    {"HERALD_LENGTH_SHIFT", AQ_HERALD_LENGTH_SHIFT},
+    {"HERALD_ENABLE_SHIFT", AQ_HERALD_ENABLE_SHIFT},
+    {"RETRY_LIMIT_SHIFT", AQ_RETRY_LIMIT_SHIFT},
+    {"GROUP_ID_SHIFT", AQ_GROUP_ID_SHIFT},
+    {"APPLY", AQ_APPLY_MASK},
+    {"GROUP_CMD_RUN", AQ_GROUP_CMD_RUN_MASK},
+    {"GROUP_CMD_STOP", AQ_GROUP_CMD_STOP_MASK},
+    {"GROUP_CMD_RESTART", AQ_GROUP_CMD_RESTART_MASK},
+    {"GROUP_STATUS_HALTED_SHIFT", AQ_GROUP_STATUS_HALTED_SHIFT},
+    {"GROUP_STATUS_CAUSE_SHIFT", AQ_GROUP_STATUS_CAUSE_SHIFT},
+    {"GROUP_STATUS_LANE_SHIFT", AQ_GROUP_STATUS_LANE_SHIFT},
+    {"GROUP_STATUS_PC_SHIFT", AQ_GROUP_STATUS_PC_SHIFT},
+    {"LANE_RUNNING_SHIFT", AQ_LANE_RUNNING_SHIFT},
+    {"LANE_HALTED_SHIFT", AQ_LANE_HALTED_SHIFT},
+    {"LANE_IDLE_SHIFT", AQ_LANE_IDLE_SHIFT},
+    {"LANE_PC_SHIFT", AQ_LANE_PC_SHIFT},
+    {"KERNEL_Q_SHIFT", AQ_KERNEL_Q_SHIFT},
+    {"INSTR_HI_MASK", AQ_INSTR_HI_MASK},
+    {"COUNTER_MAX", AQ_COUNTER_MAX},
+};
+
+/* Named constant of the header, stopping the run on an unknown name */
+int aq_const(const char *name) {
+  for (size_t i = 0; i < sizeof(constants) / sizeof(constants[0]); i++) {
+    if (strcmp(constants[i].name, name) == 0) {
+      return (int)constants[i].value;
+    }
+  }
+  fprintf(stderr, "regs_dpi: no constant %s\n", name);
+  exit(1);
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,1 @@
+dv/unit/regs/regs_tb.sv

@@ -1,0 +1,1531 @@
+// Unit testbench of the host register block
+
+module regs_tb;
+  import aq_pkg::*;
+
+  parameter int unsigned NUM_FEEDLINES = 2;
+  parameter int unsigned QUBITS_PER_FEEDLINE = 8;
+  localparam int unsigned NumQubits = NUM_FEEDLINES * QUBITS_PER_FEEDLINE;
+  localparam int unsigned NumGroups = NumQubits;
+  localparam int unsigned MaxCycles = 400_000;
+
+  // Access kinds of regs_dpi.c
+  localparam int AccessRo = 0;
+  localparam int AccessRw = 1;
+  localparam int AccessW1c = 2;
+  localparam int AccessWo = 3;
+  localparam int AccessW1s = 4;
+
+  import "DPI-C" function int aq_reg_build(
+    input int feedlines,
+    input int per_feedline
+  );
+  import "DPI-C" function int aq_reg_addr(input int i);
+  import "DPI-C" function int aq_reg_reset(input int i);
+  import "DPI-C" function int aq_reg_access(input int i);
+  import "DPI-C" function int aq_reg_mask(input int i);
+  import "DPI-C" function int aq_reg_test_value(input int i);
+  import "DPI-C" function int aq_reg_index(input int i);
+  import "DPI-C" function string aq_reg_name(input int i);
+  import "DPI-C" function int aq_addr(
+    input string name,
+    input int index
+  );
+  import "DPI-C" function int aq_instr_lo(
+    input int q,
+    input int i
+  );
+  import "DPI-C" function int aq_instr_hi(
+    input int q,
+    input int i
+  );
+  import "DPI-C" function int aq_kernel(
+    input int q,
+    input int i
+  );
+  import "DPI-C" function int aq_const(input string name);
+
+  typedef logic [REG_ADDR_WIDTH-1:0] addr_t;
+  typedef logic [REG_DATA_WIDTH-1:0] data_t;
+
+  // Clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(MaxCycles)) begin
+      $fatal(1, "watchdog: no end after %0d cycles", MaxCycles);
+    end
+  end
+
+  // AXI4-Lite master
+  logic awvalid = 1'b0;
+  logic awready;
+  addr_t awaddr = '0;
+  logic wvalid = 1'b0;
+  logic wready;
+  data_t wdata = '0;
+  logic [3:0] wstrb = 4'hF;
+  logic bvalid;
+  logic bready = 1'b0;
+  logic [1:0] bresp;
+  logic arvalid = 1'b0;
+  logic arready;
+  addr_t araddr = '0;
+  logic rvalid;
+  logic rready = 1'b0;
+  data_t rdata;
+  logic [1:0] rresp;
+  logic irq;
+
+  // Block inputs
+  logic [NumQubits-1:0] qubit_idle = '0;
+  logic [NumQubits-1:0] shot_start = '0;
+  shot_t [NumQubits-1:0] shot = '0;
+  logic [NumQubits-1:0][INSTR_WIDTH-1:0] instr_rdata;
+  kernel_word_t [NumQubits-1:0] kernel_rdata;
+  counter_event_t [NumQubits-1:0] counter_event = '0;
+  cause_t [NumQubits-1:0] cause_event = '0;
+  logic drop = 1'b0;
+  qubit_id_t drop_qubit = '0;
+  logic [31:0] stream_head = '0;
+  logic stream_error = 1'b0;
+  logic stream_busy = 1'b0;
+  logic [NumGroups-1:0] group_halted = '0;
+  halt_cause_e [NumGroups-1:0] group_halt_cause;
+  qubit_id_t [NumGroups-1:0] group_halt_lane = '0;
+  pc_t [NumGroups-1:0] group_halt_pc = '0;
+  logic [NumQubits-1:0] lane_running = '0;
+  logic [NumQubits-1:0] lane_halted = '0;
+  pc_t [NumQubits-1:0] lane_pc = '0;
+  time_t now = '0;
+  time_t now_start = '0;
+  logic now_load = 1'b0;
+  logic now_run = 1'b0;
+  shot_t shot_number = '0;
+  logic timebase_running = 1'b0;
+  logic timebase_done = 1'b0;
+
+  // Block outputs
+  qubit_cfg_t [NumQubits-1:0] qubit_cfg;
+  logic [NUM_FEEDLINES-1:0][ROTATION_WIDTH-1:0] rotation;
+  timebase_cfg_t timebase_cfg;
+  timebase_cmd_t timebase_cmd;
+  stream_cfg_t stream_cfg;
+  logic [NumGroups-1:0] run_cmd;
+  logic [NumGroups-1:0] stop_cmd;
+  logic [NumGroups-1:0] restart_cmd;
+  logic [NumGroups-1:0][23:0] watchdog;
+  logic [NumQubits-1:0] instr_req;
+  logic instr_we;
+  pc_t instr_addr;
+  logic [INSTR_WIDTH-1:0] instr_wdata;
+  logic [NumQubits-1:0] kernel_req;
+  logic kernel_we;
+  kernel_addr_t kernel_addr;
+  kernel_word_t kernel_wdata;
+
+  initial begin
+    for (int g = 0; g < NumGroups; g++) begin
+      group_halt_cause[g] = HALT_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (now_load) begin
+      now <= now_start;
+    end else if (now_run) begin
+      now <= now + 1'b1;
+    end
+  end
+
+  aq_regs #(
+      .NUM_FEEDLINES      (NUM_FEEDLINES),
+      .QUBITS_PER_FEEDLINE(QUBITS_PER_FEEDLINE)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .s_axil_awvalid_i  (awvalid),
+      .s_axil_awready_o  (awready),
+      .s_axil_awaddr_i   (awaddr),
+      .s_axil_wvalid_i   (wvalid),
+      .s_axil_wready_o   (wready),
+      .s_axil_wdata_i    (wdata),
+      .s_axil_wstrb_i    (wstrb),
+      .s_axil_bvalid_o   (bvalid),
+      .s_axil_bready_i   (bready),
+      .s_axil_bresp_o    (bresp),
+      .s_axil_arvalid_i  (arvalid),
+      .s_axil_arready_o  (arready),
+      .s_axil_araddr_i   (araddr),
+      .s_axil_rvalid_o   (rvalid),
+      .s_axil_rready_i   (rready),
+      .s_axil_rdata_o    (rdata),
+      .s_axil_rresp_o    (rresp),
+      .irq_o             (irq),
+      .qubit_cfg_o       (qubit_cfg),
+      .rotation_o        (rotation),
+      .timebase_cfg_o    (timebase_cfg),
+      .timebase_cmd_o    (timebase_cmd),
+      .stream_cfg_o      (stream_cfg),
+      .run_cmd_o         (run_cmd),
+      .stop_cmd_o        (stop_cmd),
+      .restart_cmd_o     (restart_cmd),
+      .watchdog_o        (watchdog),
+      .qubit_idle_i      (qubit_idle),
+      .shot_start_i      (shot_start),
+      .shot_i            (shot),
+      .instr_req_o       (instr_req),
+      .instr_we_o        (instr_we),
+      .instr_addr_o      (instr_addr),
+      .instr_wdata_o     (instr_wdata),
+      .instr_rdata_i     (instr_rdata),
+      .kernel_req_o      (kernel_req),
+      .kernel_we_o       (kernel_we),
+      .kernel_addr_o     (kernel_addr),
+      .kernel_wdata_o    (kernel_wdata),
+      .kernel_rdata_i    (kernel_rdata),
+      .counter_event_i   (counter_event),
+      .cause_event_i     (cause_event),
+      .drop_i            (drop),
+      .drop_qubit_i      (drop_qubit),
+      .stream_head_i     (stream_head),
+      .stream_error_i    (stream_error),
+      .stream_busy_i     (stream_busy),
+      .group_halted_i    (group_halted),
+      .group_halt_cause_i(group_halt_cause),
+      .group_halt_lane_i (group_halt_lane),
+      .group_halt_pc_i   (group_halt_pc),
+      .lane_running_i    (lane_running),
+      .lane_halted_i     (lane_halted),
+      .lane_pc_i         (lane_pc),
+      .now_i             (now),
+      .shot_number_i     (shot_number),
+      .timebase_running_i(timebase_running),
+      .timebase_done_i   (timebase_done)
+  );
+
+  // Checks
+  int unsigned errors = 0;
+
+  function automatic void check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $error("%s", message);
+    end
+  endfunction
+
+  // RAM models. A request may only follow a cycle in which the qubit was idle. Like the top, the
+  // model registers each request once before its RAM, so read data returns two cycles after the
+  // request.
+  logic [INSTR_WIDTH-1:0] instr_mem[NumQubits][INSTR_DEPTH];
+  kernel_word_t kernel_mem[NumQubits][KERNEL_DEPTH];
+  logic [NumQubits-1:0] idle_prev = '0;
+  int unsigned ram_busy_access = 0;
+  logic [NumQubits-1:0] instr_req_q = '0;
+  logic instr_we_q;
+  pc_t instr_addr_q;
+  logic [INSTR_WIDTH-1:0] instr_wdata_q;
+  logic [NumQubits-1:0] kernel_req_q = '0;
+  logic kernel_we_q;
+  kernel_addr_t kernel_addr_q;
+  kernel_word_t kernel_wdata_q;
+
+  always @(posedge clk) begin
+    idle_prev <= qubit_idle;
+    instr_req_q <= instr_req;
+    instr_we_q <= instr_we;
+    instr_addr_q <= instr_addr;
+    instr_wdata_q <= instr_wdata;
+    kernel_req_q <= kernel_req;
+    kernel_we_q <= kernel_we;
+    kernel_addr_q <= kernel_addr;
+    kernel_wdata_q <= kernel_wdata;
+    for (int q = 0; q < NumQubits; q++) begin
+      if ((instr_req[q] || kernel_req[q]) && !idle_prev[q]) begin
+        ram_busy_access++;
+      end
+      if (instr_req_q[q]) begin
+        if (instr_we_q) begin
+          instr_mem[q][instr_addr_q] <= instr_wdata_q;
+        end else begin
+          instr_rdata[q] <= instr_mem[q][instr_addr_q];
+        end
+      end
+      if (kernel_req_q[q]) begin
+        if (kernel_we_q) begin
+          kernel_mem[q][kernel_addr_q] <= kernel_wdata_q;
+        end else begin
+          kernel_rdata[q] <= kernel_mem[q][kernel_addr_q];
+        end
+      end
+    end
+  end
+
+  // Command pulse counts
+  int unsigned run_count[NumGroups];
+  int unsigned stop_count[NumGroups];
+  int unsigned restart_count[NumGroups];
+  int unsigned tb_start_count = 0;
+  int unsigned tb_stop_count = 0;
+  int unsigned tb_soft_shot_count = 0;
+
+  initial begin
+    for (int g = 0; g < NumGroups; g++) begin
+      run_count[g] = 0;
+      stop_count[g] = 0;
+      restart_count[g] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int g = 0; g < NumGroups; g++) begin
+      if (run_cmd[g]) run_count[g]++;
+      if (stop_cmd[g]) stop_count[g]++;
+      if (restart_cmd[g]) restart_count[g]++;
+    end
+    if (timebase_cmd.start) tb_start_count++;
+    if (timebase_cmd.stop) tb_stop_count++;
+    if (timebase_cmd.soft_shot) tb_soft_shot_count++;
+  end
+
+  // Bus tasks. Everything is driven with nonblocking assignments right after a rising edge and
+  // sampled at the next one. Handshakes complete at the edge where valid and ready are both high.
+  int unsigned response_delay = 0;
+  longint unsigned aw_edge;
+  longint unsigned w_edge;
+  longint unsigned ar_edge;
+
+  task automatic axi_write(input addr_t addr, input data_t data, output logic [1:0] resp,
+                           input logic [3:0] strb = 4'hF, input int aw_delay = 0,
+                           input int w_delay = 0);
+    fork
+      begin
+        repeat (aw_delay) @(posedge clk);
+        awvalid <= 1'b1;
+        awaddr  <= addr;
+        do @(posedge clk); while (!awready);
+        aw_edge = cycle;
+        awvalid <= 1'b0;
+      end
+      begin
+        repeat (w_delay) @(posedge clk);
+        wvalid <= 1'b1;
+        wdata  <= data;
+        wstrb  <= strb;
+        do @(posedge clk); while (!wready);
+        w_edge = cycle;
+        wvalid <= 1'b0;
+      end
+    join
+    repeat ($urandom_range(0, response_delay)) @(posedge clk);
+    bready <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    resp = bresp;
+    bready <= 1'b0;
+  endtask
+
+  task automatic axi_read(input addr_t addr, output data_t data, output logic [1:0] resp,
+                          input int ar_delay = 0);
+    repeat (ar_delay) @(posedge clk);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    do @(posedge clk); while (!arready);
+    ar_edge = cycle;
+    arvalid <= 1'b0;
+    repeat ($urandom_range(0, response_delay)) @(posedge clk);
+    rready <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    resp = rresp;
+    rready <= 1'b0;
+  endtask
+
+  task automatic write_expect(input addr_t addr, input data_t data, input logic [1:0] expected,
+                              input logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    axi_write(addr, data, resp, strb);
+    check(resp == expected, $sformatf(
+          "write %05h <= %08h: resp %0d, expected %0d", addr, data, resp, expected));
+  endtask
+
+  task automatic write_ok(input addr_t addr, input data_t data);
+    write_expect(addr, data, 2'(aq_const("RESP_OKAY")));
+  endtask
+
+  task automatic read_expect(input addr_t addr, input data_t expected,
+                             input logic [1:0] resp_expected, input data_t mask = '1);
+    data_t data;
+    logic [1:0] resp;
+    axi_read(addr, data, resp);
+    check(resp == resp_expected, $sformatf(
+          "read %05h: resp %0d, expected %0d", addr, resp, resp_expected));
+    check((data & mask) == (expected & mask), $sformatf(
+          "read %05h: %08h, expected %08h", addr, data & mask, expected & mask));
+  endtask
+
+  task automatic read_ok(input addr_t addr, input data_t expected, input data_t mask = '1);
+    read_expect(addr, expected, 2'(aq_const("RESP_OKAY")), mask);
+  endtask
+
+  task automatic read_value(input addr_t addr, output data_t data);
+    logic [1:0] resp;
+    axi_read(addr, data, resp);
+    check(resp == 2'(aq_const("RESP_OKAY")), $sformatf("read %05h: resp %0d", addr, resp));
+  endtask
+
+  function automatic addr_t reg_addr(string name, int index = 0);
+    return addr_t'(aq_addr(name, index));
+  endfunction
+
+  function automatic cause_t cause_bits(string name1, string name2 = "");
+    data_t bits = data_t'(aq_const(name1));
+    if (name2 != "") bits |= data_t'(aq_const(name2));
+    return cause_t'(bits[CAUSE_WIDTH-1:0]);
+  endfunction
+
+  function automatic logic [1:0] resp_code(string name);
+    return 2'(aq_const(name));
+  endfunction
+
+  // Returns at the start of cycle n of a write whose address and data are handshaken together
+  // (cycle 0). The block registers its event inputs, so an event on the port in cycle 1 meets the
+  // write's execute cycle 2.
+  task automatic at_write_cycle(input int n);
+    @(posedge clk iff (awvalid && awready && wvalid && wready));
+    repeat (n - 1) @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Configuration words as software composes them from the header
+  function automatic data_t cfg_word(string name, qubit_cfg_t cfg);
+    case (name)
+      "QCFG_NCO_FREQ": return cfg.nco_freq;
+      "QCFG_NCO_PHASE": return cfg.nco_phase;
+      "QCFG_SHIFT":
+      return (data_t'(cfg.integ_shift) << aq_const(
+          "SHIFT_INTEG_SHIFT"
+      )) | (data_t'(cfg.disc_shift) << aq_const(
+          "SHIFT_DISC_SHIFT"
+      ));
+      "QCFG_PULSE":
+      return (data_t'(cfg.pi_pulse) << aq_const(
+          "PULSE_PI_SHIFT"
+      )) | (data_t'(cfg.identity_pulse) << aq_const(
+          "PULSE_IDENTITY_SHIFT"
+      ));
+      "QCFG_BOUNDARY0_AB", "QCFG_BOUNDARY1_AB", "QCFG_BOUNDARY2_AB": begin
+        int k = name.substr(13, 13).atoi();
+        return (data_t'($unsigned(
+            cfg.disc_a[k]
+        )) << aq_const(
+            "BOUNDARY_A_SHIFT"
+        )) | (data_t'($unsigned(
+            cfg.disc_b[k]
+        )) << aq_const(
+            "BOUNDARY_B_SHIFT"
+        ));
+      end
+      "QCFG_BOUNDARY0_C", "QCFG_BOUNDARY1_C", "QCFG_BOUNDARY2_C": begin
+        int k = name.substr(13, 13).atoi();
+        return data_t'($unsigned(cfg.disc_c[k])) << aq_const("BOUNDARY_C_SHIFT");
+      end
+      "QCFG_TIMING":
+      return (data_t'(cfg.pulse_slot) << aq_const(
+          "TIMING_PULSE_SLOT_SHIFT"
+      )) | (data_t'(cfg.settle) << aq_const(
+          "TIMING_SETTLE_SHIFT"
+      ));
+      "QCFG_HERALD":
+      return (data_t'(cfg.herald_length) << aq_const(
+          "HERALD_LENGTH_SHIFT"
+      )) | (data_t'(cfg.herald_enable) << aq_const(
+          "HERALD_ENABLE_SHIFT"
+      ));
+      "QCFG_RETRY": return data_t'(cfg.retry_limit) << aq_const("RETRY_LIMIT_SHIFT");
+      "QCFG_GROUP": return data_t'(cfg.group) << aq_const("GROUP_ID_SHIFT");
+      default: begin
+        check(0, {"no configuration word ", name});
+        return '0;
+      end
+    endcase
+  endfunction
+
+  string cfg_names[14] = '{
+      "QCFG_NCO_FREQ",
+      "QCFG_NCO_PHASE",
+      "QCFG_SHIFT",
+      "QCFG_PULSE",
+      "QCFG_BOUNDARY0_AB",
+      "QCFG_BOUNDARY0_C",
+      "QCFG_BOUNDARY1_AB",
+      "QCFG_BOUNDARY1_C",
+      "QCFG_BOUNDARY2_AB",
+      "QCFG_BOUNDARY2_C",
+      "QCFG_TIMING",
+      "QCFG_HERALD",
+      "QCFG_RETRY",
+      "QCFG_GROUP"
+  };
+
+  function automatic qubit_cfg_t reset_cfg(int q);
+    qubit_cfg_t cfg = '0;
+    cfg.group = group_id_t'(q);
+    return cfg;
+  endfunction
+
+  function automatic qubit_cfg_t random_cfg();
+    qubit_cfg_t cfg;
+    cfg.nco_freq = $urandom;
+    cfg.nco_phase = $urandom;
+    cfg.integ_shift = INTEG_SHIFT_WIDTH'($urandom);
+    for (int k = 0; k < NUM_BOUNDARIES; k++) begin
+      cfg.disc_a[k] = coef_t'($urandom);
+      cfg.disc_b[k] = coef_t'($urandom);
+      cfg.disc_c[k] = coef_t'($urandom);
+    end
+    cfg.disc_shift = THRESHOLD_SHIFT_WIDTH'($urandom);
+    cfg.pi_pulse = pulse_id_t'($urandom);
+    cfg.identity_pulse = pulse_id_t'($urandom);
+    cfg.pulse_slot = SLOT_WIDTH'($urandom);
+    cfg.settle = SLOT_WIDTH'($urandom);
+    cfg.herald_length = window_len_t'($urandom);
+    cfg.retry_limit = RETRY_WIDTH'($urandom);
+    cfg.herald_enable = 1'($urandom);
+    cfg.group = group_id_t'($urandom_range(0, NumGroups - 1));
+    return cfg;
+  endfunction
+
+  task automatic write_cfg(input int q, input qubit_cfg_t cfg);
+    for (int n = 0; n < 14; n++) begin
+      write_ok(reg_addr(cfg_names[n], q), cfg_word(cfg_names[n], cfg));
+    end
+  endtask
+
+  task automatic read_cfg(input int q, input qubit_cfg_t cfg);
+    for (int n = 0; n < 14; n++) begin
+      read_ok(reg_addr(cfg_names[n], q), cfg_word(cfg_names[n], cfg));
+    end
+  endtask
+
+  // Tests
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  task automatic finish_test(input string name, input int unsigned errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("[%0d] %s: pass", cycle, name);
+    end else begin
+      failed++;
+      $display("[%0d] %s: FAIL (%0d errors)", cycle, name, errors - errors_before);
+    end
+  endtask
+
+  // Reset holds every port quiet even while the master offers transfers, and an access offered
+  // in the first cycle after reset completes normally.
+  task automatic test_reset_first_cycle();
+    int unsigned errors_at_start = errors;
+    logic [1:0] resp;
+    data_t data;
+
+    awvalid <= 1'b1;
+    awaddr  <= reg_addr("SCRATCH");
+    wvalid  <= 1'b1;
+    wdata   <= 32'h1357_2468;
+    wstrb   <= 4'hF;
+    arvalid <= 1'b1;
+    araddr  <= reg_addr("ID");
+    bready  <= 1'b1;
+    rready  <= 1'b1;
+    repeat (6) begin
+      @(posedge clk);
+      check(!awready && !wready && !arready && !bvalid && !rvalid && !irq,
+            "a port is active in reset");
+      check(
+          !(|run_cmd) && !(|stop_cmd) && !(|restart_cmd) && !(|timebase_cmd) &&
+            !(|instr_req) && !(|kernel_req),
+          "a command or RAM request in reset");
+    end
+    rst_n <= 1'b1;
+
+    fork
+      begin
+        do @(posedge clk); while (!(awready && wready));
+        awvalid <= 1'b0;
+        wvalid  <= 1'b0;
+        do @(posedge clk); while (!bvalid);
+        check(bresp == resp_code("RESP_OKAY"), "first write refused");
+      end
+      begin
+        do @(posedge clk); while (!arready);
+        arvalid <= 1'b0;
+        do @(posedge clk); while (!rvalid);
+        check(rdata == data_t'(aq_reg_reset(0)) && rresp == resp_code("RESP_OKAY"), $sformatf(
+              "first read returned %08h", rdata));
+      end
+    join
+    bready <= 1'b0;
+    rready <= 1'b0;
+    @(posedge clk);
+    axi_read(reg_addr("SCRATCH"), data, resp);
+    check(data == 32'h1357_2468, $sformatf("first write lost: SCRATCH %08h", data));
+    write_ok(reg_addr("SCRATCH"), '0);
+    finish_test("reset_first_cycle", errors_at_start);
+  endtask
+
+  // A reset in the middle of a read and a write drops both responses and restores every register
+  task automatic test_reset_mid_traffic();
+    int unsigned errors_at_start = errors;
+    qubit_cfg_t  cfg = random_cfg();
+
+    qubit_idle <= '1;
+    write_ok(reg_addr("SCRATCH"), 32'hFFFF_0000);
+    write_cfg(0, cfg);
+    write_ok(reg_addr("QCFG_APPLY", 0), 1);
+    @(posedge clk);
+    check(qubit_cfg[0] == cfg, "configuration not applied before the reset test");
+
+    arvalid <= 1'b1;
+    araddr  <= addr_t'(aq_kernel(0, 5));
+    awvalid <= 1'b1;
+    awaddr  <= reg_addr("SCRATCH");
+    wvalid  <= 1'b1;
+    wdata   <= 32'h0000_FFFF;
+    do @(posedge clk); while (!(arready && awready && wready));
+    arvalid <= 1'b0;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) begin
+      @(posedge clk);
+      check(!bvalid && !rvalid && !awready && !arready, "response or ready during reset");
+    end
+    rst_n  <= 1'b1;
+    bready <= 1'b1;
+    rready <= 1'b1;
+    repeat (12) begin
+      @(posedge clk);
+      check(!bvalid && !rvalid, "stale response after reset");
+    end
+    bready <= 1'b0;
+    rready <= 1'b0;
+    check(qubit_cfg[0] == reset_cfg(0), "active configuration survived reset");
+    read_ok(reg_addr("SCRATCH"), '0);
+    read_ok(reg_addr("QCFG_NCO_FREQ", 0), '0);
+    qubit_idle <= '0;
+    @(posedge clk);
+    finish_test("reset_mid_traffic", errors_at_start);
+  endtask
+
+  // Reset value and access kind of every register, through the header's addresses
+  task automatic test_reset_values();
+    int unsigned errors_at_start = errors;
+    int count = aq_reg_build(NUM_FEEDLINES, QUBITS_PER_FEEDLINE);
+    data_t data;
+    logic [1:0] resp;
+
+    check(count > 0, "empty register table");
+    for (int i = 0; i < count; i++) begin
+      axi_read(addr_t'(aq_reg_addr(i)), data, resp);
+      check(resp == resp_code("RESP_OKAY") && data == data_t'(aq_reg_reset(i)), $sformatf(
+            "%s[%0d] at %05h: reset %08h resp %0d, expected %08h",
+            aq_reg_name(
+                i
+            ),
+            aq_reg_index(
+                i
+            ),
+            aq_reg_addr(
+                i
+            ),
+            data,
+            resp,
+            aq_reg_reset(
+                i
+            )
+            ));
+    end
+    finish_test("reset_values", errors_at_start);
+  endtask
+
+  task automatic test_access_kinds();
+    int unsigned errors_at_start = errors;
+    int count = aq_reg_build(NUM_FEEDLINES, QUBITS_PER_FEEDLINE);
+    data_t data;
+    addr_t addr;
+    data_t reset;
+    data_t mask;
+    data_t value;
+
+    for (int i = 0; i < count; i++) begin
+      addr  = addr_t'(aq_reg_addr(i));
+      reset = data_t'(aq_reg_reset(i));
+      mask  = data_t'(aq_reg_mask(i));
+      value = data_t'(aq_reg_test_value(i));
+      unique case (aq_reg_access(
+          i
+      ))
+        AccessRo: begin
+          write_ok(addr, ~reset);
+          read_ok(addr, reset);
+        end
+        AccessRw: begin
+          write_ok(addr, value);
+          read_value(addr, data);
+          check(data == (value & mask), $sformatf(
+                "%s[%0d]: wrote %08h, read %08h, mask %08h",
+                aq_reg_name(
+                    i
+                ),
+                aq_reg_index(
+                    i
+                ),
+                value,
+                data,
+                mask
+                ));
+          write_ok(addr, reset);
+          read_ok(addr, reset);
+        end
+        AccessW1c: begin
+          write_ok(addr, '1);
+          read_ok(addr, '0);
+        end
+        AccessWo: begin
+          write_ok(addr, '0);
+          read_ok(addr, '0);
+        end
+        AccessW1s: begin
+          write_ok(addr, '0);
+          read_ok(addr, '0);
+        end
+        default: check(0, $sformatf("unknown access kind of %s", aq_reg_name(i)));
+      endcase
+    end
+    finish_test("access_kinds", errors_at_start);
+  endtask
+
+  // Unmapped, unaligned and partial accesses
+  task automatic test_decode_errors();
+    int unsigned errors_at_start = errors;
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    logic [1:0] decerr = resp_code("RESP_DECERR");
+
+    write_ok(reg_addr("SCRATCH"), 32'h600D_600D);
+    read_expect(reg_addr("SCRATCH") + 2, '0, slverr);
+    write_expect(reg_addr("SCRATCH") + 1, 32'hBAD0_0001, slverr);
+    write_expect(reg_addr("SCRATCH"), 32'hBAD0_0002, slverr, 4'h3);
+    read_ok(reg_addr("SCRATCH"), 32'h600D_600D);
+
+    read_expect(18'h000E0, '0, decerr);
+    write_expect(18'h000E0, '1, decerr);
+    read_expect(18'h02000, '0, decerr);
+    read_expect(reg_addr("QCFG_APPLIED_SHOT", 0) + 4, '0, decerr);
+    read_expect(reg_addr("GROUP_WATCHDOG", 0) + 4, '0, decerr);
+    read_expect(reg_addr("QSTATUS_LANE", 0) + 4, '0, decerr);
+    read_expect(18'h30000, '0, decerr);
+    write_expect(18'h3FFFC, '1, decerr);
+    if (NumQubits < MAX_QUBITS) begin
+      read_expect(reg_addr("QCFG_NCO_FREQ", 0) + addr_t'(NumQubits * 'h100), '0, decerr);
+      read_expect(addr_t'(aq_instr_lo(NumQubits, 0)), '0, decerr);
+      write_expect(addr_t'(aq_kernel(NumQubits, 0)), '0, decerr);
+      read_expect(reg_addr("GROUP_STATUS", 0) + addr_t'(NumQubits * 'h20), '0, decerr);
+    end
+    read_ok(reg_addr("SCRATCH"), 32'h600D_600D);
+    finish_test("decode_errors", errors_at_start);
+  endtask
+
+  // Shadows applied at a shot start, with the write split around the strobe
+  task automatic test_apply_at_shot(input int q);
+    int unsigned errors_at_start = errors;
+    qubit_cfg_t old_cfg = qubit_cfg[q];
+    qubit_cfg_t new_cfg = random_cfg();
+    qubit_cfg_t other_cfg[NumQubits];
+    shot_t shot_value = $urandom;
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+
+    for (int n = 0; n < NumQubits; n++) other_cfg[n] = qubit_cfg[n];
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+
+    // The first half before the strobe, the second half after it
+    for (int n = 0; n < 7; n++) begin
+      write_ok(reg_addr(cfg_names[n], q), cfg_word(cfg_names[n], new_cfg));
+    end
+    shot[q] <= $urandom;
+    shot_start[q] <= 1'b1;
+    @(posedge clk);
+    shot_start[q] <= 1'b0;
+    @(posedge clk);
+    check(qubit_cfg[q] == old_cfg, "half a set reached the active copy");
+    for (int n = 7; n < 14; n++) begin
+      write_ok(reg_addr(cfg_names[n], q), cfg_word(cfg_names[n], new_cfg));
+    end
+    check(qubit_cfg[q] == old_cfg, "shadow write reached the active copy");
+
+    write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    read_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    write_expect(reg_addr("QCFG_NCO_FREQ", q), ~new_cfg.nco_freq, slverr);
+    read_ok(reg_addr("QCFG_NCO_FREQ", q), new_cfg.nco_freq);
+    wait_cycles($urandom_range(1, 20));
+    check(qubit_cfg[q] == old_cfg, "applied before the shot start");
+
+    // The copy lands at the end of the cycle after the shot start
+    shot[q] <= shot_value;
+    shot_start[q] <= 1'b1;
+    @(posedge clk);
+    shot_start[q] <= 1'b0;
+    shot[q] <= ~shot_value;
+    check(qubit_cfg[q] == old_cfg, "applied in the shot start cycle");
+    @(posedge clk);
+    check(qubit_cfg[q] == old_cfg, "applied in the cycle after the shot start");
+    @(posedge clk);
+    check(qubit_cfg[q] == new_cfg, $sformatf(
+          "not applied after the shot start: %h, expected %h", qubit_cfg[q], new_cfg));
+    for (int n = 0; n < NumQubits; n++) begin
+      if (n != q) check(qubit_cfg[n] == other_cfg[n], $sformatf("qubit %0d changed", n));
+    end
+    read_ok(reg_addr("QCFG_APPLY", q), '0);
+    read_ok(reg_addr("QCFG_APPLIED_SHOT", q), shot_value);
+    read_cfg(q, new_cfg);
+
+    // A shot start one cycle before the APPLY write executes takes the copy
+    old_cfg = new_cfg;
+    new_cfg = random_cfg();
+    write_cfg(q, new_cfg);
+    shot_value = $urandom;
+    fork
+      write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+      begin
+        at_write_cycle(1);
+        shot[q] <= shot_value;
+        shot_start[q] <= 1'b1;
+        @(posedge clk);
+        shot_start[q] <= 1'b0;
+        check(qubit_cfg[q] == old_cfg, "changed before the apply executed");
+      end
+    join
+    check(qubit_cfg[q] == new_cfg, "APPLY missed a shot start in its cycle 1");
+    read_ok(reg_addr("QCFG_APPLY", q), '0);
+    read_ok(reg_addr("QCFG_APPLIED_SHOT", q), shot_value);
+
+    // One in the handshake cycle comes too early, and the copy waits for the next shot start.
+    // The bus is idle, so the handshake completes at the first edge.
+    old_cfg = new_cfg;
+    new_cfg = random_cfg();
+    write_cfg(q, new_cfg);
+    @(posedge clk);
+    fork
+      write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+      begin
+        shot[q] <= ~shot_value;
+        shot_start[q] <= 1'b1;
+        @(posedge clk);
+        check(awvalid && awready && wvalid && wready, "APPLY handshake not in the first cycle");
+        shot_start[q] <= 1'b0;
+      end
+    join
+    wait_cycles(2);
+    check(qubit_cfg[q] == old_cfg, "APPLY took a shot start of its handshake cycle");
+    read_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    shot_value = $urandom;
+    shot[q] <= shot_value;
+    shot_start[q] <= 1'b1;
+    @(posedge clk);
+    shot_start[q] <= 1'b0;
+    wait_cycles(2);
+    check(qubit_cfg[q] == new_cfg, "pending APPLY missed the next shot start");
+    read_ok(reg_addr("QCFG_APPLY", q), '0);
+    read_ok(reg_addr("QCFG_APPLIED_SHOT", q), shot_value);
+    finish_test($sformatf("apply_at_shot q%0d", q), errors_at_start);
+  endtask
+
+  // Apply at once while idle, and as soon as a busy qubit becomes idle
+  task automatic test_apply_idle(input int q);
+    int unsigned errors_at_start = errors;
+    qubit_cfg_t old_cfg;
+    qubit_cfg_t new_cfg = random_cfg();
+    shot_t shot_value = $urandom;
+
+    // APPLIED_SHOT of an idle copy is the shot latched at the lane's last shot start
+    qubit_idle[q] <= 1'b0;
+    shot[q] <= shot_value;
+    shot_start[q] <= 1'b1;
+    @(posedge clk);
+    shot_start[q] <= 1'b0;
+    shot[q] <= ~shot_value;
+    qubit_idle[q] <= 1'b1;
+    write_cfg(q, new_cfg);
+    write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    check(qubit_cfg[q] == new_cfg, "idle apply not done by the write response");
+    read_ok(reg_addr("QCFG_APPLY", q), '0);
+    read_ok(reg_addr("QCFG_APPLIED_SHOT", q), shot_value);
+
+    old_cfg = new_cfg;
+    new_cfg = random_cfg();
+    qubit_idle[q] <= 1'b0;
+    write_cfg(q, new_cfg);
+    write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    wait_cycles($urandom_range(1, 10));
+    check(qubit_cfg[q] == old_cfg, "applied while busy");
+    shot[q] <= $urandom;
+    qubit_idle[q] <= 1'b1;
+    @(posedge clk);
+    check(qubit_cfg[q] == old_cfg, "applied in the first idle cycle");
+    @(posedge clk);
+    check(qubit_cfg[q] == old_cfg, "applied in the second idle cycle");
+    @(posedge clk);
+    check(qubit_cfg[q] == new_cfg, "not applied when the qubit became idle");
+    read_ok(reg_addr("QCFG_APPLY", q), '0);
+    read_ok(reg_addr("QCFG_APPLIED_SHOT", q), shot_value);
+
+    // A group this build does not have is refused
+    if (NumGroups < 16) begin
+      write_expect(reg_addr("QCFG_GROUP", q), NumGroups, resp_code("RESP_SLVERR"));
+      read_ok(reg_addr("QCFG_GROUP", q), data_t'(new_cfg.group));
+    end
+    qubit_idle[q] <= 1'b0;
+    finish_test($sformatf("apply_idle q%0d", q), errors_at_start);
+  endtask
+
+  // Host windows onto the RAMs, refused while the qubit is busy
+  task automatic test_ram_windows(input int q);
+    int unsigned errors_at_start = errors;
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    int unsigned busy_before = ram_busy_access;
+    logic [INSTR_WIDTH-1:0] word;
+    kernel_word_t weight;
+    int i;
+    int j;
+
+    for (int n = 0; n < INSTR_DEPTH; n++) instr_mem[q][n] = INSTR_WIDTH'({$urandom, $urandom});
+    for (int n = 0; n < KERNEL_DEPTH; n++) kernel_mem[q][n] = $urandom;
+
+    // Busy: refused, nothing reaches the RAM
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+    i = $urandom_range(0, INSTR_DEPTH - 1);
+    j = $urandom_range(0, KERNEL_DEPTH - 1);
+    word = instr_mem[q][i];
+    weight = kernel_mem[q][j];
+    read_expect(addr_t'(aq_instr_lo(q, i)), '0, slverr);
+    read_expect(addr_t'(aq_instr_hi(q, i)), '0, slverr);
+    write_expect(addr_t'(aq_instr_lo(q, i)), ~word[31:0], slverr);
+    write_expect(addr_t'(aq_instr_hi(q, i)), data_t'(16'(~word[47:32])), slverr);
+    read_expect(addr_t'(aq_kernel(q, j)), '0, slverr);
+    write_expect(addr_t'(aq_kernel(q, j)), ~weight, slverr);
+    check(instr_mem[q][i] == word && kernel_mem[q][j] == weight, "refused write reached a RAM");
+
+    // Idle: reads return the RAM, writes commit
+    qubit_idle[q] <= 1'b1;
+    @(posedge clk);
+    read_ok(addr_t'(aq_instr_lo(q, i)), word[31:0]);
+    read_ok(addr_t'(aq_instr_hi(q, i)), data_t'(word[47:32]));
+    read_ok(addr_t'(aq_kernel(q, j)), weight);
+    for (int n = 0; n < 8; n++) begin
+      i = (n == 0) ? 0 : (n == 1) ? INSTR_DEPTH - 1 : $urandom_range(0, INSTR_DEPTH - 1);
+      j = (n == 0) ? 0 : (n == 1) ? KERNEL_DEPTH - 1 : $urandom_range(0, KERNEL_DEPTH - 1);
+      word = INSTR_WIDTH'({$urandom, $urandom});
+      weight = $urandom;
+      write_ok(addr_t'(aq_instr_lo(q, i)), word[31:0]);
+      check(instr_mem[q][i] != word, "low word committed on its own");
+      write_ok(addr_t'(aq_instr_hi(q, i)), {16'hFFFF, word[47:32]});
+      write_ok(addr_t'(aq_kernel(q, j)), weight);
+      wait_cycles(2);
+      check(instr_mem[q][i] == word, $sformatf(
+            "instruction %0d: RAM %012h, expected %012h", i, instr_mem[q][i], word));
+      check(kernel_mem[q][j] == weight, $sformatf(
+            "weight %0d: RAM %08h, expected %08h", j, kernel_mem[q][j], weight));
+      read_ok(addr_t'(aq_instr_lo(q, i)), word[31:0]);
+      read_ok(addr_t'(aq_instr_hi(q, i)), data_t'(word[47:32]));
+      read_ok(addr_t'(aq_kernel(q, j)), weight);
+    end
+
+    // A refused low word leaves the staged one alone
+    i = $urandom_range(0, INSTR_DEPTH - 1);
+    word = INSTR_WIDTH'({$urandom, $urandom});
+    write_ok(addr_t'(aq_instr_lo(q, i)), word[31:0]);
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+    write_expect(addr_t'(aq_instr_lo(q, i)), ~word[31:0], slverr);
+    qubit_idle[q] <= 1'b1;
+    @(posedge clk);
+    write_ok(addr_t'(aq_instr_hi(q, i)), data_t'(word[47:32]));
+    read_ok(addr_t'(aq_instr_lo(q, i)), word[31:0]);
+
+    // A window read and a window write meeting on the shared RAM port
+    for (int delay = 0; delay < 4; delay++) begin
+      data_t data;
+      logic [1:0] resp;
+      j = $urandom_range(0, KERNEL_DEPTH - 2);
+      weight = $urandom;
+      fork
+        write_ok(addr_t'(aq_kernel(q, j)), weight);
+        begin
+          axi_read(addr_t'(aq_kernel(q, j + 1)), data, resp, delay);
+          check(resp == resp_code("RESP_OKAY") && data == kernel_mem[q][j+1], $sformatf(
+                "window read beside a write (delay %0d): %08h", delay, data));
+        end
+      join
+      wait_cycles(2);
+      check(kernel_mem[q][j] == weight, $sformatf("window write beside a read (delay %0d)", delay));
+    end
+
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+    read_expect(addr_t'(aq_kernel(q, 1)), '0, slverr);
+    check(ram_busy_access == busy_before, "RAM request while the qubit was busy");
+    finish_test($sformatf("ram_windows q%0d", q), errors_at_start);
+  endtask
+
+  // Saturation, and a clear or load that meets an increment in its execute cycle
+  task automatic pulse_counter_event(input int q, input int c);
+    counter_event[q][c] <= 1'b1;
+    @(posedge clk);
+    counter_event[q][c] <= 1'b0;
+  endtask
+
+  task automatic test_counters(input int q);
+    int unsigned errors_at_start = errors;
+    string names[4] = '{
+        "COUNTER_ATTEMPTS",
+        "COUNTER_HERALD_FAIL",
+        "COUNTER_LEAKAGE",
+        "COUNTER_DISCARD"
+    };
+    data_t max = data_t'(aq_const("COUNTER_MAX"));
+    int high_cycles;
+    int length;
+
+    for (int c = 0; c < 4; c++) begin
+      addr_t addr = reg_addr(names[c], q);
+      int events = $urandom_range(1, 20);
+
+      write_ok(addr, max - 1);
+      pulse_counter_event(q, c);
+      @(posedge clk);
+      read_ok(addr, max);
+      pulse_counter_event(q, c);
+      @(posedge clk);
+      counter_event[q][c] <= 1'b1;
+      wait_cycles(3);
+      counter_event[q][c] <= 1'b0;
+      @(posedge clk);
+      read_ok(addr, max);
+
+      fork
+        write_ok(addr, '0);
+        begin
+          at_write_cycle(1);
+          counter_event[q][c] <= 1'b1;
+          @(posedge clk);
+          counter_event[q][c] <= 1'b0;
+        end
+      join
+      read_ok(addr, 1);
+
+      fork
+        write_ok(addr, 32'h0000_0100);
+        begin
+          at_write_cycle(1);
+          counter_event[q][c] <= 1'b1;
+          @(posedge clk);
+          counter_event[q][c] <= 1'b0;
+        end
+      join
+      read_ok(addr, 32'h0000_0101);
+
+      write_ok(addr, '0);
+      high_cycles = 0;
+      for (int n = 0; n < events; n++) begin
+        length = $urandom_range(1, 3);
+        counter_event[q][c] <= 1'b1;
+        wait_cycles(length);
+        counter_event[q][c] <= 1'b0;
+        high_cycles += length;
+        wait_cycles($urandom_range(1, 2));
+      end
+      @(posedge clk);
+      read_ok(addr, high_cycles);
+    end
+
+    // The clear command meets an event on one counter
+    for (int c = 0; c < 4; c++) write_ok(reg_addr(names[c], q), 32'h55);
+    fork
+      write_ok(reg_addr("CMD"), aq_const("CMD_COUNTER_CLEAR"));
+      begin
+        at_write_cycle(1);
+        counter_event[q][2] <= 1'b1;
+        @(posedge clk);
+        counter_event[q][2] <= 1'b0;
+      end
+    join
+    for (int c = 0; c < 4; c++) read_ok(reg_addr(names[c], q), (c == 2) ? 1 : 0);
+    finish_test($sformatf("counters q%0d", q), errors_at_start);
+  endtask
+
+  task automatic pulse_drop(input int q);
+    drop <= 1'b1;
+    drop_qubit <= qubit_id_t'(q);
+    @(posedge clk);
+    drop <= 1'b0;
+  endtask
+
+  task automatic test_drop_counter();
+    int unsigned errors_at_start = errors;
+    addr_t addr = reg_addr("DROP_COUNT");
+    data_t max = data_t'(aq_const("COUNTER_MAX"));
+
+    write_ok(addr, max - 1);
+    pulse_drop(0);
+    pulse_drop(1);
+    pulse_drop(0);
+    @(posedge clk);
+    read_ok(addr, max);
+    fork
+      write_ok(addr, '0);
+      begin
+        at_write_cycle(1);
+        pulse_drop(NumQubits - 1);
+      end
+    join
+    read_ok(addr, 1);
+    fork
+      write_ok(reg_addr("CMD"), aq_const("CMD_COUNTER_CLEAR"));
+      begin
+        at_write_cycle(1);
+        pulse_drop(0);
+      end
+    join
+    read_ok(addr, 1);
+    write_ok(reg_addr("CMD"), aq_const("CMD_COUNTER_CLEAR") | aq_const("CMD_ERROR_CLEAR"));
+    read_ok(addr, 0);
+    finish_test("drop_counter", errors_at_start);
+  endtask
+
+  // Sticky errors, with a set and a clear in the same cycle
+  task automatic test_sticky(input int q);
+    int unsigned errors_at_start = errors;
+    data_t timeout = aq_const("CAUSE_TIMEOUT");
+    data_t late = aq_const("CAUSE_LATE");
+    data_t overflow = aq_const("CAUSE_OVERFLOW");
+    addr_t status = reg_addr("QSTATUS_ERROR", q);
+
+    write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR"));
+    write_ok(reg_addr("INT_STATUS"), '1);
+    read_ok(status, '0);
+
+    cause_event[q] <= cause_bits("CAUSE_TIMEOUT", "CAUSE_LATE");
+    @(posedge clk);
+    cause_event[q] <= '0;
+    @(posedge clk);
+    read_ok(status, timeout | late);
+    read_ok(reg_addr("ERROR_CAUSE"), timeout | late);
+    read_ok(reg_addr("ERROR_QUBIT"), data_t'(1) << q);
+    read_ok(reg_addr("INT_STATUS"), aq_const("INT_ERROR"));
+
+    fork
+      write_ok(status, timeout | late);
+      begin
+        at_write_cycle(1);
+        cause_event[q] <= cause_bits("CAUSE_TIMEOUT");
+        @(posedge clk);
+        cause_event[q] <= '0;
+      end
+    join
+    read_ok(status, timeout);
+    write_ok(status, '0);
+    read_ok(status, timeout);
+    write_ok(status, timeout);
+    read_ok(status, '0);
+    read_ok(reg_addr("ERROR_QUBIT"), '0);
+
+    fork
+      write_ok(reg_addr("ERROR_CAUSE"), '1);
+      begin
+        at_write_cycle(1);
+        cause_event[q] <= cause_bits("CAUSE_ADC");
+        @(posedge clk);
+        cause_event[q] <= '0;
+      end
+    join
+    read_ok(reg_addr("ERROR_CAUSE"), aq_const("CAUSE_ADC"));
+
+    pulse_drop(q);
+    @(posedge clk);
+    read_ok(status, aq_const("CAUSE_ADC") | overflow);
+    for (int n = 0; n < NumQubits; n++) begin
+      if (n != q) read_ok(reg_addr("QSTATUS_ERROR", n), '0);
+    end
+    read_ok(reg_addr("ERROR_CAUSE"), aq_const("CAUSE_ADC") | overflow);
+
+    fork
+      write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR"));
+      begin
+        at_write_cycle(1);
+        cause_event[q] <= cause_bits("CAUSE_HALT");
+        @(posedge clk);
+        cause_event[q] <= '0;
+      end
+    join
+    read_ok(status, aq_const("CAUSE_HALT"));
+    read_ok(reg_addr("ERROR_CAUSE"), aq_const("CAUSE_HALT"));
+    write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR") | aq_const("CMD_COUNTER_CLEAR"));
+    write_ok(reg_addr("INT_STATUS"), '1);
+    read_ok(status, '0);
+    read_ok(reg_addr("ERROR_CAUSE"), '0);
+    finish_test($sformatf("sticky q%0d", q), errors_at_start);
+  endtask
+
+  // Interrupt level from the enabled status bits. An event on the port in cycle c sets its status
+  // bit from cycle c + 2 and moves irq_o in cycle c + 3.
+  task automatic expect_irq(input logic level, input string what);
+    wait_cycles(4);
+    check(irq == level, $sformatf("irq %0b, expected %0b %s", irq, level, what));
+  endtask
+
+  task automatic test_interrupts();
+    int unsigned errors_at_start = errors;
+    int g = NumGroups - 1;
+    data_t status;
+
+    write_ok(reg_addr("INT_STATUS"), '1);
+    write_ok(reg_addr("INT_ENABLE"), '0);
+    expect_irq(0, "with nothing pending");
+
+    cause_event[0] <= cause_bits("CAUSE_DRIVE");
+    @(posedge clk);
+    cause_event[0] <= '0;
+    expect_irq(0, "with the source disabled");
+    read_ok(reg_addr("INT_STATUS"), aq_const("INT_ERROR"));
+    write_ok(reg_addr("INT_ENABLE"), aq_const("INT_ERROR"));
+    expect_irq(1, "after enabling a pending source");
+    write_ok(reg_addr("INT_STATUS"), aq_const("INT_ERROR"));
+    expect_irq(0, "after clearing the status");
+    pulse_drop(NumQubits - 1);
+    expect_irq(1, "after a dropped record");
+    write_ok(reg_addr("INT_STATUS"), aq_const("INT_ERROR"));
+    expect_irq(0, "after clearing the drop");
+
+    // Group halt, with its status registers
+    write_ok(reg_addr("INT_ENABLE"), aq_const("INT_GROUP_HALT"));
+    group_halted[g] <= 1'b1;
+    group_halt_cause[g] <= HALT_WATCHDOG;
+    group_halt_lane[g] <= qubit_id_t'(NumQubits - 1);
+    group_halt_pc[g] <= pc_t'(9'h1A5);
+    expect_irq(1, "after a group halt");
+    read_ok(reg_addr("GROUP_HALTED"), data_t'(1) << g);
+    status = (data_t'(1) << aq_const("GROUP_STATUS_HALTED_SHIFT")) |
+        (data_t'(HALT_WATCHDOG) << aq_const("GROUP_STATUS_CAUSE_SHIFT")) |
+        (data_t'(NumQubits - 1) << aq_const("GROUP_STATUS_LANE_SHIFT")) |
+        (data_t'(9'h1A5) << aq_const("GROUP_STATUS_PC_SHIFT"));
+    read_ok(reg_addr("GROUP_STATUS", g), status);
+    write_ok(reg_addr("INT_STATUS"), aq_const("INT_GROUP_HALT"));
+    expect_irq(0, "after clearing a halt that is still high");
+    group_halted[g] <= 1'b0;
+    group_halt_cause[g] <= HALT_NONE;
+    group_halt_lane[g] <= '0;
+    group_halt_pc[g] <= '0;
+
+    // Stream error and timebase done are edges too
+    write_ok(reg_addr("INT_ENABLE"), aq_const("INT_STREAM_ERROR") | aq_const("INT_TIMEBASE_DONE"));
+    stream_error <= 1'b1;
+    expect_irq(1, "after a stream error");
+    read_ok(reg_addr("STREAM_STATUS"), aq_const("STREAM_STATUS_ERROR"));
+    write_ok(reg_addr("INT_STATUS"), aq_const("INT_STREAM_ERROR"));
+    expect_irq(0, "after clearing a stream error that is still high");
+    stream_error  <= 1'b0;
+    timebase_done <= 1'b1;
+    @(posedge clk);
+    timebase_done <= 1'b0;
+    expect_irq(1, "after timebase done");
+    read_ok(reg_addr("INT_STATUS"), aq_const("INT_TIMEBASE_DONE"));
+
+    // Set and clear in one cycle leaves the bit set
+    fork
+      write_ok(reg_addr("INT_STATUS"), aq_const("INT_TIMEBASE_DONE"));
+      begin
+        at_write_cycle(1);
+        timebase_done <= 1'b1;
+        @(posedge clk);
+        timebase_done <= 1'b0;
+      end
+    join
+    read_ok(reg_addr("INT_STATUS"), aq_const("INT_TIMEBASE_DONE"));
+    write_ok(reg_addr("INT_ENABLE"), '0);
+    expect_irq(0, "after disabling");
+    write_ok(reg_addr("INT_STATUS"), '1);
+    write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR"));
+    finish_test("interrupts", errors_at_start);
+  endtask
+
+  // Commands are single pulses, and a write naming two commands issues none
+  task automatic test_commands();
+    int unsigned errors_at_start = errors;
+    int unsigned runs[NumGroups];
+    int unsigned stops[NumGroups];
+    int unsigned restarts[NumGroups];
+    int g = $urandom_range(0, NumGroups - 1);
+
+    for (int n = 0; n < NumGroups; n++) begin
+      runs[n] = run_count[n];
+      stops[n] = stop_count[n];
+      restarts[n] = restart_count[n];
+    end
+    write_ok(reg_addr("GROUP_CMD", g), aq_const("GROUP_CMD_RUN"));
+    write_ok(reg_addr("GROUP_CMD", g), aq_const("GROUP_CMD_STOP"));
+    write_ok(reg_addr("GROUP_CMD", g), aq_const("GROUP_CMD_RESTART"));
+    write_ok(reg_addr("GROUP_CMD", g), '0);
+    write_expect(reg_addr("GROUP_CMD", g), aq_const("GROUP_CMD_RUN") | aq_const("GROUP_CMD_STOP"),
+                 resp_code("RESP_SLVERR"));
+    write_ok(reg_addr("GROUP_CMD", 0), aq_const("GROUP_CMD_RUN"));
+    wait_cycles(2);
+    for (int n = 0; n < NumGroups; n++) begin
+      check(run_count[n] - runs[n] == 32'(n == g) + 32'(n == 0), $sformatf(
+            "group %0d: %0d runs", n, run_count[n] - runs[n]));
+      check(stop_count[n] - stops[n] == 32'(n == g), $sformatf(
+            "group %0d: %0d stops", n, stop_count[n] - stops[n]));
+      check(restart_count[n] - restarts[n] == 32'(n == g), $sformatf(
+            "group %0d: %0d restarts", n, restart_count[n] - restarts[n]));
+    end
+
+    write_ok(reg_addr("GROUP_WATCHDOG", g), 32'hFF12_3456);
+    check(watchdog[g] == 24'h12_3456, "watchdog limit not on its port");
+
+    begin
+      int unsigned starts = tb_start_count;
+      int unsigned stops_tb = tb_stop_count;
+      int unsigned shots = tb_soft_shot_count;
+      write_ok(reg_addr("TB_CMD"), aq_const("TB_CMD_START"));
+      write_ok(reg_addr("TB_CMD"), aq_const("TB_CMD_SOFT_SHOT"));
+      write_ok(reg_addr("TB_CMD"), aq_const("TB_CMD_SOFT_SHOT"));
+      write_expect(reg_addr("TB_CMD"), aq_const("TB_CMD_START") | aq_const("TB_CMD_STOP"),
+                   resp_code("RESP_SLVERR"));
+      write_ok(reg_addr("TB_CMD"), aq_const("TB_CMD_STOP"));
+      wait_cycles(2);
+      check(
+          tb_start_count - starts == 1 && tb_stop_count - stops_tb == 1 &&
+            tb_soft_shot_count - shots == 2,
+          "timebase command pulses");
+    end
+
+    write_ok(reg_addr("TB_SOURCE"), 2);
+    write_ok(reg_addr("TB_PERIOD"), 266);
+    write_ok(reg_addr("TB_REPEAT"), 1000);
+    write_expect(reg_addr("TB_SOURCE"), 3, resp_code("RESP_SLVERR"));
+    check(
+        timebase_cfg.source == SHOT_PERIODIC && timebase_cfg.period == 266 &&
+          timebase_cfg.repetitions == 1000,
+        "timebase configuration not on its port");
+    write_ok(reg_addr("TB_SOURCE"), 0);
+    timebase_running <= 1'b1;
+    timebase_done <= 1'b1;
+    @(posedge clk);
+    read_ok(reg_addr("TB_STATUS"), aq_const("TB_STATUS_RUNNING") | aq_const("TB_STATUS_DONE"));
+    timebase_running <= 1'b0;
+    timebase_done <= 1'b0;
+    write_ok(reg_addr("INT_STATUS"), '1);
+
+    write_ok(reg_addr("ROTATION"), 32'hFFFF_FFE6);
+    for (int f = 0; f < NUM_FEEDLINES; f++) begin
+      check(rotation[f] == ROTATION_WIDTH'(32'hFFFF_FFE6 >> (2 * f)), "rotation not on its port");
+    end
+    write_ok(reg_addr("ROTATION"), 0);
+    finish_test("commands", errors_at_start);
+  endtask
+
+  // Stream control rules
+  task automatic test_stream();
+    int unsigned errors_at_start = errors;
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    data_t enable = aq_const("STREAM_ENABLE");
+    data_t full = aq_const("STREAM_FULL_MODE");
+
+    write_expect(reg_addr("RING_SIZE"), aq_const("RING_SIZE_MIN") - 1, slverr);
+    write_expect(reg_addr("RING_SIZE"), aq_const("RING_SIZE_MAX") + 1, slverr);
+    read_ok(reg_addr("RING_SIZE"), aq_const("RING_SIZE_MIN"));
+    write_ok(reg_addr("RING_SIZE"), 16);
+    write_ok(reg_addr("RING_BASE_HI"), 32'h0000_00AB);
+    write_ok(reg_addr("RING_BASE_LO"), 32'h1234_5000);
+    write_expect(reg_addr("STREAM_CTRL"), enable, slverr);
+    check(!stream_cfg.enable, "enabled with a misaligned base");
+    write_ok(reg_addr("RING_BASE_LO"), 32'h1234_0000);
+    write_ok(reg_addr("STREAM_CTRL"), enable | full);
+    check(
+        stream_cfg.enable && stream_cfg.full_mode && stream_cfg.ring_base == 40'hAB_1234_0000 &&
+          stream_cfg.ring_size_log2 == 16,
+        "stream configuration not on its port");
+
+    write_expect(reg_addr("STREAM_CTRL"), enable, slverr);
+    write_expect(reg_addr("STREAM_CTRL"), '0, slverr);
+    write_expect(reg_addr("RING_BASE_LO"), '0, slverr);
+    write_expect(reg_addr("RING_BASE_HI"), '0, slverr);
+    write_expect(reg_addr("RING_SIZE"), 12, slverr);
+    read_ok(reg_addr("STREAM_CTRL"), enable | full);
+    read_ok(reg_addr("RING_BASE_LO"), 32'h1234_0000);
+    write_ok(reg_addr("STREAM_CTRL"), enable | full);
+    write_ok(reg_addr("STREAM_TAIL"), 32'h0000_0400);
+    check(stream_cfg.tail == 32'h400, "tail not on its port");
+    stream_head <= 32'h0000_0380;
+    stream_busy <= 1'b1;
+    @(posedge clk);
+    read_ok(reg_addr("STREAM_HEAD"), 32'h380);
+    read_ok(reg_addr("STREAM_STATUS"), aq_const("STREAM_STATUS_BUSY"));
+    stream_busy <= 1'b0;
+    stream_head <= '0;
+
+    write_ok(reg_addr("STREAM_CTRL"), full);
+    write_ok(reg_addr("STREAM_CTRL"), '0);
+    check(!stream_cfg.enable && !stream_cfg.full_mode, "stream not disabled");
+    write_ok(reg_addr("RING_SIZE"), 12);
+    write_ok(reg_addr("RING_BASE_LO"), 0);
+    write_ok(reg_addr("RING_BASE_HI"), 0);
+    finish_test("stream", errors_at_start);
+  endtask
+
+  // NOW reads atomically across a carry out of the low word
+  task automatic test_now();
+    int unsigned errors_at_start = errors;
+    data_t low;
+    data_t high;
+    time_t expected;
+    logic [1:0] resp;
+
+    now_start <= 48'h0001_FFFF_FFF8;
+    now_load  <= 1'b1;
+    @(posedge clk);
+    now_load <= 1'b0;
+    now_run  <= 1'b1;
+    @(posedge clk);
+    for (int n = 0; n < 3; n++) begin
+      axi_read(reg_addr("NOW_LO"), low, resp);
+      expected = now - time_t'(cycle - ar_edge) + 1;
+      wait_cycles($urandom_range(5, 20));
+      read_value(reg_addr("NOW_HI"), high);
+      check({high[15:0], low} == expected, $sformatf(
+            "NOW read %04h_%08h, expected %012h", high[15:0], low, expected));
+    end
+    now_run <= 1'b0;
+    now_start <= '0;
+    now_load <= 1'b1;
+    shot_number <= 32'hC0FF_EE00;
+    @(posedge clk);
+    now_load <= 1'b0;
+    read_ok(reg_addr("SHOT_NUMBER"), 32'hC0FF_EE00);
+    shot_number <= '0;
+    finish_test("now", errors_at_start);
+  endtask
+
+  // A read sampled in the execute cycle of a write returns the old value
+  task automatic test_ordering();
+    int unsigned errors_at_start = errors;
+    data_t data;
+    logic [1:0] resp;
+
+    for (int delay = 0; delay < 3; delay++) begin
+      write_ok(reg_addr("SCRATCH"), 32'hAAAA_0000 + delay);
+      fork
+        write_ok(reg_addr("SCRATCH"), 32'hBBBB_0000 + delay);
+        begin
+          axi_read(reg_addr("SCRATCH"), data, resp, delay);
+          check(data == ((delay == 0) ? 32'hAAAA_0000 + delay : 32'hBBBB_0000 + delay), $sformatf(
+                "read %0d cycles after a write returned %08h", delay, data));
+        end
+      join
+    end
+    finish_test("ordering", errors_at_start);
+  endtask
+
+  // Reads and writes on both channels at once, with handshake delays and backpressure
+  task automatic test_random_traffic();
+    int unsigned errors_at_start = errors;
+    int count = aq_reg_build(NUM_FEEDLINES, QUBITS_PER_FEEDLINE);
+    int written[$];
+    int fixed[$];
+    data_t model[int];
+
+    response_delay = 3;
+    for (int i = 0; i < count; i++) begin
+      string name = aq_reg_name(i);
+      if (aq_reg_access(
+              i
+          ) == AccessRw && name.substr(
+              0, 4
+          ) == "QCFG_" && name != "QCFG_GROUP") begin
+        if ($urandom_range(0, 1) == 1) written.push_back(i);
+        else fixed.push_back(i);
+      end
+    end
+    foreach (fixed[n]) begin
+      model[fixed[n]] = $urandom & aq_reg_mask(fixed[n]);
+      write_ok(addr_t'(aq_reg_addr(fixed[n])), model[fixed[n]]);
+    end
+
+    fork
+      for (int n = 0; n < 150; n++) begin
+        int i = written[$urandom_range(0, written.size()-1)];
+        data_t value = $urandom;
+        logic [1:0] resp;
+        axi_write(addr_t'(aq_reg_addr(i)), value, resp, 4'hF, $urandom_range(0, 3), $urandom_range(
+                  0, 3));
+        check(resp == resp_code("RESP_OKAY"), "random write refused");
+        model[i] = value & aq_reg_mask(i);
+      end
+      for (int n = 0; n < 150; n++) begin
+        int i = fixed[$urandom_range(0, fixed.size()-1)];
+        data_t data;
+        logic [1:0] resp;
+        axi_read(addr_t'(aq_reg_addr(i)), data, resp, $urandom_range(0, 3));
+        check(resp == resp_code("RESP_OKAY") && data == model[i], $sformatf(
+              "%s[%0d]: %08h, expected %08h", aq_reg_name(i), aq_reg_index(i), data, model[i]));
+      end
+    join
+    foreach (written[n]) begin
+      if (model.exists(written[n])) read_ok(addr_t'(aq_reg_addr(written[n])), model[written[n]]);
+    end
+    response_delay = 0;
+    finish_test("random_traffic", errors_at_start);
+  endtask
+
+  initial begin
+    check(aq_reg_build(NUM_FEEDLINES, QUBITS_PER_FEEDLINE) > 0, "empty register table");
+    repeat (3) @(posedge clk);
+
+    test_reset_first_cycle();
+    test_reset_values();
+    test_access_kinds();
+    test_decode_errors();
+    test_apply_at_shot(NumQubits - 1);
+    test_apply_at_shot(0);
+    test_apply_idle(1 % NumQubits);
+    test_ram_windows(NumQubits - 1);
+    test_ram_windows(0);
+    test_counters(NumQubits / 2);
+    test_drop_counter();
+    test_sticky(NumQubits - 1);
+    test_interrupts();
+    test_commands();
+    test_stream();
+    test_now();
+    test_ordering();
+    test_random_traffic();
+    test_reset_mid_traffic();
+    test_reset_values();
+
+    $display("regs_tb: %0d passed, %0d failed", passed, failed);
+    if (errors != 0) begin
+      $fatal(1, "%0d checks failed", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,4 +1,10 @@
-// Autun-QCU top: readout signal path, sequencer, reset engines and host interfaces
+// Autun-QCU top level
+//
+// Samples from the two feedlines pass through alignment and window gating, the per-qubit
+// down-converters, integrators and discriminators, and reach the feedback network at a fixed
+// latency. Each qubit's lane and reset engine act on those results and drive its channel, and every
+// record goes through the result stream to the host ring. A group halt is fed back as a flush to
+// every stage of its qubits, so nothing of the group is left in flight.
 
 module aq_qcu
   import aq_pkg::*;

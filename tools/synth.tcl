@@ -43,6 +43,10 @@ set_register_copies -max_fanout 24
 read_sdc syn/constraints.sdc
 synthesize -effort 2
 
+# Layout estimate: paths timed with the buffers that placement will add
+report_estimate -path_count 1
+
+# Netlist as built, before any buffering
 report_worst_slack -max
 report_worst_slack -min
 report_tns -max

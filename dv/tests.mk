@@ -8,7 +8,7 @@ VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 TEST_nco_TOP := nco_tb
 TEST_nco_FILES := -f dv/unit/nco/nco_tb.f
 TEST_nco_GEN = $(PYTHON) dv/unit/nco/gen_words.py --out $(1)/words.hex
-TEST_nco_ARGS = +vectors=$(1)/words.hex +capture=$(2)/capture.txt +settle=2
+TEST_nco_ARGS = +vectors=$(1)/words.hex +capture=$(2)/capture.txt +settle=3
 TEST_nco_CHECK = $(PYTHON) dv/unit/nco/check_spurs.py --words $(1)/words.hex --capture $(2)/capture.txt
 
 # Integrator and discriminator accuracy

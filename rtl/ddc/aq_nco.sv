@@ -5,8 +5,8 @@
 // index for the coarse sine and cosine, and the eight phase bits below the index scale the other
 // quadrature into a first-order correction. The correction products have a stage of their own and
 // the last stage rounds and saturates, so the LO of window word 0 leaves NCO_DEPTH cycles after
-// start_i. The frequency word must be on freq_i two cycles before start_i and the phase offset
-// one cycle before it, because the multiples of F and the restart phases are registered first.
+// start_i. The frequency word must be on freq_i three cycles before start_i and the phase offset
+// two cycles before it, because both are registered and the restart phases are built from them.
 
 `include "aq_assert.svh"
 
@@ -60,20 +60,25 @@ module aq_nco
 
   // Frequency multiples and restart phases
 
-  // The window's frequency is taken two cycles before start_i and its phase one cycle before, and
-  // both inputs feed only registers. A start then only switches the accumulators to the restart
-  // phases, and the running window ignores later changes of either input.
+  // The window's frequency is taken three cycles before start_i and its phase two cycles before.
+  // Both inputs come from the register block and are registered here first, so the adders below
+  // start from local registers. A start then only switches the accumulators to the restart phases,
+  // and the running window ignores later changes of either input.
+  phase_t                        freq_q;
+  phase_t                        phase_q;
   phase_t [  SAMPLES_PER_WORD:0] multiple_q;
   phase_t [SAMPLES_PER_WORD-1:0] restart_q;
   phase_t                        step_q;
   phase_t                        advance_q;
 
   always_ff @(posedge clk_i) begin
+    freq_q  <= freq_i;
+    phase_q <= phase_i;
     for (int k = 0; k <= SAMPLES_PER_WORD; k++) begin
-      multiple_q[k] <= freq_i * phase_t'(k);
+      multiple_q[k] <= freq_q * phase_t'(k);
     end
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-      restart_q[k] <= phase_i + multiple_q[k];
+      restart_q[k] <= phase_q + multiple_q[k];
     end
     step_q <= multiple_q[SAMPLES_PER_WORD];
     if (start_i) begin
@@ -206,8 +211,11 @@ module aq_nco
 
   `AQ_ASSERT_KNOWN(a_start_known, start_i, clk_i, rst_ni)
 
-  // The frequency word is taken two cycles before start and the offset one cycle before it
-  `AQ_ASSERT(a_freq_settled, start_i |-> $past(freq_i, 1) == $past(freq_i, 2), clk_i, rst_ni)
+  // The frequency word is taken three cycles before start and the offset two cycles before it
+  `AQ_ASSERT(a_freq_settled,
+             start_i |-> $past(freq_i, 1) == $past(freq_i, 3) && $past(freq_i, 2) == $past(freq_i, 3),
+             clk_i, rst_ni)
+  `AQ_ASSERT(a_phase_settled, start_i |-> $past(phase_i, 1) == $past(phase_i, 2), clk_i, rst_ni)
   `AQ_ASSERT(a_config_known, start_i |-> !$isunknown({restart_q, step_q}), clk_i, rst_ni)
   `AQ_ASSERT(a_lo_known, $past(started_q, NCO_DEPTH - 1) |-> !$isunknown({lo_sin_o, lo_cos_o}),
              clk_i, rst_ni)

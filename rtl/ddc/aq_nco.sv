@@ -5,8 +5,8 @@
 // index for the coarse sine and cosine, and the eight phase bits below the index scale the other
 // quadrature into a first-order correction. The correction products have a stage of their own and
 // the last stage rounds and saturates, so the LO of window word 0 leaves NCO_DEPTH cycles after
-// start_i. The frequency word must be on freq_i three cycles before start_i and the phase offset
-// two cycles before it, because both are registered and the restart phases are built from them.
+// start_i. The frequency word must be on freq_i four cycles before start_i and the phase offset
+// three cycles before it, because both are registered and the restart phases are built from them.
 
 `include "aq_assert.svh"
 
@@ -60,7 +60,7 @@ module aq_nco
 
   // Frequency multiples and restart phases
 
-  // The window's frequency is taken three cycles before start_i and its phase two cycles before.
+  // The window's frequency is taken four cycles before start_i and its phase three cycles before.
   // Both inputs come from the register block and are registered here first, so the adders below
   // start from local registers. A start then only switches the accumulators to the restart phases,
   // and the running window ignores later changes of either input.
@@ -69,6 +69,11 @@ module aq_nco
   phase_t [  SAMPLES_PER_WORD:0] multiple_q;
   phase_t [SAMPLES_PER_WORD-1:0] restart_q;
   phase_t                        step_q;
+
+  // The restart sum is split in halves over two cycles, because a 32-bit carry chain from the
+  // multiples does not fit one cycle at the slow corner
+  localparam int unsigned HalfPhase = PHASE_WIDTH / 2;
+  logic [SAMPLES_PER_WORD-1:0][HalfPhase:0] restart_low_q;
   phase_t                        advance_q;
 
   always_ff @(posedge clk_i) begin
@@ -78,7 +83,12 @@ module aq_nco
       multiple_q[k] <= freq_q * phase_t'(k);
     end
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-      restart_q[k] <= phase_q + multiple_q[k];
+      restart_low_q[k] <= {1'b0, phase_q[HalfPhase-1:0]} + {1'b0, multiple_q[k][HalfPhase-1:0]};
+      restart_q[k] <= {
+        phase_q[PHASE_WIDTH-1:HalfPhase] + multiple_q[k][PHASE_WIDTH-1:HalfPhase]
+            + HalfPhase'(restart_low_q[k][HalfPhase]),
+        restart_low_q[k][HalfPhase-1:0]
+      };
     end
     step_q <= multiple_q[SAMPLES_PER_WORD];
     if (start_i) begin
@@ -211,11 +221,14 @@ module aq_nco
 
   `AQ_ASSERT_KNOWN(a_start_known, start_i, clk_i, rst_ni)
 
-  // The frequency word is taken three cycles before start and the offset two cycles before it
+  // The frequency word is taken four cycles before start and the offset three cycles before it
   `AQ_ASSERT(a_freq_settled,
-             start_i |-> $past(freq_i, 1) == $past(freq_i, 3) && $past(freq_i, 2) == $past(freq_i, 3),
+             start_i |-> $past(freq_i, 1) == $past(freq_i, 4) && $past(freq_i, 2) == $past(freq_i, 4)
+                 && $past(freq_i, 3) == $past(freq_i, 4),
              clk_i, rst_ni)
-  `AQ_ASSERT(a_phase_settled, start_i |-> $past(phase_i, 1) == $past(phase_i, 2), clk_i, rst_ni)
+  `AQ_ASSERT(a_phase_settled,
+             start_i |-> $past(phase_i, 1) == $past(phase_i, 3) && $past(phase_i, 2) == $past(phase_i, 3),
+             clk_i, rst_ni)
   `AQ_ASSERT(a_config_known, start_i |-> !$isunknown({restart_q, step_q}), clk_i, rst_ni)
   `AQ_ASSERT(a_lo_known, $past(started_q, NCO_DEPTH - 1) |-> !$isunknown({lo_sin_o, lo_cos_o}),
              clk_i, rst_ni)

@@ -1,0 +1,1504 @@
+#!/usr/bin/env python3
+"""Transaction-level reference model of aq_qcu: a test case in, stimulus and expectations out."""
+
+from __future__ import annotations
+
+import argparse
+import math
+import pathlib
+import re
+import sys
+from dataclasses import dataclass
+
+import numpy as np
+import yaml
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import aq_signal as sig  # noqa: E402
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HEADER_PATH = ROOT / "sw" / "aq_regs.h"
+PACKAGE_PATH = ROOT / "rtl" / "pkg" / "aq_pkg.sv"
+
+STATES = {"ground": 0, "excited": 1, "leakage": 2, "ambiguous": 3}
+CAUSE_BITS = ("adc", "timeout", "state", "drive", "late", "halt")
+
+
+class ModelError(Exception):
+    pass
+
+
+# Shared definitions
+
+def package_constants(path=PACKAGE_PATH):
+    text = path.read_text()
+    constants = {}
+    for match in re.finditer(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);", text):
+        expression = match.group(2)
+        if "$" in expression:
+            continue
+        constants[match.group(1)] = eval(expression.replace("/", "//"), {}, constants)
+    return constants
+
+
+class Header:
+    """Values of the register header's macros, function-like ones as callables."""
+
+    def __init__(self, path=HEADER_PATH):
+        text = path.read_text().replace("\\\n", " ")
+        text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+        self.macros = {}
+        for line in text.splitlines():
+            match = re.match(r"\s*#define\s+(\w+)(\(([^)]*)\))?\s*(.*)$", line)
+            if not match or not match.group(4).strip():
+                continue
+            body = match.group(4).replace("(unsigned)", "")
+            body = re.sub(r"\b(0[xX][0-9A-Fa-f]+|\d+)[uU]\b", r"\1", body)
+            params = [p.strip() for p in match.group(3).split(",")] if match.group(2) else None
+            self.macros[match.group(1)] = (params, body)
+
+    def get(self, name):
+        params, body = self.macros[name]
+        if params is None:
+            return eval(body, {}, _MacroScope(self))
+        return lambda *args: eval(body, {}, _MacroScope(self, dict(zip(params, args))))
+
+    def __getattr__(self, name):
+        if name.startswith("_") or name == "macros":
+            raise AttributeError(name)
+        return self.get("AQ_" + name)
+
+
+class _MacroScope(dict):
+    def __init__(self, header, local=None):
+        super().__init__(local or {})
+        self.header = header
+
+    def __missing__(self, key):
+        return self.header.get(key)
+
+
+PKG = package_constants()
+HDR = Header()
+
+
+# Windows and their results
+
+@dataclass
+class Window:
+    qubit: int
+    first: int
+    length: int
+    drawn: int
+    herald: bool = False
+    reset_first: bool = False
+    decided: int = -1
+    setup: object = None
+    abandoned: bool = False
+    i: int = 0
+    q: int = 0
+    state: int = 0
+    adc_fault: bool = False
+    i_double: float = 0.0
+    q_double: float = 0.0
+    margin: float = math.inf
+    double_state: int = 0
+
+    @property
+    def last(self):
+        return self.first + self.length - 1
+
+
+@dataclass
+class QubitSetup:
+    index: int
+    feedline: int
+    freq: int
+    phase: int
+    shift: int
+    coef_a: tuple
+    coef_b: tuple
+    coef_c: tuple
+    threshold_shift: int
+    kernel_i: np.ndarray
+    kernel_q: np.ndarray
+    kernel_words: int
+    tone: sig.ReadoutTone
+    pi_pulse: int
+    identity_pulse: int
+    pulse_slot: int
+    settle: int
+    herald_length: int
+    retry_limit: int
+    herald_enable: bool
+    group: int
+
+    def signal_config(self):
+        return sig.QubitConfig(freq=self.freq, phase=self.phase, kernel_i=self.kernel_i,
+                               kernel_q=self.kernel_q, shift=self.shift, coef_a=self.coef_a,
+                               coef_b=self.coef_b, coef_c=self.coef_c,
+                               threshold_shift=self.threshold_shift)
+
+
+def synthesize_traces(case, qubits, windows, length, rng, faults):
+    """Port words of both feedlines carrying every window's drawn state, and the window results."""
+    trace_cfg = case.get("trace", {})
+    feedlines = case["feedlines"]
+    traces = []
+    for feedline in range(feedlines):
+        members = [w for w in windows if qubits[w.qubit].feedline == feedline]
+        tones = [w.setup.tone for w in members]
+        rotation = int(trace_cfg.get("rotation", [0] * feedlines)[feedline])
+        measurements = [sig.Measurement(qubit=n, first=w.first, length=w.length, state=w.drawn)
+                        for n, w in enumerate(members)]
+        invalid = [c for f, c in faults["invalid"] if f == feedline]
+        trace = sig.make_feedline_trace(length, tones, measurements, rotation=rotation,
+                                        noise=float(trace_cfg.get("noise", 3.0)), rng=rng,
+                                        invalid_words=invalid)
+        for f, cycle, sample in faults["overrange"]:
+            if f == feedline:
+                trace.overrange[cycle, sample] = True
+        aligned, fault = sig.align(trace.raw, rotation, trace.valid, trace.overrange)
+        for w in members:
+            setup = w.setup
+            result = sig.measure(aligned, fault, w.first, w.length, setup.signal_config())
+            w.i, w.q, w.state, w.adc_fault = result.i, result.q, result.state, result.adc_fault
+            i18, q18 = sig.ddc_ideal(aligned[w.first:w.first + w.length], setup.freq, setup.phase)
+            w.i_double, w.q_double = sig.integrate_ideal(i18, q18, setup.kernel_i, setup.kernel_q,
+                                                         setup.shift)
+            w.margin = decision_margin(w.i_double, w.q_double, setup)
+            w.double_state = sig.discriminate(float(w.i_double), float(w.q_double), setup.coef_a,
+                                              setup.coef_b, setup.coef_c, setup.threshold_shift)
+        traces.append(trace)
+    return traces
+
+
+def decision_margin(i, q, setup):
+    """Distance in LSB to the nearest boundary whose vote would change the decision."""
+    votes = sig.votes(i, q, setup.coef_a, setup.coef_b, setup.coef_c, setup.threshold_shift)
+    state = sig.decide(*votes)
+    distance = sig.boundary_distance(i, q, setup.coef_a, setup.coef_b, setup.coef_c,
+                                     setup.threshold_shift)
+    margin = math.inf
+    for k in range(3):
+        flipped = list(votes)
+        flipped[k] = not flipped[k]
+        if sig.decide(*flipped) != state:
+            margin = min(margin, float(distance[k]))
+    return margin
+
+
+def check_windows(windows):
+    """Every decision must be the drawn state, and I/Q within 1 LSB of the double model."""
+    problems = []
+    for w in windows:
+        if w.abandoned:
+            continue
+        if w.state != w.decided:
+            problems.append(f"qubit {w.qubit} window at {w.first}: drawn {w.drawn}, decided {w.state}"
+                            f" (I {w.i}, Q {w.q})")
+        if abs(w.i - w.i_double) > 1 or abs(w.q - w.q_double) > 1:
+            print(f"note: qubit {w.qubit} window at {w.first}: I/Q {w.i}/{w.q} against double"
+                  f" {w.i_double:.2f}/{w.q_double:.2f}, more than 1 LSB apart")
+    return problems
+
+
+# Programs
+
+OPCODES = {"wait": 0, "play": 1, "measure": 2, "branch": 3, "count": 4, "barrier": 5, "stop": 0}
+
+
+@dataclass
+class Instruction:
+    op: str
+    ts: int
+    pulse: int = 0
+    phase_reset: int = 0
+    length: int = 0
+    reset: int = 0
+    source: int = 0
+    index: int = 0
+    states: int = 0
+    target: int = 0
+    counter: int = 0
+    iterations: int = 0
+    stop: int = 0
+    word: int | None = None
+
+    def encode(self):
+        if self.word is not None:
+            return self.word
+        if self.op in ("wait", "stop"):
+            operands = self.stop
+        elif self.op == "play":
+            operands = (self.pulse & 0xFF) | (self.phase_reset << 8)
+        elif self.op == "measure":
+            operands = (self.length & 0x7FF) | (self.reset << 11)
+        elif self.op == "branch":
+            operands = self.source | (self.index << 4) | (self.states << 8) | (self.target << 12)
+        elif self.op == "count":
+            operands = self.counter | (self.iterations << 2) | (self.target << 12)
+        else:
+            operands = 0
+        return (OPCODES[self.op] << 45) | ((self.ts & 0xFFFFFF) << 21) | operands
+
+
+def state_set(value):
+    if isinstance(value, int):
+        return value
+    names = [value] if isinstance(value, str) else value
+    return sum(1 << STATES[name] for name in names)
+
+
+def parse_instruction(entry):
+    """[ts, op, operands...] from the case file."""
+    ts, op, *args = entry
+    if op == "illegal":
+        opcode = int(args[0]) if args else 6
+        return Instruction(op="illegal", ts=ts, word=(opcode << 45) | ((ts & 0xFFFFFF) << 21))
+    if op == "wait":
+        return Instruction(op="wait", ts=ts)
+    if op == "stop":
+        return Instruction(op="wait", ts=ts, stop=1)
+    if op == "play":
+        return Instruction(op="play", ts=ts, pulse=int(args[0]),
+                           phase_reset=int(len(args) > 1 and args[1] in ("phase", 1, True)))
+    if op == "measure":
+        return Instruction(op="measure", ts=ts, length=int(args[0]),
+                           reset=int(len(args) > 1 and args[1] == "reset"))
+    if op == "branch":
+        return Instruction(op="branch", ts=ts, source=int(args[0]), index=int(args[1]),
+                           states=state_set(args[2]), target=int(args[3]))
+    if op == "count":
+        return Instruction(op="count", ts=ts, counter=int(args[0]), iterations=int(args[1]),
+                           target=int(args[2]))
+    if op == "barrier":
+        return Instruction(op="barrier", ts=ts)
+    raise ModelError(f"unknown instruction {entry}")
+
+
+# Block model, stepped cycle by cycle
+
+KIND_MEASURE, KIND_RESET, KIND_SHOT_ERROR, KIND_HALT = range(4)
+CAUSE = {name: HDR.get(f"AQ_CAUSE_{name.upper()}_MASK") for name in CAUSE_BITS}
+
+
+@dataclass
+class Record:
+    cycle: int
+    kind: int
+    qubit: int
+    shot: int
+    timestamp: int
+    state: int = 0
+    herald_state: int = 0
+    attempts: int = 0
+    leakage_seen: int = 0
+    heralded: int = 0
+    causes: int = 0
+    discard: int = 0
+    window: Window | None = None
+    delivered: bool = True
+    cut: bool = False
+
+    @property
+    def i(self):
+        return self.window.i if self.window and self.kind <= KIND_RESET else 0
+
+    @property
+    def q(self):
+        return self.window.q if self.window and self.kind <= KIND_RESET else 0
+
+
+@dataclass
+class Trigger:
+    port: int
+    qubit: int
+    pulse: int
+    phase_reset: int
+    conditional: int
+    drawn: int = -1
+
+
+class Engine:
+    def __init__(self, model, qubit):
+        self.model = model
+        self.qubit = qubit
+        self.last_end = -(1 << 40)
+        self.inflight = []
+        self.busy_spans = []
+        self.reset_span = None
+        self.causes = []
+        self.shot_begin = -(1 << 40)
+        self.reported = 0
+        self.shot = 0
+        self.arrive_from = None
+        self.halted_at = None
+        self.window_count = 0
+        self.counters = {"attempts": 0, "herald_fail": 0, "leakage": 0, "discard": 0}
+
+    # Causes found in cycle x are carried by records from x + 1 on
+    def add_cause(self, cycle, name):
+        if not self.flushed(cycle):
+            self.causes.append((cycle, CAUSE[name]))
+
+    def flushed(self, cycle):
+        return self.halted_at is not None and cycle >= self.halted_at
+
+    def later(self, cycle, priority, action):
+        self.model.at(cycle, priority, lambda: None if self.flushed(cycle) else action())
+
+    def halt(self, cycle):
+        """Group halt in `cycle`: everything in flight goes, and a halt record follows."""
+        model = self.model
+        for w in model.windows:
+            if w.qubit == self.qubit and w.last + PKG["RESULT_LATENCY"] >= cycle:
+                w.abandoned = True
+        model.triggers = [t for t in model.triggers
+                          if t.qubit != self.qubit or t.port <= cycle]
+        model.feedback.pop(self.qubit, None)
+        causes = (self.accumulated(cycle + 1) & ~self.reported) | CAUSE["halt"]
+        self.halted_at = cycle
+        self.causes.append((cycle + 1, CAUSE["halt"]))
+        self.reported |= causes
+        self.busy_spans = [(start, min(end, cycle)) for start, end in self.busy_spans]
+        model.at(cycle + 1, 1, lambda: self.emit(Record(
+            cycle=cycle + 1, kind=KIND_HALT, qubit=self.qubit, shot=self.shot,
+            timestamp=model.now_of(cycle), causes=causes, discard=1)))
+
+    def accumulated(self, before):
+        value = 0
+        for cycle, bit in self.causes:
+            if self.shot_begin <= cycle < before:
+                value |= bit
+        return value
+
+    def causes_since(self, start, before):
+        return any(start < cycle < before for cycle, _ in self.causes if cycle >= self.shot_begin)
+
+    def shot_start(self, cycle, number):
+        self.shot_begin = cycle
+        self.reported = 0
+        self.shot = number
+
+    def busy(self, now):
+        return any(start <= now < end for start, end in self.busy_spans)
+
+    def ready(self, cycle):
+        if self.flushed(cycle):
+            return False
+        if cycle + 5 <= self.last_end:
+            return False
+        if sum(1 for start, end in self.inflight if start <= cycle <= end) >= PKG["MEAS_INFLIGHT"]:
+            return False
+        if self.reset_span and self.reset_span[0] <= cycle <= self.reset_span[1]:
+            return False
+        return True
+
+    def open_window(self, first, length, shot, herald=False, reset_first=False):
+        drawn = self.model.draw_outcome(self.qubit)
+        ordinal = self.window_count
+        self.window_count += 1
+        window = Window(qubit=self.qubit, first=first, length=length, drawn=drawn, herald=herald,
+                        reset_first=reset_first,
+                        decided=self.model.overrides.get((self.qubit, ordinal), drawn),
+                        setup=self.model.setup_for(self.qubit, shot))
+        window.adc_fault = self.model.predicted_fault(self.qubit, first, length)
+        self.model.windows.append(window)
+        self.last_end = window.last
+        return window
+
+    def emit(self, record):
+        if record.discard:
+            self.counters["discard"] += 1
+        self.model.records.append(record)
+
+    def result_arrives(self, window, shot, index):
+        cycle = window.last + PKG["RESULT_LATENCY"]
+        if not window.herald:
+            self.model.feedback[self.qubit] = (window.decided, shot & 0xF, index, cycle)
+        if window.adc_fault:
+            self.add_cause(cycle, "adc")
+        if window.decided >= STATES["leakage"]:
+            self.add_cause(cycle, "state")
+            self.counters["leakage"] += 1
+        return cycle
+
+    def accept(self, cycle, length, reset, index, shot):
+        first = cycle + 5
+        window = self.open_window(first, length, shot, reset_first=bool(reset))
+        arrival = window.last + PKG["RESULT_LATENCY"]
+        self.inflight.append((cycle, arrival))
+        timestamp = self.model.now_of(first)
+        if not reset:
+            def finish():
+                self.result_arrives(window, shot, index)
+                self.later(arrival + 1, 1, lambda: self.measure_record(arrival + 1, window,
+                                                                       shot, timestamp))
+            self.later(arrival, 0, finish)
+            self.busy_spans.append((cycle, arrival + 1))
+        else:
+            self.run_reset(cycle, window, shot, index, timestamp)
+
+    def measure_record(self, cycle, window, shot, timestamp):
+        causes = self.accumulated(cycle)
+        self.reported |= causes
+        self.emit(Record(cycle=cycle, kind=KIND_MEASURE, qubit=self.qubit, shot=shot,
+                         timestamp=timestamp, state=window.decided, causes=causes,
+                         discard=int(causes != 0), window=window))
+
+    def run_reset(self, accepted, first_window, shot, index, timestamp):
+        """Rounds of a conditional reset, laid out in advance from the drawn outcomes."""
+        model = self.model
+        setup = model.setup_for(self.qubit, shot)
+        latency = PKG["FEEDBACK_LATENCY"]
+        gap = max(1, setup.pulse_slot + setup.settle)
+        end = first_window.last
+        arrival = end + PKG["RESULT_LATENCY"]
+        self.later(arrival, 0, lambda: self.result_arrives(first_window, shot, index))
+        attempts = 0
+        heralded = 0
+        herald_state = 0
+        leakage_seen = int(first_window.decided >= STATES["leakage"])
+        gave_up = False
+        drive_faults = []
+
+        def shot_error_since(start, before):
+            faults = any(start < c < before for c in drive_faults)
+            return faults or self.causes_since(start, before)
+
+        result = first_window
+        if result.adc_fault or result.decided >= STATES["leakage"]:
+            gave_up = True
+        else:
+            rounds = 0
+            while True:
+                pulse = setup.pi_pulse if result.decided == STATES["excited"] else setup.identity_pulse
+                port = end + latency
+                attempts += 1
+                self.counters["attempts"] += 1
+                if not model.trigger(self.qubit, port, pulse, 0, conditional=1,
+                                     drawn=result.decided if rounds == 0 else -1):
+                    drive_faults.append(port + 1)
+                    self.later(port + 1, 0, lambda p=port: self.add_cause(p + 1, "drive"))
+                rounds += 1
+                if not setup.herald_enable:
+                    break
+                heralded = 1
+                herald_first = end + latency + gap + 1
+                herald = self.open_window(herald_first, setup.herald_length, shot, herald=True)
+                previous_end = end
+                end = herald.last
+                arrival = end + PKG["RESULT_LATENCY"]
+                self.later(arrival, 0, lambda w=herald: self.result_arrives(w, shot, index))
+                herald_state = herald.decided
+                if herald.decided >= STATES["leakage"]:
+                    leakage_seen = 1
+                if herald.decided != STATES["ground"] or herald.adc_fault:
+                    self.counters["herald_fail"] += 1
+                if herald.adc_fault or herald.decided >= STATES["leakage"]:
+                    gave_up = True
+                    break
+                if shot_error_since(previous_end, arrival):
+                    gave_up = True
+                    break
+                if herald.decided == STATES["ground"]:
+                    break
+                if rounds >= setup.retry_limit + 1:
+                    gave_up = True
+                    break
+                result = herald
+
+        member = end + PKG["RESULT_LATENCY"] + PKG["ENGINE_LATENCY"]
+        record_cycle = end + latency + 2
+        self.reset_span = (accepted, record_cycle)
+        self.busy_spans.append((accepted, record_cycle))
+        self.inflight.append((accepted, end + PKG["RESULT_LATENCY"]))
+        self.later(member, 0, lambda: self.arrive(member))
+
+        def record():
+            causes = self.accumulated(record_cycle)
+            self.reported |= causes
+            self.emit(Record(cycle=record_cycle, kind=KIND_RESET, qubit=self.qubit, shot=shot,
+                             timestamp=timestamp, state=first_window.decided,
+                             herald_state=herald_state, attempts=attempts,
+                             leakage_seen=leakage_seen, heralded=heralded, causes=causes,
+                             discard=int(gave_up or causes != 0), window=first_window))
+        self.later(record_cycle, 1, record)
+
+    def arrive(self, cycle):
+        self.arrive_from = cycle
+
+    def shot_end(self, cycle):
+        def record():
+            causes = self.accumulated(cycle + 1) & ~self.reported
+            if causes:
+                self.reported |= causes
+                self.emit(Record(cycle=cycle + 1, kind=KIND_SHOT_ERROR, qubit=self.qubit,
+                                 shot=self.shot, timestamp=self.model.now_of(cycle),
+                                 causes=causes, discard=1))
+        self.model.at(cycle + 1, 1, record)
+
+
+STOPPED, RUNNING, DRAINING, WAITING, BARRIER, RESET_WAIT, HALT_REQUESTED, HALTED = range(8)
+
+
+class Lane:
+    def __init__(self, model, qubit, program):
+        self.model = model
+        self.qubit = qubit
+        self.program = program
+        self.state = STOPPED
+        self.pc = 0
+        self.t0 = 0
+        self.earliest = 0
+        self.measures = 0
+        self.counters = [0] * PKG["NUM_LOOP_COUNTERS"]
+        self.shot = 0
+        self.held = None
+        self.lost = False
+        self.pending = None
+        self.wait_act = None
+        self.wait_stops = False
+        self.waiting_from = None
+        self.arrive_from = None
+
+    @property
+    def engine(self):
+        return self.model.engines[self.qubit]
+
+    @property
+    def running(self):
+        return self.state not in (STOPPED, HALTED)
+
+    def arrived(self, now):
+        if not self.running:
+            return True
+        return self.state == BARRIER and self.arrive_from is not None and now >= self.arrive_from
+
+    def late(self, cycle):
+        self.engine.add_cause(cycle, "late")
+
+    # Group commands
+    def run(self, cycle):
+        if self.state != STOPPED:
+            return
+        self.state = RUNNING
+        self.pc = 0
+        self.t0 = cycle
+        self.earliest = cycle + 5
+        self.held = None
+        self.lost = False
+        self.shot = 0
+        self.measures = 0
+        self.counters = [0] * len(self.counters)
+        self.engine.shot_start(cycle, 0)
+
+    # Strobes
+    def begin_cycle(self, now):
+        if self.state == WAITING and self.held is not None and now == self.waiting_from:
+            arrival, number = self.held
+            self.held = None
+            self.take(now, arrival, number)
+
+    def strobe(self, cycle, number):
+        if not self.running:
+            return
+        if self.state == WAITING and cycle >= self.waiting_from:
+            self.take(cycle, cycle, number)
+        elif self.held is None:
+            self.held = (cycle, number)
+        else:
+            self.lost = True
+
+    def take(self, cycle, arrival, number):
+        self.state = RUNNING
+        self.t0 = arrival
+        self.earliest = cycle + PKG["STROBE_GAP"]
+        self.shot = number
+        self.measures = 0
+        self.counters = [0] * len(self.counters)
+        self.engine.shot_start(cycle, number)
+        if self.lost:
+            self.lost = False
+            self.late(cycle + 1)
+
+    def halt(self):
+        self.state = HALTED
+        self.pending = None
+        self.held = None
+
+    def release(self, cycle):
+        if self.state == BARRIER or (self.state == RESET_WAIT and self.pending is None):
+            self.state = RUNNING
+            self.t0 = cycle
+            self.earliest = cycle + PKG["RELEASE_GAP"]
+            self.arrive_from = None
+
+    # One cycle
+    def step(self, now):
+        if not self.running:
+            return
+        if self.pending is not None and now >= self.pending["present"]:
+            if self.engine.ready(now):
+                request = self.pending
+                self.pending = None
+                self.engine.accept(now, request["length"], request["reset"], request["index"],
+                                   self.shot)
+                self.earliest = max(self.earliest, now)
+            elif now == self.pending["present"]:
+                self.late(now + 1)
+
+        if self.state == DRAINING:
+            if (now >= self.wait_act + 2 and not self.engine.busy(now)
+                    and not self.model.drive_busy(self.qubit, now) and self.pending is None):
+                self.model.at(now + 1, 1, lambda: self.engine.shot_end(now + 1))
+                self.model.shot_ends.append((self.qubit, now + 1))
+                if self.wait_stops:
+                    self.state = STOPPED
+                else:
+                    self.state = WAITING
+                    self.waiting_from = now + 2
+            return
+
+        if self.state != RUNNING:
+            return
+        if self.pc >= len(self.program):
+            raise ModelError(f"lane {self.qubit} ran past its program")
+        instruction = self.program[self.pc]
+        if instruction.op == "measure" and self.pending is not None:
+            return
+        planned = self.t0 + instruction.ts
+        if now < max(planned, self.earliest):
+            return
+        self.act(now, instruction, now > planned and instruction.op != "wait")
+
+    def act(self, now, instruction, late):
+        if late:
+            self.late(now + 1)
+        op = instruction.op
+        self.earliest = now + 1
+        self.pc += 1
+        if op == "wait":
+            self.state = DRAINING
+            self.wait_act = now
+            self.wait_stops = bool(instruction.stop)
+        elif op == "play":
+            self.model.trigger(self.qubit, now + PKG["PLAY_LATENCY"], instruction.pulse,
+                               instruction.phase_reset, conditional=0)
+        elif op == "measure":
+            index = min(self.measures, 15)
+            self.measures = min(self.measures + 1, 15)
+            self.pending = {"present": now + 1, "length": instruction.length,
+                            "reset": instruction.reset, "index": index}
+            if instruction.reset:
+                self.state = RESET_WAIT
+        elif op == "branch":
+            entry = self.model.feedback.get(instruction.source)
+            hit = (entry is not None and entry[1] == (self.shot & 0xF)
+                   and entry[2] == instruction.index)
+            if hit and (instruction.states >> entry[0]) & 1:
+                self.jump(now, instruction)
+            else:
+                self.earliest = now + 3
+                if not hit:
+                    self.engine.add_cause(now + 3, "timeout")
+        elif op == "count":
+            counter = instruction.counter
+            if self.counters[counter] + 1 < instruction.iterations:
+                self.counters[counter] += 1
+                self.jump(now, instruction)
+            else:
+                self.counters[counter] = 0
+        elif op == "barrier":
+            self.state = BARRIER
+            self.arrive_from = now + 1
+        elif op == "illegal":
+            # Halt request in now + 1, group halt in the cycle after
+            self.state = HALT_REQUESTED
+            halt = now + 2
+            self.model.at(halt, 0, lambda: self.model.group_of(self.qubit).halt(
+                halt, self.qubit, self.pc - 1, HDR.HALT_OPCODE))
+
+    def jump(self, now, instruction):
+        target = self.program[instruction.target]
+        gap = PKG["REFETCH_GAP"]
+        if target.ts <= instruction.ts:
+            self.t0 = now + gap - target.ts
+        self.earliest = now + gap
+        self.pc = instruction.target
+
+
+class Group:
+    def __init__(self, model, members):
+        self.model = model
+        self.members = members
+        self.quiet_until = -1
+
+    def evaluate(self, now):
+        if now <= self.quiet_until:
+            return
+        arrived = True
+        waiting = False
+        for q in self.members:
+            lane = self.model.lanes[q]
+            engine = self.model.engines[q]
+            engine_arrived = engine.arrive_from is not None and now >= engine.arrive_from
+            lane_arrived = lane.arrived(now)
+            arrived &= lane_arrived or engine_arrived
+            waiting |= engine_arrived or (lane.running and lane.state == BARRIER and lane_arrived)
+        if arrived and waiting:
+            release = now + PKG["BARRIER_LATENCY"]
+            self.quiet_until = now + 2
+            self.model.at(release, 2, lambda: self.release(release))
+
+    def release(self, cycle):
+        for q in self.members:
+            self.model.lanes[q].release(cycle)
+            self.model.engines[q].arrive_from = None
+
+    def halt(self, cycle, lane, pc, cause):
+        self.quiet_until = 1 << 60
+        self.model.halts.append((cycle, lane, pc, cause))
+        for q in self.members:
+            self.model.lanes[q].halt()
+            self.model.engines[q].halt(cycle)
+
+
+# Qubit configuration
+
+def qubit_setups(case):
+    feedlines = case["feedlines"]
+    per_feedline = case["qubits_per_feedline"]
+    defaults = dict(case.get("qubits", {}).get("default", {}))
+    setups = []
+    for q in range(feedlines * per_feedline):
+        cfg = dict(defaults)
+        cfg.update(case.get("qubits", {}).get(q, {}))
+        local = q % per_feedline
+        spread = np.random.default_rng(int(case["seed"]) * 1000 + q)
+        freq = int(cfg.get("freq", (2 * local + 3) << 26))
+        freq = (freq + int(spread.integers(-1, 2) * int(cfg.get("freq_offset", 0)))) & 0xFFFFFFFF
+        phase = int(cfg.get("phase", (q * 0x1357_9BDF) & 0xFFFFFFFF))
+        tone_phase = int(cfg.get("tone_phase", phase))
+        angles = cfg.get("angles", [0.0, 180.0, 90.0])
+        amplitudes = cfg.get("amplitudes", [cfg.get("amplitude", 150.0)] * len(angles))
+        points = [float(a) * complex(math.cos(math.radians(b)), math.sin(math.radians(b)))
+                  for a, b in zip(amplitudes, angles)]
+        for low, high in cfg.get("probes", []):
+            points.append((points[STATES[low]] + points[STATES[high]]) / 2)
+        points = tuple(points)
+        lengths = [int(e[2]) for e in per_qubit(case.get("programs"), q, []) if e[1] == "measure"]
+        if cfg.get("herald"):
+            lengths.append(int(cfg.get("herald_length", 16)))
+        kernel_words = int(cfg.get("kernel_words", max(lengths, default=4)))
+        if lengths and max(lengths) > kernel_words:
+            raise ModelError(f"qubit {q}: windows of {max(lengths)} words need as many weights")
+        magnitude = float(cfg.get("kernel_magnitude", 16384))
+        rotation = math.radians(float(cfg.get("kernel_rotation", 17.0 * q)))
+        ripple = float(cfg.get("kernel_ripple", 0.0))
+        profile = 1.0 + ripple * spread.uniform(-1.0, 1.0, kernel_words)
+        kernel_i = np.zeros(sig.KERNEL_DEPTH, dtype=np.int64)
+        kernel_q = np.zeros(sig.KERNEL_DEPTH, dtype=np.int64)
+        kernel_i[:kernel_words] = np.clip(np.round(magnitude * math.cos(rotation) * profile),
+                                          -32768, 32767)
+        kernel_q[:kernel_words] = np.clip(np.round(magnitude * math.sin(rotation) * profile),
+                                          -32768, 32767)
+        shift = int(cfg.get("shift", 17))
+        threshold_shift = cfg.get("threshold_shift")
+        if "boundaries" in cfg:
+            coef_a, coef_b, coef_c = (tuple(int(v) for v in row) for row in cfg["boundaries"])
+            threshold_shift = int(threshold_shift or 0)
+        else:
+            centres = calibrate(freq, phase, tone_phase, points[:3], kernel_i, kernel_q, shift,
+                                int(cfg.get("calibrate_length", kernel_words)))
+            fit = sig.fit_boundaries(centres, threshold_shift)
+            coef_a, coef_b, coef_c = fit[:3]
+            threshold_shift = int(fit[3]) if len(fit) > 3 else int(threshold_shift or 0)
+        setups.append(QubitSetup(
+            index=q, feedline=q // per_feedline, freq=freq, phase=phase, shift=shift,
+            coef_a=tuple(coef_a), coef_b=tuple(coef_b), coef_c=tuple(coef_c),
+            threshold_shift=threshold_shift, kernel_i=kernel_i, kernel_q=kernel_q,
+            kernel_words=kernel_words,
+            tone=sig.ReadoutTone(freq=freq, points=points, phase=tone_phase),
+            pi_pulse=int(cfg.get("pi_pulse", 0x80 + q)),
+            identity_pulse=int(cfg.get("identity_pulse", 0x40 + q)),
+            pulse_slot=int(cfg.get("pulse_slot", 8)), settle=int(cfg.get("settle", 4)),
+            herald_length=int(cfg.get("herald_length", 16)),
+            retry_limit=int(cfg.get("retry_limit", 0)),
+            herald_enable=bool(cfg.get("herald", False)), group=int(cfg.get("group", q))))
+    return setups
+
+
+def calibrate(freq, phase, tone_phase, points, kernel_i, kernel_q, shift, length):
+    """Integrated centre of every state, from noiseless windows through the integer model."""
+    tone = sig.ReadoutTone(freq=freq, points=tuple(points), phase=tone_phase)
+    centres = []
+    for state in range(len(points)):
+        trace = sig.make_feedline_trace(length + 2, [tone], [sig.Measurement(0, 1, length, state)],
+                                        noise=0.0)
+        aligned, fault = sig.align(trace.raw, 0, trace.valid, trace.overrange)
+        config = sig.QubitConfig(freq=freq, phase=phase, kernel_i=kernel_i, kernel_q=kernel_q,
+                                 shift=shift)
+        result = sig.measure(aligned, fault, 1, length, config)
+        centres.append(complex(result.i, result.q))
+    return centres
+
+
+def per_qubit(table, qubit, fallback=None):
+    """Entry of a table keyed by qubit number, or by 'default'."""
+    if table is None:
+        return fallback
+    if qubit in table:
+        return table[qubit]
+    return table.get("default", fallback)
+
+
+class Model:
+    def __init__(self, case, rng):
+        import heapq
+        self.heapq = heapq
+        self.case = case
+        self.rng = rng
+        self.qubits = qubit_setups(case)
+        self.count = len(self.qubits)
+        self.changes = {}
+        change = case.get("reconfigure")
+        if change:
+            altered = dict(case)
+            tables = dict(case.get("qubits", {}))
+            fields = dict(tables.get(int(change["qubit"]), {}))
+            fields.update(change["fields"])
+            tables[int(change["qubit"])] = fields
+            altered["qubits"] = tables
+            setup = qubit_setups(altered)[int(change["qubit"])]
+            self.changes[int(change["qubit"])] = (int(change["takes_effect"]), setup)
+        self.now_offset = 0
+        self.events = []
+        self.serial = 0
+        self.feedback = {}
+        self.windows = []
+        self.records = []
+        self.triggers = []
+        self.drive_spans = {q: [] for q in range(self.count)}
+        self.shot_ends = []
+        self.halts = []
+        self.strobes = {}
+        self.commands = {}
+        self.overrides = {}
+        self.outcome_queue = {}
+        for q in range(self.count):
+            explicit = per_qubit(case.get("outcomes"), q, None)
+            self.outcome_queue[q] = list(explicit) if isinstance(explicit, list) else []
+        self.ready_low = set()
+        self.overrange = []
+        self.invalid = []
+        trace = case.get("trace", {})
+        self.rotation = [int(r) for r in trace.get("rotation", [0] * case["feedlines"])]
+        self.engines = [Engine(self, q) for q in range(self.count)]
+        programs = case.get("programs", {})
+        self.programs = []
+        for q in range(self.count):
+            entries = per_qubit(programs, q, [[0, "wait"], [0, "stop"]])
+            self.programs.append([parse_instruction(entry) for entry in entries])
+        self.lanes = [Lane(self, q, self.programs[q]) for q in range(self.count)]
+        members = {}
+        for q, setup in enumerate(self.qubits):
+            members.setdefault(setup.group, []).append(q)
+        self.groups = {g: Group(self, m) for g, m in members.items()}
+
+    def setup_for(self, qubit, shot):
+        change = self.changes.get(qubit)
+        if change and shot >= change[0]:
+            return change[1]
+        return self.qubits[qubit]
+
+    def group_of(self, qubit):
+        return self.groups[self.qubits[qubit].group]
+
+    def at(self, cycle, priority, action):
+        self.serial += 1
+        self.heapq.heappush(self.events, (cycle, priority, self.serial, action))
+
+    def now_of(self, cycle):
+        return cycle - self.now_offset
+
+    def draw_outcome(self, qubit):
+        queue = self.outcome_queue[qubit]
+        if queue:
+            value = queue.pop(0)
+            return STATES[value] if isinstance(value, str) else int(value)
+        weights = per_qubit(self.case.get("draw"), qubit, {"ground": 0.5, "excited": 0.5})
+        names = list(weights)
+        chances = np.array([float(weights[n]) for n in names])
+        return STATES[names[self.rng.choice(len(names), p=chances / chances.sum())]]
+
+    def predicted_fault(self, qubit, first, length):
+        feedline = self.qubits[qubit].feedline
+        rotation = self.rotation[feedline]
+        last = first + length - 1
+        words = set()
+        for f, cycle, sample in self.overrange:
+            if f == feedline:
+                words.add(cycle if sample < 4 - rotation else cycle + 1)
+        for f, cycle in self.invalid:
+            if f == feedline:
+                words.add(cycle)
+                if rotation:
+                    words.add(cycle + 1)
+        return any(first <= w <= last for w in words)
+
+    def trigger(self, qubit, port, pulse, phase_reset, conditional, drawn=-1):
+        ready = (qubit, port) not in self.ready_low
+        self.triggers.append(Trigger(port=port, qubit=qubit, pulse=pulse, phase_reset=phase_reset,
+                                     conditional=conditional, drawn=drawn))
+        request = port - PKG["DRIVE_DEPTH"]
+        self.drive_spans[qubit].append((request, request + 3))
+        if not ready and not conditional:
+            self.at(port + 1, 0, lambda: self.engines[qubit].add_cause(port + 1, "drive"))
+        return ready
+
+    def drive_busy(self, qubit, now):
+        return any(start <= now <= end for start, end in self.drive_spans[qubit])
+
+    def run(self, start, end):
+        for now in range(start, end):
+            while self.events and self.events[0][0] <= now:
+                cycle, _, _, action = self.heapq.heappop(self.events)
+                if cycle < now:
+                    raise ModelError(f"event for cycle {cycle} ran late at {now}")
+                action()
+            for kind, qubits in self.commands.get(now, []):
+                for q in qubits:
+                    getattr(self.lanes[q], kind)(now)
+            for lane in self.lanes:
+                lane.begin_cycle(now)
+            if now in self.strobes:
+                for lane in self.lanes:
+                    lane.strobe(now, self.strobes[now])
+            for lane in self.lanes:
+                lane.step(now)
+            for group in self.groups.values():
+                group.evaluate(now)
+
+
+# Host script
+
+class HostScript:
+    """Register traffic of the host, by name, resolved through the header on both sides."""
+
+    # Cycles one register write takes on the bus, with margin
+    WRITE_COST = 8
+
+    def __init__(self):
+        self.lines = []
+        self.cost = 0
+
+    @staticmethod
+    def copy(other):
+        script = HostScript()
+        if other is not None:
+            script.lines = list(other.lines)
+            script.cost = other.cost
+        return script
+
+    def at(self, cycle):
+        self.lines.append(f"at {cycle}")
+        self.cost = max(self.cost, cycle)
+
+    def write(self, name, value, index=0, element=0, resp=0):
+        self.lines.append(f"wr {name} {index} {element} {value & 0xFFFFFFFF:08x} {resp}")
+        self.cost += self.WRITE_COST
+
+    def read(self, name, value, mask=0xFFFFFFFF, index=0, element=0, resp=0):
+        self.lines.append(f"rd {name} {index} {element} {value & 0xFFFFFFFF:08x} "
+                          f"{mask & 0xFFFFFFFF:08x} {resp}")
+        self.cost += self.WRITE_COST
+
+    def command(self, text):
+        self.lines.append(text)
+
+    def text(self):
+        return "\n".join(self.lines + ["done"]) + "\n"
+
+
+def pack(value, mask_name, shift_name=None):
+    shift = HDR.get(shift_name) if shift_name else 0
+    mask = HDR.get(mask_name)
+    return (int(value) << shift) & mask
+
+
+def qubit_config_writes(script, setup):
+    q = setup.index
+    script.write("QCFG_NCO_FREQ", setup.freq, q)
+    script.write("QCFG_NCO_PHASE", setup.phase, q)
+    script.write("QCFG_SHIFT", pack(setup.shift, "AQ_SHIFT_INTEG_MASK", "AQ_SHIFT_INTEG_SHIFT")
+                 | pack(setup.threshold_shift, "AQ_SHIFT_DISC_MASK", "AQ_SHIFT_DISC_SHIFT"), q)
+    script.write("QCFG_PULSE", pack(setup.pi_pulse, "AQ_PULSE_PI_MASK", "AQ_PULSE_PI_SHIFT")
+                 | pack(setup.identity_pulse, "AQ_PULSE_IDENTITY_MASK", "AQ_PULSE_IDENTITY_SHIFT"), q)
+    for k in range(3):
+        script.write("QCFG_BOUNDARY_AB", pack(setup.coef_a[k] & 0xFFFF, "AQ_BOUNDARY_A_MASK",
+                                               "AQ_BOUNDARY_A_SHIFT")
+                     | pack(setup.coef_b[k] & 0xFFFF, "AQ_BOUNDARY_B_MASK", "AQ_BOUNDARY_B_SHIFT"),
+                     q, k)
+        script.write("QCFG_BOUNDARY_C", pack(setup.coef_c[k] & 0xFFFF, "AQ_BOUNDARY_C_MASK",
+                                              "AQ_BOUNDARY_C_SHIFT"), q, k)
+    script.write("QCFG_TIMING", pack(setup.pulse_slot, "AQ_TIMING_PULSE_SLOT_MASK",
+                                      "AQ_TIMING_PULSE_SLOT_SHIFT")
+                 | pack(setup.settle, "AQ_TIMING_SETTLE_MASK", "AQ_TIMING_SETTLE_SHIFT"), q)
+    script.write("QCFG_HERALD", pack(setup.herald_length, "AQ_HERALD_LENGTH_MASK",
+                                      "AQ_HERALD_LENGTH_SHIFT")
+                 | pack(int(setup.herald_enable), "AQ_HERALD_ENABLE_MASK", "AQ_HERALD_ENABLE_SHIFT"), q)
+    script.write("QCFG_RETRY", pack(setup.retry_limit, "AQ_RETRY_LIMIT_MASK", "AQ_RETRY_LIMIT_SHIFT"), q)
+    script.write("QCFG_GROUP", pack(setup.group, "AQ_GROUP_ID_MASK", "AQ_GROUP_ID_SHIFT"), q)
+
+
+def kernel_writes(script, setup):
+    for n in range(setup.kernel_words):
+        word = ((int(setup.kernel_i[n]) & 0xFFFF) << HDR.KERNEL_I_SHIFT) | \
+               ((int(setup.kernel_q[n]) & 0xFFFF) << HDR.KERNEL_Q_SHIFT)
+        script.write("KERNEL", word, setup.index, n)
+
+
+def program_writes(script, qubit, program):
+    for pc, instruction in enumerate(program):
+        word = instruction.encode()
+        script.write("INSTR_LO", word & 0xFFFFFFFF, qubit, pc)
+        script.write("INSTR_HI", (word >> 32) & HDR.INSTR_HI_MASK, qubit, pc)
+
+
+# Files for the testbench
+
+def hex_word(value, digits):
+    return f"{value & ((1 << (4 * digits)) - 1):0{digits}x}"
+
+
+def write_adc(path, trace, marks, length, count):
+    """Entries {window end marks, valid, overrange[3:0], samples[47:0]}, one a cycle from 0."""
+    digits = (count + 1 + 4 + 48 + 3) // 4
+    lines = []
+    for cycle in range(length):
+        samples = 0
+        for k in range(4):
+            samples |= (int(trace.raw[cycle, k]) & 0xFFF) << (12 * k)
+        overrange = sum(1 << k for k in range(4) if trace.overrange[cycle, k])
+        entry = (marks.get(cycle, 0) << 53) | (int(trace.valid[cycle]) << 52) | (overrange << 48) \
+            | samples
+        lines.append(hex_word(entry, digits))
+    path.write_text("\n".join(lines) + "\n")
+
+
+def write_stimulus(path, length, count, trig_cycles, ready):
+    digits = (count + 1 + 3) // 4
+    lines = []
+    for cycle in range(length):
+        entry = (int(cycle in trig_cycles) << count) | int(ready[cycle])
+        lines.append(hex_word(entry, digits))
+    path.write_text("\n".join(lines) + "\n")
+
+
+# Case to files
+
+def load_case(path):
+    case = yaml.safe_load(pathlib.Path(path).read_text())
+    case.setdefault("feedlines", 2)
+    case.setdefault("qubits_per_feedline", 8)
+    case.setdefault("seed", 1)
+    for table in ("qubits", "programs", "outcomes", "draw"):
+        if isinstance(case.get(table), dict):
+            case[table] = {(int(k) if str(k).isdigit() else k): v for k, v in case[table].items()}
+    return case
+
+
+def full_mode(case):
+    return case.get("stream", {}).get("mode", "full") == "full"
+
+
+def ring_base(case):
+    return int(case.get("stream", {}).get("base", 0x40_0000_0000))
+
+
+def setup_script(model, case, script):
+    stream = case.get("stream", {})
+    script.write("REG_RING_BASE_LO", ring_base(case) & 0xFFFFFFFF)
+    script.write("REG_RING_BASE_HI", ring_base(case) >> 32)
+    script.write("REG_RING_SIZE", int(stream.get("size_log2", 12)))
+    rotation = sum(r << HDR.ROTATION_SHIFT(f) for f, r in enumerate(model.rotation))
+    if rotation:
+        script.write("REG_ROTATION", rotation)
+    for setup in model.qubits:
+        qubit_config_writes(script, setup)
+        script.write("QCFG_APPLY", HDR.APPLY_MASK, setup.index)
+        kernel_writes(script, setup)
+        program_writes(script, setup.index, model.programs[setup.index])
+    mode = HDR.STREAM_CTRL_ENABLE_MASK
+    if full_mode(case):
+        mode |= HDR.STREAM_CTRL_FULL_MODE_MASK
+    script.write("REG_STREAM_TAIL", 0)
+    script.write("REG_STREAM_CTRL", mode)
+    script.command(f"ring {ring_base(case):x} {int(stream.get('size_log2', 12))} "
+                   f"{int(full_mode(case))} {int(bool(stream.get('drops', False)))}")
+
+
+def host_actions(model, case, script, strobe_cycles):
+    """Register accesses placed relative to the strobes, in time order."""
+    actions = []
+
+    def place(shot, offset, lines):
+        actions.append((strobe_cycles[int(shot)] + int(offset), len(actions), lines))
+
+    def resolve(value, index, element):
+        # The words the setup wrote can be named instead of spelled out
+        if value == "kernel":
+            setup = model.qubits[int(index)]
+            return ((int(setup.kernel_i[element]) & 0xFFFF) << HDR.KERNEL_I_SHIFT) | \
+                   ((int(setup.kernel_q[element]) & 0xFFFF) << HDR.KERNEL_Q_SHIFT)
+        if value in ("instr_lo", "instr_hi"):
+            word = model.programs[int(index)][int(element)].encode()
+            return word & 0xFFFFFFFF if value == "instr_lo" else (word >> 32) & HDR.INSTR_HI_MASK
+        return int(value)
+
+    for shot, offset, op, *args in case.get("host", []):
+        if op == "wr":
+            name, index, element, value, resp = args
+            value = resolve(value, index, element)
+            line = f"wr {name} {index} {element} {value & 0xFFFFFFFF:08x} {resp}"
+        elif op == "rd":
+            name, index, element, value, mask, resp = args
+            value = resolve(value, index, element)
+            line = f"rd {name} {index} {element} {value & 0xFFFFFFFF:08x} {int(mask):08x} {resp}"
+        elif op == "irq":
+            line = f"irq {int(args[0])}"
+        else:
+            raise ModelError(f"unknown host action {op}")
+        place(shot, offset, [line])
+
+    # A new configuration written around a strobe and applied while the qubit is busy
+    change = case.get("reconfigure")
+    if change:
+        qubit = int(change["qubit"])
+        staged = HostScript()
+        qubit_config_writes(staged, model.changes[qubit][1])
+        split = int(change["split"])
+        place(*change["before"], staged.lines[:split])
+        place(*change["after"], staged.lines[split:])
+        place(*change["apply"], [f"wr QCFG_APPLY {qubit} 0 {HDR.APPLY_MASK:08x} 0"])
+        place(*change["refused"], [f"wr QCFG_NCO_PHASE {qubit} 0 00000000 {HDR.RESP_SLVERR}"])
+        place(*change["check"], [f"poll QCFG_APPLY {qubit} 0 00000000 {HDR.APPLY_MASK:08x} 2000",
+                                 f"rd QCFG_APPLIED_SHOT {qubit} 0 {int(change['applied_shot']):08x}"
+                                 " ffffffff 0"])
+
+    # Recovery from a failed write response, as software does it
+    recovery = case.get("stream", {}).get("recover")
+    if recovery:
+        full = HDR.STREAM_CTRL_FULL_MODE_MASK if full_mode(case) else 0
+        enable = HDR.STREAM_CTRL_ENABLE_MASK
+        error = HDR.STREAM_STATUS_ERROR_MASK
+        busy = HDR.STREAM_STATUS_BUSY_MASK
+        raised = HDR.INT_STREAM_ERROR_MASK
+        place(*recovery, [f"poll REG_STREAM_STATUS 0 0 {error:08x} {error:08x} 2000",
+                          "consume 0",
+                          f"rd REG_INT_STATUS 0 0 {raised:08x} {raised:08x} 0",
+                          f"wr REG_STREAM_CTRL 0 0 {full:08x} 0",
+                          f"poll REG_STREAM_STATUS 0 0 00000000 {busy:08x} 2000",
+                          "drain",
+                          "rewind",
+                          "wr REG_STREAM_TAIL 0 0 00000000 0",
+                          f"wr REG_STREAM_CTRL 0 0 {full | enable:08x} 0",
+                          f"rd REG_STREAM_STATUS 0 0 00000000 {error:08x} 0",
+                          "consume 1"])
+
+    # Accesses planned closer together than the bus can serve follow one another
+    for cycle, _, lines in sorted(actions):
+        if cycle >= script.cost:
+            script.at(cycle)
+        for line in lines:
+            script.command(line)
+            # The consumer shares the bus, so allow two accesses of time for each
+            script.cost += 2 * HostScript.WRITE_COST
+
+
+def simulate(case, overrides, origin=0, script=None):
+    """Control model of one run from cycle `origin` (NOW 0), with window decisions taken from
+    `overrides` where given."""
+    rng = np.random.default_rng(int(case["seed"]))
+    model = Model(case, rng)
+    model.overrides = dict(overrides)
+    model.now_offset = origin
+    model.origin = origin
+
+    # Setup, then run, then the shots
+    if script is None:
+        script = HostScript()
+        script.at(origin)
+    script.cost = max(script.cost, origin)
+    setup_script(model, case, script)
+    shots = case.get("shots", {"offsets": [0]})
+    periodic = shots.get("source") == "periodic"
+    if periodic:
+        script.write("REG_TB_SOURCE", HDR.TB_SOURCE_PERIODIC)
+        script.write("REG_TB_PERIOD", int(shots["period"]))
+        script.write("REG_TB_REPEAT", int(shots["count"]))
+    else:
+        script.write("REG_TB_SOURCE", HDR.TB_SOURCE_EXTERNAL)
+        script.write("REG_TB_CMD", HDR.TB_CMD_START_MASK)
+
+    # With the bus otherwise quiet, a write offered in cycle p is taken in p, its command pulses in
+    # p + 3 and the next write is offered in p + 4. A group command reaches the lanes a cycle later.
+    run_at = (script.cost // 100 + 2) * 100
+    script.at(run_at)
+    for position, group in enumerate(sorted(model.groups)):
+        script.write("GROUP_CMD", HDR.GROUP_CMD_RUN_MASK, group)
+        model.commands.setdefault(run_at + 4 * position + 4, []).append(
+            ("run", model.groups[group].members))
+    base = run_at + 200
+    model.base = base
+    if periodic:
+        script.at(base - 4)
+        script.write("REG_TB_CMD", HDR.TB_CMD_START_MASK)
+        offsets = [int(shots["period"]) * n for n in range(int(shots["count"]))]
+    else:
+        offsets = shots.get("offsets") or [shots.get("period", 1000) * n
+                                           for n in range(shots.get("count", 1))]
+    if not case.get("stream", {}).get("pause"):
+        script.command("consume 1")
+    strobe_cycles = [base + int(o) for o in offsets]
+    host_actions(model, case, script, strobe_cycles)
+    model.strobe_cycles = strobe_cycles
+    model.strobes = {cycle: number for number, cycle in enumerate(strobe_cycles)}
+
+    # Scripted faults, placed relative to the strobe of a shot
+    trace = case.get("trace", {})
+    model.overrange = [(int(f), strobe_cycles[s] + int(o), int(k))
+                       for f, s, o, k in trace.get("overrange", [])]
+    model.invalid = [(int(f), strobe_cycles[s] + int(o)) for f, s, o in trace.get("invalid", [])]
+    model.ready_low = {(int(q), strobe_cycles[s] + int(o))
+                       for q, s, o in case.get("drive", {}).get("low", [])}
+    model.trig_cycles = set() if periodic else {cycle - PKG["TRIG_CAPTURE_LATENCY"]
+                                                for cycle in strobe_cycles}
+    model.script = script
+
+    horizon = strobe_cycles[-1] + int(case.get("shot_cycles", 2000))
+    model.run(origin, horizon)
+    quiet = max([t.port for t in model.triggers] + [w.last + 40 for w in model.windows]
+                + [r.cycle for r in model.records] + [e for _, e in model.shot_ends] + [base])
+    model.length = quiet + 200
+    if model.length > 1 << 17:
+        raise ModelError(f"case needs {model.length} cycles of trace")
+    model.traces = synthesize_traces(case, model.qubits, model.windows, model.length, rng,
+                                     {"overrange": model.overrange, "invalid": model.invalid})
+    return model
+
+
+def simulate_checked(case, origin=0, script=None):
+    model = simulate(case, {}, origin, HostScript.copy(script))
+    if case.get("decisions") == "free":
+        # Second pass with the decisions the signal path really makes
+        overrides = {}
+        for q in range(model.count):
+            own = [w for w in model.windows if w.qubit == q]
+            for ordinal, w in enumerate(own):
+                overrides[(q, ordinal)] = w.state
+        first_pass = [(w.qubit, w.first, w.length, w.drawn, w.i, w.q) for w in model.windows]
+        model = simulate(case, overrides, origin, HostScript.copy(script))
+        if first_pass != [(w.qubit, w.first, w.length, w.drawn, w.i, w.q) for w in model.windows]:
+            raise ModelError("decisions changed the timeline, so the second pass does not hold")
+
+    problems = check_windows(model.windows)
+    for w in model.windows:
+        predicted = model.predicted_fault(w.qubit, w.first, w.length)
+        if w.adc_fault != predicted:
+            problems.append(f"qubit {w.qubit} window at {w.first}: ADC fault {w.adc_fault},"
+                            f" predicted {predicted}")
+    if problems:
+        raise ModelError("case does not hold together:\n  " + "\n  ".join(problems))
+    return model
+
+
+def generate(case_path, out_dir):
+    case = load_case(case_path)
+    out = pathlib.Path(out_dir)
+    out.mkdir(parents=True, exist_ok=True)
+
+    # A global reset cuts the first run short and a second run follows from scratch
+    reset = case.get("reset")
+    phases = [simulate_checked(case)]
+    if reset:
+        first = phases[0]
+        cut = first.strobe_cycles[int(reset["shot"])] + int(reset["offset"])
+        hold = int(reset.get("hold", 5))
+        script = first.script
+        script.at(cut - 100)
+        script.command("consume 0")
+        script.at(cut)
+        script.command(f"reset {hold}")
+        script.read("REG_ID", HDR.REG_ID_RESET)
+        script.write("REG_SCRATCH", 0x5A5A_A5A5)
+        script.read("REG_SCRATCH", 0x5A5A_A5A5)
+        script.read("REG_STREAM_HEAD", 0)
+        origin = cut + hold + 2
+        second = simulate_checked(case, origin, script)
+        first.cut = cut
+        phases = [first, second]
+    for model in phases:
+        if not hasattr(model, "cut"):
+            model.cut = model.length
+    model = phases[-1]
+    script = model.script
+    count = model.count
+    length = model.length
+
+    # Converter words, with the last word of every first reset window marked
+    for f in range(case["feedlines"]):
+        raw = np.zeros((length, 4), dtype=np.int64)
+        overrange = np.zeros((length, 4), dtype=bool)
+        valid = np.ones(length, dtype=bool)
+        for phase in phases:
+            low = getattr(phase, "origin", 0)
+            high = min(phase.cut, phase.length)
+            trace = phase.traces[f]
+            raw[low:high] = trace.raw[low:high]
+            overrange[low:high] = trace.overrange[low:high]
+            valid[low:high] = trace.valid[low:high]
+        marks = {}
+        for phase in phases:
+            firsts = {(t.qubit, t.port - PKG["FEEDBACK_LATENCY"]) for t in phase.triggers
+                      if t.conditional and t.drawn >= 0 and t.port < phase.cut}
+            for w in phase.windows:
+                if w.reset_first and (w.qubit, w.last) in firsts and phase.qubits[w.qubit].feedline == f:
+                    marks[w.last] = marks.get(w.last, 0) | (1 << w.qubit)
+        write_adc(out / f"adc{f}.mem", sig.FeedlineTrace(raw=raw, overrange=overrange, valid=valid,
+                                                        rotation=0, signal=None, decay=[],
+                                                        final_state=[]), marks, length, count)
+    outcomes = []
+    for phase in phases:
+        firsts = {(t.qubit, t.port - PKG["FEEDBACK_LATENCY"]) for t in phase.triggers
+                  if t.conditional and t.drawn >= 0 and t.port < phase.cut}
+        for w in sorted(phase.windows, key=lambda w: (w.last, w.qubit)):
+            if w.reset_first and (w.qubit, w.last) in firsts:
+                outcomes.append(f"{w.qubit} {w.drawn} {w.setup.pi_pulse} {w.setup.identity_pulse}")
+    (out / "outcomes.txt").write_text("".join(line + "\n" for line in outcomes))
+
+    # Drive channels and the trigger
+    triggers = [t for phase in phases for t in phase.triggers if t.port < phase.cut]
+    ready_low = set().union(*(phase.ready_low for phase in phases))
+    trig_cycles = set().union(*({c for c in phase.trig_cycles if c < phase.cut} for phase in phases))
+    ready_percent = int(case.get("drive", {}).get("ready_percent", 100))
+    ready_rng = np.random.default_rng(int(case["seed"]) + 7)
+    draws = ready_rng.integers(0, 100, size=(length, count)) < ready_percent
+    ports = {(t.qubit, t.port) for t in triggers}
+    ready = np.zeros(length, dtype=np.int64)
+    for cycle in range(length):
+        value = 0
+        for q in range(count):
+            high = (draws[cycle, q] or (q, cycle) in ports) and (q, cycle) not in ready_low
+            value |= int(high) << q
+        ready[cycle] = value
+    write_stimulus(out / "stim.mem", length, count, trig_cycles, ready)
+    (out / "drive.txt").write_text("".join(
+        f"{t.port} {t.qubit} {t.pulse} {t.phase_reset} {t.conditional}\n"
+        for t in sorted(triggers, key=lambda t: (t.port, t.qubit))))
+
+    # With the consumer paused, records past what the ring holds may drop. Records of bursts in
+    # flight sit in the ring and the record FIFO at once, so the FIFO adds no sure room
+    stream = case.get("stream", {})
+    if stream.get("pause"):
+        record_bytes = 32 if full_mode(case) else 16
+        room = (1 << int(stream.get("size_log2", 12))) // record_bytes
+        resume = model.strobe_cycles[int(stream["pause"][0])] + int(stream["pause"][1])
+        ordered = sorted(model.records, key=lambda r: (r.cycle, r.qubit))
+        for rank, r in enumerate(ordered):
+            r.delivered = rank < room - int(stream.get("margin", 16)) or r.cycle > resume
+
+    # Records: a run cut by reset delivers a prefix of its own
+    for phase in phases[:-1]:
+        for r in phase.records:
+            r.cut = True
+    records = [r for phase in phases for r in phase.records]
+    finish_script(model, case, script, length)
+    (out / "host.txt").write_text(script.text())
+    memory = case.get("memory", {})
+    settings = {
+        "max_cycles": length + int(case.get("drain", 4000)) + 2000,
+        "drain_cycles": 50,
+        "awready_percent": memory.get("awready_percent", 70),
+        "wready_percent": memory.get("wready_percent", 70),
+        "bdelay_max": memory.get("bdelay_max", 6),
+        "error_burst": memory.get("error_burst", -1),
+        "memory_seed": memory.get("seed", int(case["seed"])),
+        "ring_base": ring_base(case),
+        "ring_size": 1 << int(case.get("stream", {}).get("size_log2", 12)),
+    }
+    (out / "settings.txt").write_text("".join(f"{k} {v}\n" for k, v in settings.items()))
+    write_records(out / "records.txt", records, full_mode(case))
+    for number, phase in enumerate(phases):
+        summary(phase, out, f" (run {number + 1} of {len(phases)})" if len(phases) > 1 else "")
+    return phases
+
+
+def finish_script(model, case, script, length):
+    stream = case.get("stream", {})
+    if stream.get("pause"):
+        shot, offset = stream["pause"]
+        script.at(model.strobe_cycles[int(shot)] + int(offset))
+        script.command("consume 1")
+    script.at(max(length, script.cost + 50))
+    script.command(f"records {len(model.records)} 4000")
+    script.command(f"drops {int(stream.get('min_drops', 0))}")
+    for q, engine in enumerate(model.engines):
+        for name, value in engine.counters.items():
+            script.read("COUNTER_" + name.upper(), value, index=q)
+
+    # Sticky error bits, less the overflow bit where drops are allowed
+    mask = HDR.CAUSE_ALL_MASK & ~(HDR.CAUSE_OVERFLOW_MASK if stream.get("drops") else 0)
+    seen = 0
+    for q, engine in enumerate(model.engines):
+        bits = 0
+        for _, bit in engine.causes:
+            bits |= bit
+        seen |= bits
+        script.read("QSTATUS_ERROR", bits, mask, index=q)
+    script.read("REG_ERROR_CAUSE", seen, mask)
+
+
+def write_records(path, records, full):
+    """Expected records of every qubit in emission order, with the double-model I/Q."""
+    lines = []
+    for r in sorted(records, key=lambda r: (r.cycle, r.qubit)):
+        w = r.window if r.kind <= KIND_RESET else None
+        i, q = (r.i, r.q) if full else (0, 0)
+        i_double, q_double = (w.i_double, w.q_double) if w and full else (0.0, 0.0)
+        double_state, margin = (w.double_state, min(w.margin, 1e9)) if w else (r.state, 1e9)
+        lines.append(f"{r.qubit} {r.kind} {r.shot} {r.timestamp} {r.state} {r.herald_state} "
+                     f"{r.attempts} {r.leakage_seen} {r.heralded} {r.causes} {r.discard} "
+                     f"{i} {q} {i_double:.4f} {q_double:.4f} {2 if r.cut else int(not r.delivered)} "
+                     f"{double_state} {margin:.3f}")
+    path.write_text("".join(line + "\n" for line in lines))
+
+
+def summary(model, out, label=""):
+    kinds = ["measure", "reset", "shot error", "halt"]
+    counts = {k: sum(1 for r in model.records if r.kind == n) for n, k in enumerate(kinds)}
+    print(f"{out}{label}: {len(model.windows)} windows, {len(model.triggers)} triggers, "
+          + ", ".join(f"{v} {k}" for k, v in counts.items() if v))
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("cases", nargs="+", help="case files (dv/tests/cases/*.yaml)")
+    parser.add_argument("--out", default=str(ROOT / "build" / "top" / "cases"),
+                        help="folder that gets one directory per case")
+    args = parser.parse_args(argv)
+    failed = False
+    for case in args.cases:
+        name = pathlib.Path(case).stem
+        try:
+            generate(case, pathlib.Path(args.out) / name)
+        except ModelError as error:
+            print(f"{name}: {error}", file=sys.stderr)
+            failed = True
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,7 @@
+-Idv/tb
+dv/tb/tb_adc_phy.sv
+dv/tb/tb_drive.sv
+dv/tb/tb_qubit.sv
+dv/tb/tb_axi_mem.sv
+dv/tb/tb_host.sv
+dv/tb/tb_qcu.sv

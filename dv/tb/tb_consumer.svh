@@ -1,0 +1,261 @@
+  // Ring consumer, included in tb_host
+
+  import "DPI-C" function int tb_mem_read(
+    input longint addr,
+    output bit [AXI_DATA_WIDTH-1:0] data
+  );
+
+  typedef struct {
+    int kind;
+    longint shot;
+    longint timestamp;
+    int state;
+    int herald_state;
+    int attempts;
+    int leakage_seen;
+    int heralded;
+    int causes;
+    int discard;
+    longint i;
+    longint q;
+    real i_double;
+    real q_double;
+    int droppable;
+    int double_state;
+    real margin;
+  } expected_t;
+
+  // Polling interval of the head register, in cycles
+  localparam int unsigned PollGap = 40;
+
+  expected_t expected[NumQubits][$];
+  longint ring_base = 0;
+  longint ring_size = 4096;
+  int record_bytes = 32;
+  bit full_mode = 1;
+  bit consuming = 0;
+  bit consumer_busy = 0;
+  bit consumer_started = 0;
+  bit consumer_reading = 0;
+  bit strict = 1;
+  longint tail = 0;
+  int records_checked = 0;
+  int next_sequence = 0;
+  int sequence_gaps = 0;
+  int skipped = 0;
+
+  task automatic load_records(input string dir);
+    string path;
+    int fd;
+    int qubit;
+    expected_t entry;
+    path = {dir, "/records.txt"};
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %d %f\n", qubit, entry.kind,
+                   entry.shot, entry.timestamp, entry.state, entry.herald_state, entry.attempts,
+                   entry.leakage_seen, entry.heralded, entry.causes, entry.discard, entry.i, entry.q,
+                   entry.i_double, entry.q_double, entry.droppable, entry.double_state,
+                   entry.margin) == 18) begin
+      expected[qubit].push_back(entry);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic consumer_setup(input longint base, input int size_log2, input int full,
+                                input int gaps_allowed);
+    strict = gaps_allowed == 0;
+    sequence_gaps = 0;
+    skipped = 0;
+    ring_base = base;
+    ring_size = longint'(1) << size_log2;
+    full_mode = full != 0;
+    record_bytes = full_mode ? 32 : 16;
+    tail = 0;
+    next_sequence = 0;
+    if (!consumer_started) begin
+      consumer_started = 1;
+      fork
+        consumer_loop();
+      join_none
+    end
+  endtask
+
+  // Records of a run cut short by reset that never came are forgotten
+  function automatic void consumer_cut();
+    for (int qubit = 0; qubit < NumQubits; qubit++)
+      while (expected[qubit].size() != 0 && expected[qubit][0].droppable == 2)
+        void'(expected[qubit].pop_front());
+  endfunction
+
+  task automatic consumer_enable(input bit on);
+    consuming = on;
+    if (!on) while (consumer_busy) @(posedge clk_i);
+  endtask
+
+  // Wait until `count` records came or showed as drops, or `limit` cycles passed
+  task automatic consumer_wait(input int count, input longint limit);
+    longint stop;
+    stop = cycle_i + limit;
+    while (records_checked + sequence_gaps < count && cycle_i < stop) @(posedge clk_i);
+    if (records_checked + sequence_gaps < count)
+      fail($sformatf("%0d records and %0d drops after %0d cycles, expected %0d in all",
+                     records_checked, sequence_gaps, limit, count));
+  endtask
+
+  function automatic void compare(input string name, input int qubit, input int number,
+                                  input longint seen, input longint want);
+    if (seen != want)
+      fail($sformatf("record %0d of qubit %0d: %s = %0d, expected %0d", number, qubit, name, seen,
+                     want));
+  endfunction
+
+  function automatic void check_record(input bit [AXI_DATA_WIDTH-1:0] beat0,
+                                       input bit [AXI_DATA_WIDTH-1:0] beat1);
+    int number;
+    int qubit;
+    int gap;
+    int kind;
+    longint shot;
+    longint timestamp;
+    expected_t want;
+    int position;
+    longint i;
+    longint q;
+
+    number = int'(beat0[23:0]);
+    qubit = int'(beat0[115:112]);
+    kind = int'(beat0[117:116]);
+    shot = longint'(beat0[63:32]);
+    timestamp = longint'({beat0[111:96], beat0[95:64]});
+
+    gap = (number - next_sequence) & 32'hFF_FFFF;
+    if (gap != 0) begin
+      sequence_gaps += gap;
+      if (strict) fail($sformatf("sequence number %0d after %0d, %0d records lost", number, next_sequence - 1, gap));
+    end
+    next_sequence = (number + 1) & 32'hFF_FFFF;
+    records_checked++;
+
+    // Records of a qubit keep their order, less the ones that may drop
+    position = -1;
+    for (int n = 0; n < expected[qubit].size(); n++) begin
+      if (expected[qubit][n].kind == kind && expected[qubit][n].shot == shot &&
+          expected[qubit][n].timestamp == timestamp) begin
+        position = n;
+        break;
+      end
+    end
+    if (position < 0) begin
+      fail($sformatf("record %0d of qubit %0d (type %0d, shot %0d, timestamp %0d) was not expected",
+                     number, qubit, kind, shot, timestamp));
+      return;
+    end
+    repeat (position) begin
+      want = expected[qubit].pop_front();
+      if (want.droppable == 1) begin
+        skipped++;
+        if (want.discard != 0)
+          $display("consumer: discard record of qubit %0d (shot %0d, timestamp %0d) dropped", qubit,
+                   want.shot, want.timestamp);
+      end else begin
+        fail($sformatf("record of qubit %0d (type %0d, shot %0d, timestamp %0d) missing before record %0d",
+                       qubit, want.kind, want.shot, want.timestamp, number));
+      end
+    end
+    want = expected[qubit].pop_front();
+
+    compare("type", qubit, number, longint'(kind), longint'(want.kind));
+    compare("shot", qubit, number, longint'(shot), longint'(want.shot));
+    compare("timestamp", qubit, number, longint'(timestamp), longint'(want.timestamp));
+    compare("state", qubit, number, longint'(beat0[119:118]), longint'(want.state));
+    compare("herald state", qubit, number, longint'(beat0[121:120]), longint'(want.herald_state));
+    compare("attempts", qubit, number, longint'(beat0[125:122]), longint'(want.attempts));
+    compare("leakage seen", qubit, number, longint'(beat0[126]), longint'(want.leakage_seen));
+    compare("discard", qubit, number, longint'(beat0[127]), longint'(want.discard));
+    compare("causes", qubit, number, longint'(beat0[29:24]), longint'(want.causes));
+    compare("heralded", qubit, number, longint'(beat0[30]), longint'(want.heralded));
+    compare("reserved bit 31", qubit, number, longint'(beat0[31]), longint'(0));
+    if (full_mode) begin
+      i = longint'($signed(beat1[31:0]));
+      q = longint'($signed(beat1[63:32]));
+      compare("I", qubit, number, longint'(i), longint'(want.i));
+      compare("Q", qubit, number, longint'(q), longint'(want.q));
+      compare("reserved words", qubit, number, longint'(longint'(beat1[127:64] != 0)), longint'(0));
+      // Away from the boundaries the decision must be that of the double model
+      if (want.margin > 2.0 && want.kind <= 1 && int'(beat0[119:118]) != want.double_state)
+        fail($sformatf("record %0d of qubit %0d: state %0d, double model %0d at %.1f LSB from a boundary",
+                       number, qubit, beat0[119:118], want.double_state, want.margin));
+      if ((real'(i) - want.i_double) > 1.0 || (want.i_double - real'(i)) > 1.0 ||
+          (real'(q) - want.q_double) > 1.0 || (want.q_double - real'(q)) > 1.0)
+        fail($sformatf("record %0d of qubit %0d: I/Q %0d/%0d more than 1 LSB from %.3f/%.3f",
+                       number, qubit, i, q, want.i_double, want.q_double));
+    end
+  endfunction
+
+  // One pass up to head, then the new tail to the stream
+  task automatic consumer_pass();
+    logic [31:0] head;
+    logic [1:0] resp;
+    bit [AXI_DATA_WIDTH-1:0] beat0;
+    bit [AXI_DATA_WIDTH-1:0] beat1;
+    longint location;
+    bit moved;
+    read(address("REG_STREAM_HEAD", 0, 0), head, resp);
+    if (!consumer_reading) $display("consumer: starts at cycle %0d with head %0d", cycle_i, head);
+    consumer_reading = 1;
+    moved = 0;
+    while (((head - tail[31:0]) & 32'hFFFF_FFFF) >= record_bytes) begin
+      location = ring_base + (tail % ring_size);
+      if (tb_mem_read(location, beat0) == 0 ||
+          (full_mode && tb_mem_read(location + 16, beat1) == 0))
+        fail($sformatf("record at %h behind head %h was never written", location, head));
+      check_record(beat0, beat1);
+      tail += longint'(record_bytes);
+      moved = 1;
+    end
+    if (moved) write(address("REG_STREAM_TAIL", 0, 0), tail[31:0], resp);
+  endtask
+
+  // After a stream error software restarts the ring from offset 0
+  function automatic void consumer_rewind();
+    tail = 0;
+  endfunction
+
+  task automatic consumer_loop();
+    forever begin
+      if (!consuming || in_reset) begin
+        consumer_reading = 0;
+        @(posedge clk_i);
+        continue;
+      end
+      consumer_busy = 1;
+      consumer_pass();
+      consumer_busy = 0;
+      repeat (PollGap) @(posedge clk_i);
+    end
+  endtask
+
+  function automatic int consumer_report();
+    int missing = 0;
+    int trailing = 0;
+    for (int qubit = 0; qubit < NumQubits; qubit++) begin
+      for (int n = 0; n < expected[qubit].size(); n++) begin
+        if (expected[qubit][n].droppable == 1) begin
+          trailing++;
+        end else if (expected[qubit][n].droppable == 0) begin
+          missing++;
+          if (missing <= 20)
+            $display("ERROR: record of qubit %0d (type %0d, shot %0d, timestamp %0d) never arrived", qubit,
+                     expected[qubit][n].kind, expected[qubit][n].shot, expected[qubit][n].timestamp);
+        end
+      end
+    end
+    if (skipped + trailing != sequence_gaps) begin
+      missing++;
+      $display("ERROR: %0d records dropped by sequence number, %0d expected records missing",
+               sequence_gaps, skipped + trailing);
+    end
+    if (sequence_gaps != 0) $display("consumer: %0d records dropped, seen as sequence gaps", sequence_gaps);
+    return missing;
+  endfunction

@@ -1,0 +1,116 @@
+// Qubits: each conditional trigger must carry the pulse of the drawn outcome
+
+module tb_qubit
+  import aq_pkg::*;
+#(
+    parameter int unsigned NumQubits = 16
+) (
+    input  logic                                     clk_i,
+    input  longint                                   cycle_i,
+    input  logic [NumQubits-1:0]                     window_end_i,
+    input  logic [NumQubits-1:0]                     valid_i,
+    input  logic [NumQubits-1:0][PULSE_ID_WIDTH-1:0] pulse_i,
+    output int                                       checked_o
+);
+
+  // Latency search limit, well past the feedback limit
+  localparam int unsigned SearchLimit = 64;
+
+  int pi_pulse[NumQubits][$];
+  int identity_pulse[NumQubits][$];
+  int outcomes[NumQubits][$];
+  longint window_end[NumQubits][$];
+  int errors = 0;
+  int checked = 0;
+  int latency_min = 1 << 30;
+  int latency_max = -1;
+
+  assign checked_o = checked;
+
+  // Each conditional window: drawn outcome, then the pi and identity pulse IDs of its shot
+  task automatic load(input string case_dir);
+    string path;
+    int fd;
+    int qubit;
+    int drawn;
+    int pi;
+    int identity;
+    path = {case_dir, "/outcomes.txt"};
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%d %d %d %d\n", qubit, drawn, pi, identity) == 4) begin
+      outcomes[qubit].push_back(drawn);
+      pi_pulse[qubit].push_back(pi);
+      identity_pulse[qubit].push_back(identity);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic void report();
+    for (int q = 0; q < NumQubits; q++) begin
+      if (outcomes[q].size() != 0 || window_end[q].size() != 0) begin
+        errors++;
+        $display("ERROR: qubit %0d: %0d outcomes and %0d windows left unchecked", q,
+                 outcomes[q].size(), window_end[q].size());
+      end
+    end
+    if (checked != 0)
+      $display("qubit: %0d conditional triggers, feedback latency at the ports %0d..%0d cycles",
+               checked, latency_min, latency_max);
+  endfunction
+
+  // The ADC model marks the port cycle of the last word of every first reset window
+  always @(posedge clk_i) begin
+    for (int q = 0; q < NumQubits; q++) begin
+      if (window_end_i[q]) window_end[q].push_back(cycle_i);
+
+      if (valid_i[q] === 1'b1 && window_end[q].size() != 0) begin
+        int latency;
+        latency = int'(cycle_i - window_end[q][0]);
+        if (latency >= int'(RESULT_LATENCY) && latency <= int'(SearchLimit)) begin
+          int drawn;
+          int want;
+          void'(window_end[q].pop_front());
+          drawn = -1;
+          want = -1;
+          if (outcomes[q].size() != 0) begin
+            drawn = outcomes[q].pop_front();
+            want = drawn == int'(STATE_EXCITED) ? pi_pulse[q][0] : identity_pulse[q][0];
+            void'(pi_pulse[q].pop_front());
+            void'(identity_pulse[q].pop_front());
+          end
+          checked++;
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+          if (drawn != int'(STATE_EXCITED) && drawn != int'(STATE_GROUND)) begin
+            errors++;
+            $display("ERROR: qubit %0d: conditional trigger at cycle %0d without a drawn outcome", q,
+                     cycle_i);
+          end else if (int'(pulse_i[q]) != want) begin
+            errors++;
+            $display("ERROR: qubit %0d: drawn %0d, conditional pulse %0d at cycle %0d, expected %0d",
+                     q, drawn, pulse_i[q], cycle_i, want);
+          end
+          if (latency != int'(FEEDBACK_LATENCY) || latency > int'(FEEDBACK_LIMIT)) begin
+            errors++;
+            $display("ERROR: qubit %0d: feedback latency %0d cycles at cycle %0d, expected %0d", q,
+                     latency, cycle_i, FEEDBACK_LATENCY);
+          end
+        end
+      end
+
+      if (window_end[q].size() != 0 && cycle_i - window_end[q][0] > longint'(SearchLimit)) begin
+        errors++;
+        $display("ERROR: qubit %0d: no conditional trigger within %0d cycles of the window ending at %0d",
+                 q, SearchLimit, window_end[q][0]);
+        void'(window_end[q].pop_front());
+        if (outcomes[q].size() != 0) begin
+          void'(outcomes[q].pop_front());
+          void'(pi_pulse[q].pop_front());
+          void'(identity_pulse[q].pop_front());
+        end
+      end
+    end
+  end
+
+endmodule

@@ -47,6 +47,7 @@ elab-%:
 doc:
 	$(PYTHON) -m docutils --halt=warning doc/interface.rst /dev/null
 	$(PYTHON) -m docutils --halt=warning doc/design_review.rst /dev/null
+	$(PYTHON) -m docutils --halt=warning README.rst /dev/null
 
 # Full-size synthesis at the slow corner
 synth:

@@ -397,13 +397,13 @@ module aq_seq_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_offset_q <= '0;
+      next_offset_q  <= '0;
       offset_carry_q <= 1'b0;
-      held_offset_q <= '0;
+      held_offset_q  <= '0;
     end else begin
-      next_offset_q <= next_offset_d;
+      next_offset_q  <= next_offset_d;
       offset_carry_q <= offset_carry_d;
-      held_offset_q <= strobe_hold ? offset_t'(3) : advance(held_offset_q);
+      held_offset_q  <= strobe_hold ? offset_t'(3) : advance(held_offset_q);
     end
   end
 

@@ -166,7 +166,7 @@ module aq_timebase
   // decision and the borrow into the upper half start from registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      countdown_low_q  <= '0;
+      countdown_low_q <= '0;
       countdown_high_q <= '0;
       low_zero_q <= 1'b1;
       low_one_q <= 1'b0;
@@ -187,10 +187,10 @@ module aq_timebase
     end
   end
 
-  `AQ_ASSERT(countdown_flags,
-             {low_zero_q, low_one_q, high_zero_q} == {countdown_low_q == '0,
-                                                      countdown_low_q == CountHalf'(1),
-                                                      countdown_high_q == '0}, clk_i, rst_ni)
+  `AQ_ASSERT(
+      countdown_flags,
+      {low_zero_q, low_one_q, high_zero_q} == {countdown_low_q == '0, countdown_low_q == CountHalf'(1), countdown_high_q == '0},
+      clk_i, rst_ni)
 
   assign now_o = {now_high_q, now_low_q};
   assign shot_strobe_o = strobe_q;

@@ -73,8 +73,8 @@ module aq_nco
   // The restart sum is split in halves over two cycles, because a 32-bit carry chain from the
   // multiples does not fit one cycle at the slow corner
   localparam int unsigned HalfPhase = PHASE_WIDTH / 2;
-  logic [SAMPLES_PER_WORD-1:0][HalfPhase:0] restart_low_q;
-  phase_t                        advance_q;
+  logic   [SAMPLES_PER_WORD-1:0][HalfPhase:0] restart_low_q;
+  phase_t                                     advance_q;
 
   always_ff @(posedge clk_i) begin
     freq_q  <= freq_i;
@@ -222,13 +222,11 @@ module aq_nco
   `AQ_ASSERT_KNOWN(a_start_known, start_i, clk_i, rst_ni)
 
   // The frequency word is taken four cycles before start and the offset three cycles before it
-  `AQ_ASSERT(a_freq_settled,
-             start_i |-> $past(freq_i, 1) == $past(freq_i, 4) && $past(freq_i, 2) == $past(freq_i, 4)
-                 && $past(freq_i, 3) == $past(freq_i, 4),
-             clk_i, rst_ni)
-  `AQ_ASSERT(a_phase_settled,
-             start_i |-> $past(phase_i, 1) == $past(phase_i, 3) && $past(phase_i, 2) == $past(phase_i, 3),
-             clk_i, rst_ni)
+  `AQ_ASSERT(a_freq_settled, start_i |-> $past(freq_i, 1) == $past(freq_i, 4) && $past(freq_i, 2)
+                             == $past(freq_i, 4) && $past(freq_i, 3) == $past(freq_i, 4), clk_i,
+             rst_ni)
+  `AQ_ASSERT(a_phase_settled, start_i |-> $past(phase_i, 1) == $past(phase_i, 3) && $past
+                              (phase_i, 2) == $past(phase_i, 3), clk_i, rst_ni)
   `AQ_ASSERT(a_config_known, start_i |-> !$isunknown({restart_q, step_q}), clk_i, rst_ni)
   `AQ_ASSERT(a_lo_known, $past(started_q, NCO_DEPTH - 1) |-> !$isunknown({lo_sin_o, lo_cos_o}),
              clk_i, rst_ni)

@@ -160,7 +160,7 @@ package aq_pkg;
   // Per-qubit window request
   typedef struct packed {
     window_len_t length;
-    meas_tag_t tag;
+    meas_tag_t   tag;
   } window_req_t;
 
   // Per-qubit sample tag, valid only while in_window is set
@@ -190,7 +190,7 @@ package aq_pkg;
 
   // Entry of the feedback network kept per source
   typedef struct packed {
-    qstate_e state;
+    qstate_e   state;
     meas_tag_t tag;
   } feedback_entry_t;
 
@@ -323,8 +323,8 @@ package aq_pkg;
 
   typedef struct packed {
     shot_source_e source;
-    logic [31:0] period;
-    logic [31:0] repetitions;
+    logic [31:0]  period;
+    logic [31:0]  repetitions;
   } timebase_cfg_t;
 
   typedef struct packed {

@@ -20,7 +20,7 @@ qubits = $(word 2,$(subst x, ,$(1)))
 
 VERILATOR ?= verilator
 VERILATOR_BUILD_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-  -Irtl/include --timescale 1ns/1ps --build-jobs 4 -CFLAGS -O1
+  -Irtl/include --timescale 1ns/1ps --build-jobs 4 -CFLAGS -O0
 SLANG ?= slang
 
 .PHONY: ci lint elab test synth doc clean

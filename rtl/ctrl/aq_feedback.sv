@@ -19,6 +19,8 @@ module aq_feedback
     input  logic         [NUM_QUBITS-1:0] result_valid_i,
     input  result_t      [NUM_QUBITS-1:0] result_i,
     input  logic         [NUM_QUBITS-1:0] flush_i,
+    // current shot number of each source's lane
+    input  shot_t        [NUM_QUBITS-1:0] shot_i,
     // a result arrives FEEDBACK_DEPTH cycles after result_valid_i
     output logic         [NUM_QUBITS-1:0] own_valid_o,
     output result_t      [NUM_QUBITS-1:0] own_result_o,
@@ -90,8 +92,10 @@ module aq_feedback
   always_ff @(posedge clk_i) begin
     for (int q = 0; q < NUM_QUBITS; q++) begin
       if (table_write[q]) begin
-        entry_q[q].state <= stage_result_q[LastStage][q].state;
-        entry_q[q].tag   <= stage_result_q[LastStage][q].tag;
+        entry_q[q].state     <= stage_result_q[LastStage][q].state;
+        entry_q[q].adc_fault <= stage_result_q[LastStage][q].adc_fault;
+        entry_q[q].shot      <= shot_i[q];
+        entry_q[q].index     <= stage_result_q[LastStage][q].tag.index;
       end
     end
   end
@@ -116,11 +120,12 @@ module aq_feedback
 
     assign selected = read_entry[capture_i[l].source];
     assign capture_hit[l] = read_valid[capture_i[l].source]
-        && !selected.tag.herald
-        && selected.tag.shot == capture_i[l].shot
-        && selected.tag.index == capture_i[l].index;
+        && selected.shot == capture_i[l].shot
+        && selected.index == capture_i[l].index
+        && capture_i[l].index != MEAS_INDEX_NONE;
     assign capture_rsp_d[l].hit = capture_hit[l];
     assign capture_rsp_d[l].state = capture_hit[l] ? selected.state : STATE_GROUND;
+    assign capture_rsp_d[l].adc_fault = capture_hit[l] && selected.adc_fault;
   end
 
   // A halted lane gets no answer for a request made in its flush cycle
@@ -152,7 +157,6 @@ module aq_feedback
                |=> own_valid_o[q] || flush_i[q],
                clk_i, rst_ni)
     `AQ_ASSERT(a_flush_clears_entry, flush_i[q] |=> !entry_valid_q[q], clk_i, rst_ni)
-    `AQ_ASSERT(a_entry_not_herald, entry_valid_q[q] |-> !entry_q[q].tag.herald, clk_i, rst_ni)
     `AQ_ASSERT(a_arrival_known, own_valid_o[q] |-> !$isunknown(own_result_o[q]), clk_i, rst_ni)
     `AQ_ASSERT(a_capture_known, capture_valid_i[q] |-> !$isunknown(capture_i[q]), clk_i, rst_ni)
     `AQ_ASSERT(a_hit_in_range,

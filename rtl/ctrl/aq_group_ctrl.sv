@@ -31,6 +31,9 @@ module aq_group_ctrl
     input  logic        [NUM_QUBITS-1:0]       halt_req_i,
     input  halt_cause_e [NUM_QUBITS-1:0]       halt_cause_i,
     input  pc_t         [NUM_QUBITS-1:0]       halt_pc_i,
+    // shot strobes held by lanes, and the strobes lost to every member of a holding group
+    input  logic        [NUM_QUBITS-1:0]       strobe_held_i,
+    output logic        [NUM_QUBITS-1:0]       strobe_lose_o,
     output logic        [NUM_QUBITS-1:0]       run_o,
     output logic        [NUM_QUBITS-1:0]       stop_o,
     output logic        [NUM_QUBITS-1:0]       restart_o,
@@ -89,6 +92,20 @@ module aq_group_ctrl
     assign stalled[g] = any_waiting[g] && !all_arrived[g] && !halted_q[g];
     assign halt_request[g] = |(halt_req_i & member_q[g]);
     assign halt_event[g] = halt_request[g] || trip[g];
+  end
+
+  // Strobe ownership per group
+  logic [NumGroups-1:0] group_holds;
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_holds
+    assign group_holds[g] = |(strobe_held_i & member_q[g]);
+  end
+
+  always_comb begin
+    strobe_lose_o = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      strobe_lose_o |= group_holds[g] ? member_q[g] : '0;
+    end
   end
 
   // Members hold their arrival until they see the release, so a group that just opened is not

@@ -21,6 +21,9 @@ module aq_seq_lane
     input  time_t                          now_i,
     input  logic                           shot_strobe_i,
     input  shot_t                          shot_number_i,
+    // strobe ownership shared by the group
+    output logic                           strobe_held_o,
+    input  logic                           strobe_lose_i,
     // group commands and barrier
     input  logic                           run_i,
     input  logic                           stop_i,
@@ -82,7 +85,7 @@ module aq_seq_lane
   typedef struct packed {
     pc_t                         target;
     logic [NumStates-1:0]        states;
-    logic [MEAS_INDEX_WIDTH-1:0] index;
+    logic [BRANCH_INDEX_WIDTH-1:0] index;
     qubit_id_t                   source;
   } branch_ops_t;
 
@@ -539,10 +542,12 @@ module aq_seq_lane
 
   // Strobes
   assign strobe_seen = shot_strobe_i && !(state_q inside {LANE_STOPPED, LANE_HALTED});
-  assign take = state_q == LANE_STROBE && !stop_request && !clear && (held_valid_q || shot_strobe_i);
+  assign take = state_q == LANE_STROBE && !stop_request && !clear
+      && (held_valid_q || (shot_strobe_i && !strobe_lose_i));
   assign take_shot = held_valid_q ? held_shot_q : shot_number_i;
-  assign strobe_hold = strobe_seen && (take ? held_valid_q : !held_valid_q);
-  assign strobe_lost = strobe_seen && !take && held_valid_q;
+  assign strobe_hold = strobe_seen && !strobe_lose_i && (take ? held_valid_q : !held_valid_q);
+  assign strobe_lost = strobe_seen && (strobe_lose_i || (!take && held_valid_q));
+  assign strobe_held_o = held_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -692,6 +697,10 @@ module aq_seq_lane
               || (meas_valid_q && meas_first_q && !meas_ready_i)
               || (take && lost_q));
       cause_q.timeout <= !clear && jump_resolve && jump_branch_q && !branch_hit;
+      cause_q.adc <= !clear && jump_resolve && jump_branch_q && branch_hit
+          && capture_rsp_i.adc_fault;
+      cause_q.state <= !clear && jump_resolve && jump_branch_q && branch_hit
+          && capture_rsp_i.state inside {STATE_LEAKAGE, STATE_AMBIGUOUS};
 
       if (restart_i || start) begin
         pc_q <= '0;
@@ -711,8 +720,8 @@ module aq_seq_lane
     if (act_branch) begin
       capture_q <= '{
           source: head_branch.source,
-          shot: shot_q[SHOT_TAG_WIDTH-1:0],
-          index: head_branch.index
+          shot: shot_q,
+          index: MEAS_INDEX_WIDTH'(head_branch.index)
       };
     end
   end

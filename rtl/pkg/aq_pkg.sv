@@ -45,7 +45,9 @@ package aq_pkg;
   localparam int unsigned TIMESTAMP_WIDTH = 24;
   localparam int unsigned SHOT_WIDTH = 32;
   localparam int unsigned SHOT_TAG_WIDTH = 4;
-  localparam int unsigned MEAS_INDEX_WIDTH = 4;
+  localparam int unsigned MEAS_INDEX_WIDTH = 8;
+  localparam int unsigned BRANCH_INDEX_WIDTH = 4;
+  localparam logic [MEAS_INDEX_WIDTH-1:0] MEAS_INDEX_NONE = '1;
 
   // Sequencer
   localparam int unsigned INSTR_WIDTH = 48;
@@ -188,14 +190,17 @@ package aq_pkg;
     meas_tag_t tag;
   } result_t;
 
-  // Entry of the feedback network kept per source
+  // Entry of the feedback network kept per source, with the source lane's whole shot number
   typedef struct packed {
-    qstate_e   state;
-    meas_tag_t tag;
+    qstate_e state;
+    logic adc_fault;
+    shot_t shot;
+    logic [MEAS_INDEX_WIDTH-1:0] index;
   } feedback_entry_t;
 
   // Shot error causes, one bit each
   typedef struct packed {
+    logic exhausted;
     logic halt;
     logic late;
     logic drive;
@@ -224,7 +229,8 @@ package aq_pkg;
     OP_MEASURE = 3'd2,
     OP_BRANCH = 3'd3,
     OP_COUNT = 3'd4,
-    OP_BARRIER = 3'd5
+    OP_BARRIER = 3'd5,
+    OP_ADVANCE = 3'd6
   } opcode_e;
 
   typedef struct packed {
@@ -248,13 +254,14 @@ package aq_pkg;
   // Lane capture request to the feedback network
   typedef struct packed {
     qubit_id_t source;
-    logic [SHOT_TAG_WIDTH-1:0] shot;
+    shot_t shot;
     logic [MEAS_INDEX_WIDTH-1:0] index;
   } capture_req_t;
 
   typedef struct packed {
     logic hit;
     qstate_e state;
+    logic adc_fault;
   } capture_rsp_t;
 
   // Drive request from lane or engine

@@ -16,7 +16,7 @@ module aq_stream_format
   logic [31:0] word2;
   logic [31:0] word3;
 
-  assign word0 = {1'b0, record_i.heralded, record_i.causes, sequence_i};
+  assign word0 = {record_i.heralded, record_i.causes, sequence_i};
   assign word1 = record_i.shot;
   assign word2 = record_i.timestamp[31:0];
   assign word3 = {
@@ -33,7 +33,7 @@ module aq_stream_format
   assign beat_o = {word3, word2, word1, word0};
   assign iq_o = {record_i.q, record_i.i};
 
-  `AQ_STATIC_ASSERT(s_word0_fits, SEQ_WIDTH + CAUSE_WIDTH + 2 == 32)
+  `AQ_STATIC_ASSERT(s_word0_fits, SEQ_WIDTH + CAUSE_WIDTH + 1 == 32)
   `AQ_STATIC_ASSERT(s_word3_fits, TIME_WIDTH == 48 && QUBIT_ID_WIDTH == 4 && ATTEMPT_WIDTH == 4)
   `AQ_STATIC_ASSERT(s_beat_width, AXI_DATA_WIDTH == 128 && IQ_WIDTH == 32)
 

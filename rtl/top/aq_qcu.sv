@@ -162,6 +162,8 @@ module aq_qcu
   halt_cause_e [NumQubits-1:0] halt_req_cause;
   pc_t [NumQubits-1:0] halt_req_pc;
   logic [NumQubits-1:0] lane_running;
+  logic [NumQubits-1:0] strobe_held;
+  logic [NumQubits-1:0] strobe_lose;
   logic [NumQubits-1:0] lane_halted;
   logic [NumQubits-1:0] lane_idle;
   pc_t [NumQubits-1:0] lane_pc;
@@ -373,6 +375,7 @@ module aq_qcu
       .result_valid_i     (disc_valid),
       .result_i           (disc_result),
       .flush_i            (member_halt),
+      .shot_i             (lane_shot),
       .own_valid_o        (own_valid),
       .own_result_o       (own_result),
       .capture_valid_i    (capture_valid),
@@ -417,6 +420,8 @@ module aq_qcu
         .now_i              (now),
         .shot_strobe_i      (shot_strobe),
         .shot_number_i      (shot_number),
+        .strobe_held_o      (strobe_held[q]),
+        .strobe_lose_i      (strobe_lose[q]),
         .run_i              (member_run[q]),
         .stop_i             (member_stop[q]),
         .halt_i             (member_halt[q]),
@@ -504,6 +509,8 @@ module aq_qcu
       .halt_req_i     (halt_req),
       .halt_cause_i   (halt_req_cause),
       .halt_pc_i      (halt_req_pc),
+      .strobe_held_i  (strobe_held),
+      .strobe_lose_o  (strobe_lose),
       .lane_pc_i      (lane_pc),
       .run_o          (member_run),
       .stop_o         (member_stop),

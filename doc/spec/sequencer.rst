@@ -37,20 +37,24 @@ opcode   name    bits      operand
                  11        mode: 0 plain, 1 conditional reset
                  20:12     reserved
 3        BRANCH  3:0       source qubit
-                 7:4       measure index of the source's measure in this shot
+                 7:4       measure index of the source's measure, counted from the lane's
+                           measure base of that source
                  11:8      state set, bit s set means taken when the result's state is s
                  20:12     target PC
 4        COUNT   1:0       loop counter
                  11:2      iterations, 1 to 1,023
                  20:12     target PC
 5        BARRIER 20:0      reserved
-6, 7     none              undefined
+6        ADVANCE 3:0       source qubit
+                 11:4      count, 0 to 255, added to the lane's measure base of the source
+                 20:12     reserved
+7        none              undefined
 ======== ======= ========= ================================================================
 
 Reserved bits must be 0. The state numbers of a state set are those of ``qstate_e`` (0 ground, 1
 excited, 2 leakage, 3 ambiguous), so a state set of 0010 branches on an excited result. For example,
-PLAY of pulse 0x11 at ts 10 is 0x2000_0140_0011, and a BRANCH at ts 10 on source 3, index 2, state set
-0010 with target 5 is 0x6000_0140_5223.
+PLAY of pulse 0x11 at ts 10 is 0x2000_0140_0011, a BRANCH at ts 10 on source 3, index 2, state set
+0010 with target 5 is 0x6000_0140_5223, and an ADVANCE at ts 12 of source 0 by 1 is 0xC000_0180_0010.
 
 When instructions act
 ~~~~~~~~~~~~~~~~~~~~~
@@ -86,15 +90,18 @@ PLAY        ``play_valid_o``, ``play_o`` = {pulse, phase   trigger at the drive 
 MEASURE     ``meas_valid_o``, ``meas_o`` = {length, mode,  first window word at the ADC port in
             index}, held until ``meas_ready_i``            A + MEAS_LEAD (A + 6) if accepted in A + 1
 BRANCH      ``capture_valid_o``, ``capture_o`` = {source,  answer in A + 2
-            bits 3:0 of ``shot_o``, index}
+            ``shot_o``, base + index}
 BARRIER     ``arrive_o`` rises                             held until the release
 COUNT, WAIT none
+ADVANCE     none
 =========== ============================================= ==============================================
 
 A measure request is a handshake. If ``meas_ready_i`` is low in the first cycle the request is presented,
 the shot is late and the lane raises ``cause_o.late`` in the next cycle. The request stays on the outputs
-until it is accepted. Instructions other than MEASURE keep acting meanwhile. The measure index counts the
-MEASURE instructions acted in the current shot from 0 and stays at 15 once it gets there.
+until it is accepted. Instructions other than MEASURE keep acting meanwhile. The measure index is 8 bits
+wide. It counts the MEASURE instructions acted in the current shot from 0 and stops at 255
+(``MEAS_INDEX_NONE``), so the 256th measure of a shot and every later one carry 255. The feedback network
+never matches index 255, so a branch on such a measure always times out.
 
 For example, a lane that takes a strobe in cycle 1000 and then meets PLAY at ts 10, PLAY at ts 11, PLAY
 at ts 5 and MEASURE at ts 20 acts them in 1010, 1011, 1012 and 1020. Its plays are on its outputs in 1011,
@@ -114,7 +121,7 @@ The lane takes a strobe in cycle k, which is the cycle the strobe arrives, or t 
 
 * T0 becomes the cycle the strobe arrived,
 * ``shot_start_o`` is high and ``shot_o`` shows the strobe's ``shot_number_i`` from k on,
-* the measure index and the four loop counters are cleared.
+* the measure index, the measure bases and the four loop counters are cleared.
 
 The next instruction acts in T0 + ts, but not before k + 2. The segment from ``run_i`` to the first WAIT
 is handled like a shot without a start. Its ``shot_o`` is 0 and its WAIT raises ``shot_end_o`` as usual.
@@ -140,10 +147,21 @@ Held and lost strobes
 The lane keeps one strobe. A strobe that arrives while the lane runs and does not wait for a strobe is
 held, with its cycle and shot number, and marks nothing. The next WAIT takes it in its first waiting
 cycle, and T0 is the cycle the held strobe arrived, so the instructions after the WAIT act in their usual
-place after that strobe if they can. A strobe that arrives while one is held is lost. The lane then raises
-``cause_o.late`` in the cycle after it takes its next strobe, which marks the next shot, and only that one,
-as late. A strobe that arrives in the cycle a held one is taken becomes the held one. Strobes that arrive
-while the lane is stopped or halted are ignored.
+place after that strobe if they can. Strobes that arrive while the lane is stopped or halted are ignored.
+
+Strobes are held or lost per group, so that the members of a group stay on the same shot. Each lane shows
+its held flag on ``strobe_held_o``, and the group controller raises ``strobe_lose_i`` of every member of a
+group in which some member holds a strobe. The held flags are registers, so ``strobe_lose_i`` is still
+high in the cycle a held strobe is taken. A strobe that arrives while ``strobe_lose_i`` is high is lost to
+that lane. It is neither taken nor held, even by a lane that waits for a strobe, and the lane raises
+``cause_o.late`` in the cycle after it takes its next strobe. This marks the next shot, and only that one,
+as late. A lane also loses a strobe while it holds one itself.
+
+For example, take lanes 0 and 1 of one group. Both take strobe 40 in cycle 1000, and both still run when
+strobe 41 arrives in 1015, so both hold it. Strobe 42 arrives in 1017 and is lost to both. Lane 0 takes
+strobe 41 at its WAIT in 1034 and raises late in 1035. Lane 1 takes it in 1044 and raises late in 1045.
+Both have T0 = 1015 and run shot 41 on the same timeline. A lane that waits for a strobe while another
+member holds one loses an arriving strobe in the same way and waits for the next.
 
 Loops and branches
 ~~~~~~~~~~~~~~~~~~
@@ -162,6 +180,10 @@ hit, the result's state is in the state set    jump to the target
 hit, the state is not in the state set         fall through
 no hit, or no answer                           fall through, ``cause_o.timeout`` in A + 3
 ============================================= ============================================
+
+A hit on a result with ``adc_fault`` set raises ``cause_o.adc`` in A + 3, and a hit on a result reading
+leakage or ambiguous raises ``cause_o.state`` in A + 3. The branch still jumps or falls through by its
+state set as usual.
 
 Nothing acts in the two cycles after a BRANCH, and nothing acts in the two cycles after a COUNT that jumps.
 The target of a jump taken in cycle j acts in j + 6 at the earliest. If the target's timestamp is not later
@@ -185,6 +207,41 @@ With the strobe taken in cycle 1000, the first pass acts in 1010, 1014 and 1016.
 to 1016 + 6 - 10 = 1012, and the next pass acts in 1022, 1026 and 1028. Every pass starts 12 cycles after
 the one before it, and none is late. The fifth COUNT, in 1064, falls through, and the WAIT acts in
 1048 + 40 = 1088.
+
+Measure bases
+~~~~~~~~~~~~~
+
+A measure index counts the measures of the whole shot, so a loop body that measures and then branches
+on that measure needs a different index in every pass. Each lane keeps an 8-bit measure base per source
+qubit (16 in all) for this. ADVANCE adds its count to the base of its source, and a BRANCH names the
+measure at base + index, with the 4-bit index of its operands. Both sums stop at 255, and a branch on
+index 255 always times out. The bases are cleared at ``run_i``, at every shot start and at
+``restart_i``.
+
+ADVANCE acts at its timestamp like any other instruction. It takes one act cycle, can be late, and
+requests nothing. A BRANCH that acts in the cycle after an ADVANCE already uses the new base.
+
+For example, this loop measures its own qubit 0 and branches on that measure in every pass:
+
+===== ======== =================================================
+PC    ts       instruction
+===== ======== =================================================
+0     0        WAIT for the strobe
+1     10       MEASURE, length 4
+2     40       BRANCH on qubit 0, index 0, state set 0010, target 4
+3     50       WAIT, stop
+4     36       ADVANCE qubit 0 by 1
+5     37       PLAY pulse 0x5a
+6     39       COUNT counter 0, 6 iterations, target 1
+7     60       WAIT, stop
+===== ======== =================================================
+
+Pass k makes measure k and branches on base k + 0, so every branch asks for the measure of its own pass.
+With the strobe taken in cycle 1000, pass 0 measures in 1010 and branches in 1040. An excited result
+jumps to the ADVANCE, which acts in 1046, and the COUNT in 1049 moves T0 to 1045, so pass 1 measures in
+1055 and branches in 1085. A ground result, or a miss, ends the loop at the WAIT of PC 3. If a result
+comes too late, the branch misses and times out, even though the result of the pass before is still in
+the table.
 
 Barriers and conditional reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -211,8 +268,8 @@ halted          1             0            1           ``restart_i``
 =============== ============= ============ =========== ==============================================
 
 The lane is stopped after reset. ``run_i`` in the stopped state starts the program at PC 0 with T0 = the
-cycle of ``run_i``. The shot number, the measure index and the loop counters start at 0. ``run_i`` in any
-other state is ignored.
+cycle of ``run_i``. The shot number, the measure index, the measure bases and the loop counters start
+at 0. ``run_i`` in any other state is ignored.
 
 ``stop_i`` asks the lane to stop at the end of its shot. The next WAIT for the strobe acts as a WAIT that
 stops. A lane that already waits for a strobe stops in the next cycle, and a strobe in the same cycle as
@@ -221,7 +278,7 @@ stopped from t + 2.
 
 ``halt_i`` halts the lane in the next cycle from any state. The lane drops its measure request, its
 pending capture and its held strobe, and raises nothing further. ``restart_i`` returns it to the stopped
-state in the next cycle with PC 0 and every count, request and flag cleared. A ``halt_i`` in the same cycle
+state in the next cycle with PC 0 and every count, base, request and flag cleared. A ``halt_i`` in the same cycle
 as ``restart_i`` wins.
 
 Illegal instructions
@@ -236,8 +293,8 @@ gives the cause:
 ================= ==================================================================================
 cause             instruction
 ================= ==================================================================================
-HALT_OPCODE       opcode 6 or 7
-HALT_RESERVED     a reserved bit set, or COUNT with 0 iterations
+HALT_OPCODE       opcode 7
+HALT_RESERVED     a reserved bit set (ADVANCE bits 20:12 among them), or COUNT with 0 iterations
 HALT_WINDOW       MEASURE with a length below 4 or above 1,024
 HALT_TARGET       BRANCH or COUNT with a target of DEPTH or more, whether it would be taken or not
 HALT_RUNOFF       the lane ran past PC DEPTH - 1
@@ -253,13 +310,28 @@ Status and host access
 
 ``pc_o`` is the PC of the last instruction that acted or raised a halt, and 0 after reset, ``run_i`` and
 ``restart_i``. ``idle_o`` is high when ``engine_busy_i`` and ``drive_busy_i`` are low and the lane is
-stopped, halted, or waiting for a strobe with no instruction fetch under way.
+stopped or halted. A lane that waits for a strobe is not idle.
 
 The host reads and writes the instruction RAM through ``host_req_i``, ``host_we_i``, ``host_addr_i`` and
-``host_wdata_i``, one word per request, only in cycles in which ``idle_o`` is high. Read data is on
-``host_rdata_o`` in the cycle after the read. The lane keeps a few words fetched ahead, so a write while it
-waits for a strobe makes it fetch the words after its WAIT again. ``idle_o`` is low for those few cycles,
-and a strobe that comes before they are done can make the first instruction of the shot late.
+``host_wdata_i``, one word per request. The lane owns the RAM port and decides in the cycle the request
+reaches it. It takes the request if it is stopped or halted and ``run_i`` is low in that cycle, and
+refuses it otherwise. A refused write leaves the RAM unchanged, and a refused read returns undefined
+data. In the cycle after the request, ``host_rdata_o`` has the read data and ``host_error_o`` is high for
+a refusal. The register block answers a refused access with SLVERR. Since the lane refuses instead of
+waiting, a host access never meets an instruction fetch:
+
+============================================== ==================================================
+request in cycle c                             outcome
+============================================== ==================================================
+lane stopped or halted, ``run_i`` low           taken, ``host_error_o`` low in c + 1
+lane stopped, ``run_i`` high                    refused, and the run starts as usual
+a strobe arrives while the lane waits for it    refused, and the strobe is taken as usual
+lane running, draining or waiting otherwise     refused
+============================================== ==================================================
+
+For example, a lane that waits for a strobe and takes it in cycle 200 refuses host requests in 199,
+200, 201 and every later cycle until it is stopped or halted, and it fetches and acts the words of the
+shot as they were before.
 
 Lane ports
 ~~~~~~~~~~
@@ -269,6 +341,8 @@ port                      dir    function
 ========================= ====== ===================================================================
 now_i                     in     cycle count of the timebase, which must step by one every cycle
 shot_strobe_i             in     shot strobe, with its number on shot_number_i
+strobe_held_o             out    the lane holds a strobe
+strobe_lose_i             in     a member of the lane's group holds a strobe
 run_i, stop_i             in     group commands, one-cycle pulses
 halt_i, restart_i         in     group halt and restart, one-cycle pulses
 release_i                 in     barrier release, one-cycle pulse
@@ -277,14 +351,16 @@ capture_valid_o           out    capture request with capture_o, answered in the
 meas_valid_o              out    measure request with meas_o, held until meas_ready_i
 engine_busy_i             in     the engine has work in flight
 shot_start_o, shot_end_o  out    one-cycle strobes, with the shot number on shot_o
-cause_o                   out    one-cycle strobes of late and timeout, other bits always 0
+cause_o                   out    one-cycle strobes of late, timeout, adc and state, other bits
+                                 always 0
 play_valid_o              out    play request with play_o, one cycle
 drive_busy_i              in     the drive channel has work in flight
 arrive_o                  out    the lane waits at a barrier, or is stopped or halted
 halt_req_o                out    one-cycle halt request with halt_cause_o and halt_pc_o
 running_o, halted_o       out    state, see the table above
 idle_o, pc_o              out    status
-host_*                    in/out instruction RAM access, only while idle_o is high
+host_*                    in/out instruction RAM access, taken only while stopped or halted
+host_error_o              out    refusal of the request of the cycle before, with host_rdata_o
 ========================= ====== ===================================================================
 
 Timebase

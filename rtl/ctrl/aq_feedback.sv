@@ -2,8 +2,9 @@
 //
 // Every discriminator result travels through FEEDBACK_DEPTH register stages, which give the router room
 // to spread it to all lanes, and arrives in the last stage. There it goes to its own reset engine, and a
-// non-herald result also replaces its source's entry in the table. Each lane can compare one source
-// entry against the shot and index it expects per cycle, and gets a registered hit and state.
+// non-herald result also replaces its source's entry in the table, with the source lane's whole
+// shot number in place of the 4-bit tag. Each lane can compare one source entry against the shot
+// and index it expects per cycle, and gets a registered hit, state and ADC fault.
 
 `include "aq_assert.svh"
 
@@ -34,7 +35,7 @@ module aq_feedback
   localparam int unsigned LastStage = FEEDBACK_DEPTH - 1;
   localparam int unsigned TableSize = 2 ** QUBIT_ID_WIDTH;
 
-  `AQ_STATIC_ASSERT(g_depth, FEEDBACK_DEPTH >= 1)
+  `AQ_STATIC_ASSERT(g_depth, FEEDBACK_DEPTH >= 2)
   `AQ_STATIC_ASSERT(g_qubits, NUM_QUBITS >= 1 && NUM_QUBITS <= TableSize)
 
   // Broadcast stages
@@ -77,6 +78,15 @@ module aq_feedback
     assign table_write[q] = arrive[q] && !stage_result_q[LastStage][q].tag.herald;
   end
 
+  // Shot numbers of the source lanes, one cycle old
+  // A lane keeps its shot while a result of its own is in the stages, so in every arrival cycle
+  // the copy equals the live number. The copy gives the wires from the lanes a cycle of their own.
+  shot_t [NUM_QUBITS-1:0] shot_q;
+
+  always_ff @(posedge clk_i) begin
+    shot_q <= shot_i;
+  end
+
   // Result table
   logic            [NUM_QUBITS-1:0] entry_valid_q;
   feedback_entry_t [NUM_QUBITS-1:0] entry_q;
@@ -94,7 +104,7 @@ module aq_feedback
       if (table_write[q]) begin
         entry_q[q].state     <= stage_result_q[LastStage][q].state;
         entry_q[q].adc_fault <= stage_result_q[LastStage][q].adc_fault;
-        entry_q[q].shot      <= shot_i[q];
+        entry_q[q].shot      <= shot_q[q];
         entry_q[q].index     <= stage_result_q[LastStage][q].tag.index;
       end
     end
@@ -146,6 +156,18 @@ module aq_feedback
   end
 
   // Assertions
+`ifdef AQ_ASSERTIONS_ON
+  logic [NUM_QUBITS-1:0][FEEDBACK_DEPTH-1:0] stage_valid_for;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      for (int s = 0; s < FEEDBACK_DEPTH; s++) begin
+        stage_valid_for[q][s] = stage_valid_q[s][q];
+      end
+    end
+  end
+`endif
+
   `AQ_ASSERT_KNOWN(a_own_valid_known, own_valid_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_rsp_valid_known, capture_rsp_valid_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_result_valid_known, result_valid_i, clk_i, rst_ni)
@@ -164,7 +186,20 @@ module aq_feedback
                    capture_i[q].source
                )) < NUM_QUBITS,
                clk_i, rst_ni)
+    `AQ_ASSERT(
+        a_none_never_hits,
+        capture_valid_i[q] && capture_i[q].index == MEAS_INDEX_NONE |=> !capture_rsp_o[q].hit,
+        clk_i, rst_ni)
+    `AQ_ASSERT(a_miss_is_ground,
+               capture_rsp_valid_o[q] && !capture_rsp_o[q].hit
+               |-> capture_rsp_o[q].state == STATE_GROUND && !capture_rsp_o[q].adc_fault,
+               clk_i, rst_ni)
+    // The table takes the shot number at arrival, which is right only if the lane keeps its shot
+    // while a result of its own crosses the network.
+    `AQ_ASSERT(a_shot_kept_in_flight, |stage_valid_for[q] |-> $stable(shot_i[q]), clk_i, rst_ni)
+    `AQ_ASSERT(a_shot_copy_exact, table_write[q] |-> shot_q[q] == shot_i[q], clk_i, rst_ni)
     `AQ_COVER(c_hit, capture_rsp_valid_o[q] && capture_rsp_o[q].hit, clk_i, rst_ni)
+    `AQ_COVER(c_fault_hit, capture_rsp_valid_o[q] && capture_rsp_o[q].adc_fault, clk_i, rst_ni)
     `AQ_COVER(c_miss, capture_rsp_valid_o[q] && !capture_rsp_o[q].hit, clk_i, rst_ni)
   end
 

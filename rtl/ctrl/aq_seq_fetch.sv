@@ -5,7 +5,7 @@
 // The lane's program RAM is read one word per cycle into a small queue that runs ahead of the
 // issue stages. A jump drops the queue and reads its target in the same cycle. Past the last
 // word we queue a run-off marker instead of a read, so the lane halts in program order. The
-// host owns the RAM port whenever it asks, which it only does while the lane is idle.
+// lane passes a host request only while it is stopped or halted, when nothing is fetched.
 
 module aq_seq_fetch
   import aq_pkg::*;
@@ -20,12 +20,10 @@ module aq_seq_fetch
     // lane control
     input  logic                     enable_i,
     input  logic                     flush_i,
-    input  logic                     seek_i,
-    input  logic   [     PC_WIDTH:0] seek_pc_i,
+    input  logic                     start_i,
     input  logic                     jump_i,
     input  pc_t                      jump_pc_i,
     input  logic                     pop_i,
-    output logic                     busy_o,
     output logic                     read_o,
     // oldest queued word
     output logic                     valid_o,
@@ -82,7 +80,7 @@ module aq_seq_fetch
   entry_t head;
 
   // Read decision
-  assign drop = flush_i || seek_i || jump_i;
+  assign drop = flush_i || start_i || jump_i;
   assign at_end = next_pc_q == EndPc;
   assign want = enable_i && !ended_q
       && (CountWidth + 1)'(count_q) + (CountWidth + 1)'(inflight_q) < (CountWidth + 1)'(QUEUE_DEPTH);
@@ -91,7 +89,6 @@ module aq_seq_fetch
   assign marker = step && at_end;
   assign push = inflight_q && !drop;
 
-  assign busy_o = want && !at_end;
   assign read_o = read;
 
   // Program RAM
@@ -127,8 +124,8 @@ module aq_seq_fetch
     end else if (jump_i) begin
       next_pc_q <= (PC_WIDTH + 1)'(jump_pc_i) + 1'b1;
       ended_q   <= 1'b0;
-    end else if (seek_i) begin
-      next_pc_q <= seek_pc_i;
+    end else if (start_i) begin
+      next_pc_q <= '0;
       ended_q   <= 1'b0;
     end else if (read) begin
       next_pc_q <= next_pc_q + 1'b1;
@@ -205,7 +202,6 @@ module aq_seq_fetch
   `AQ_ASSERT(host_only_when_quiet, host_req_i |-> !read, clk_i, rst_ni)
   `AQ_ASSERT(host_addr_in_range, host_req_i |-> 32'(host_addr_i) < DEPTH, clk_i, rst_ni)
   `AQ_ASSERT(jump_in_range, jump_i |-> 32'(jump_pc_i) < DEPTH, clk_i, rst_ni)
-  `AQ_ASSERT(seek_in_range, seek_i |-> 32'(seek_pc_i) <= DEPTH, clk_i, rst_ni)
   `AQ_ASSERT(pop_when_valid, pop_i |-> valid_o, clk_i, rst_ni)
   `AQ_ASSERT(no_overflow, push |-> count_q < CountWidth'(QUEUE_DEPTH) || pop_i, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(valid_known, valid_o, clk_i, rst_ni)

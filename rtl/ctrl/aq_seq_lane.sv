@@ -58,12 +58,13 @@ module aq_seq_lane
     output logic                           halted_o,
     output logic                           idle_o,
     output pc_t                            pc_o,
-    // host access to the instruction RAM, only while idle
+    // host access to the instruction RAM, refused unless stopped or halted
     input  logic                           host_req_i,
     input  logic                           host_we_i,
     input  pc_t                            host_addr_i,
     input  logic         [INSTR_WIDTH-1:0] host_wdata_i,
-    output logic         [INSTR_WIDTH-1:0] host_rdata_o
+    output logic         [INSTR_WIDTH-1:0] host_rdata_o,
+    output logic                           host_error_o
 );
 
   localparam int unsigned NumStates = 4;
@@ -83,10 +84,10 @@ module aq_seq_lane
   } measure_ops_t;
 
   typedef struct packed {
-    pc_t                         target;
-    logic [NumStates-1:0]        states;
+    pc_t                           target;
+    logic [NumStates-1:0]          states;
     logic [BRANCH_INDEX_WIDTH-1:0] index;
-    qubit_id_t                   source;
+    qubit_id_t                     source;
   } branch_ops_t;
 
   typedef struct packed {
@@ -94,6 +95,13 @@ module aq_seq_lane
     logic [LOOP_COUNT_WIDTH-1:0] iterations;
     logic [CounterWidth-1:0]     counter;
   } count_ops_t;
+
+  typedef struct packed {
+    logic [MEAS_INDEX_WIDTH-1:0] count;
+    qubit_id_t                   source;
+  } advance_ops_t;
+
+  typedef logic [MEAS_INDEX_WIDTH-1:0] meas_index_t;
 
   // One instruction in the prepare or head stage
   typedef struct packed {
@@ -130,6 +138,8 @@ module aq_seq_lane
 
   localparam int unsigned PlayBits = $bits(play_ops_t);
   localparam int unsigned MeasureBits = $bits(measure_ops_t);
+  localparam int unsigned AdvanceBits = $bits(advance_ops_t);
+  localparam int unsigned NumSources = 2 ** QUBIT_ID_WIDTH;
   localparam int unsigned TargetLsb = OPERAND_WIDTH - PC_WIDTH;
 
   // Illegal instruction checks
@@ -178,9 +188,21 @@ module aq_seq_lane
           cause = HALT_RESERVED;
         end
       end
+      OP_ADVANCE: begin
+        if (operands[OPERAND_WIDTH-1:AdvanceBits] != '0) begin
+          cause = HALT_RESERVED;
+        end
+      end
       default: cause = HALT_OPCODE;
     endcase
     return cause;
+  endfunction
+
+  // Index sums stop at MEAS_INDEX_NONE, which never matches
+  function automatic meas_index_t index_sum(meas_index_t base, meas_index_t step);
+    logic [MEAS_INDEX_WIDTH:0] sum;
+    sum = {1'b0, base} + {1'b0, step};
+    return sum[MEAS_INDEX_WIDTH] ? MEAS_INDEX_NONE : sum[MEAS_INDEX_WIDTH-1:0];
   endfunction
 
   // Offsets stop at 2^24, past every timestamp
@@ -206,9 +228,7 @@ module aq_seq_lane
 
   // Fetch
   logic pipe_active;
-  logic fetch_busy;
   logic fetch_read;
-  logic [PC_WIDTH:0] fetch_seek_pc;
   logic queue_valid;
   instr_t queue_instr;
   pc_t queue_pc;
@@ -239,11 +259,13 @@ module aq_seq_lane
   measure_ops_t head_measure;
   branch_ops_t head_branch;
   count_ops_t head_count;
+  advance_ops_t head_advance;
   logic act_wait;
   logic act_play;
   logic act_measure;
   logic act_branch;
   logic act_count;
+  logic act_advance;
   logic meas_free;
 
   // Loops and jumps
@@ -270,19 +292,25 @@ module aq_seq_lane
   logic take;
   shot_t take_shot;
   shot_t shot_q;
-  logic [MEAS_INDEX_WIDTH-1:0] meas_index_q;
+
+  // Measure index and the measure base of every source
+  meas_index_t meas_index_q;
+  meas_index_t [NumSources-1:0] base_q;
+  meas_index_t advance_base;
+  meas_index_t advance_sum;
+  meas_index_t branch_base;
+  meas_index_t branch_index;
+  logic count_clear;
 
   // Control
   logic stop_pending_q;
   logic stop_request;
   logic wait_stop_q;
-  pc_t wait_pc_q;
   logic drain_armed_q;
   logic drain_done;
   logic release_take;
   logic clear;
   logic start;
-  logic resume;
   logic stop_now;
   logic pipe_flush;
   pc_t pc_q;
@@ -300,23 +328,36 @@ module aq_seq_lane
   pc_t halt_pc_q;
   cause_t cause_q;
 
+  // Host port
+  logic host_grant;
+  logic host_error_q;
+
   // Commands
   assign clear = halt_i || restart_i;
   assign start = state_q == LANE_STOPPED && run_i && !clear;
-  assign resume = state_q == LANE_STROBE && host_req_i && host_we_i;
   assign stop_request = stop_pending_q || stop_i;
   assign stop_now = (state_q == LANE_SHOT_END && (wait_stop_q || stop_request))
       || (state_q == LANE_STROBE && stop_request);
-  assign pipe_flush = clear || start || resume || stop_now || redirect;
-  assign offset_flush = (state_q == LANE_STOPPED && run_i) || resume || stop_now
+  assign pipe_flush = clear || start || stop_now || redirect;
+  assign offset_flush = (state_q == LANE_STOPPED && run_i) || stop_now
       || (jump_resolve && (!jump_branch_q || branch_taken));
   assign pipe_active = state_q inside {LANE_RUN, LANE_BARRIER, LANE_RELEASE, LANE_DRAIN,
                                        LANE_SHOT_END, LANE_STROBE};
 
-  // Fetch
-  // A host write while we wait for a strobe may change the words we hold, so we fetch them again.
-  assign fetch_seek_pc = start ? '0 : (PC_WIDTH + 1)'(wait_pc_q) + 1'b1;
+  // Host port
+  // The host gets the RAM only while the lane is stopped or halted and no run starts in the same
+  // cycle. Any other request is refused here, so it can never meet a fetch.
+  assign host_grant = host_req_i && state_q inside {LANE_STOPPED, LANE_HALTED} && !run_i;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_error_q <= 1'b0;
+    end else begin
+      host_error_q <= host_req_i && !host_grant;
+    end
+  end
+
+  // Fetch
   aq_seq_fetch #(
       .DEPTH(DEPTH)
   ) u_fetch (
@@ -324,19 +365,17 @@ module aq_seq_lane
       .rst_ni      (rst_ni),
       .enable_i    (pipe_active),
       .flush_i     (pipe_flush),
-      .seek_i      (start || resume),
-      .seek_pc_i   (fetch_seek_pc),
+      .start_i     (start),
       .jump_i      (redirect),
       .jump_pc_i   (jump_target_q),
       .pop_i       (prep_load),
-      .busy_o      (fetch_busy),
       .read_o      (fetch_read),
       .valid_o     (queue_valid),
       .instr_o     (queue_instr),
       .pc_o        (queue_pc),
       .runoff_o    (queue_runoff),
       .target_o    (queue_target),
-      .host_req_i  (host_req_i),
+      .host_req_i  (host_grant),
       .host_we_i   (host_we_i),
       .host_addr_i (host_addr_i),
       .host_wdata_i(host_wdata_i),
@@ -385,7 +424,7 @@ module aq_seq_lane
       next_offset_d  = held_offset_q;
       offset_carry_d = held_offset_q[OffsetLow-1:0] == '1;
     end else if ((state_q == LANE_STOPPED && run_i)
-                 || (state_q == LANE_STROBE && !stop_request && shot_strobe_i)
+                 || (state_q == LANE_STROBE && !stop_request && shot_strobe_i && !strobe_lose_i)
                  || (release_i && (state_q == LANE_BARRIER
                                    || (state_q == LANE_RELEASE && !meas_valid_q)))) begin
       next_offset_d  = offset_t'(2);
@@ -475,6 +514,7 @@ module aq_seq_lane
   assign head_measure = head_q.instr.operands[MeasureBits-1:0];
   assign head_branch = head_q.instr.operands;
   assign head_count = head_q.instr.operands;
+  assign head_advance = head_q.instr.operands[AdvanceBits-1:0];
 
   assign meas_free = !meas_valid_q || meas_ready_i;
   assign head_ready = head_valid_q && head_due_q && state_q == LANE_RUN && jump_age_q == '0;
@@ -488,24 +528,37 @@ module aq_seq_lane
   assign act_measure = head_legal && head_q.instr.opcode == OP_MEASURE;
   assign act_branch = head_legal && head_q.instr.opcode == OP_BRANCH;
   assign act_count = head_legal && head_q.instr.opcode == OP_COUNT;
+  assign act_advance = head_legal && head_q.instr.opcode == OP_ADVANCE;
 
-  // Loop counters and measure index
+  // Loop counters, measure index and measure bases
+  // The base select and the add read only the head register, so the capture index settles in the
+  // act cycle like the other request fields. An ADVANCE in cycle A is seen by a BRANCH in A + 1.
+  assign count_clear = clear || start || take;
   assign loop_next = loops_q[head_count.counter] + 1'b1;
   assign loop_again = loop_next < head_count.iterations;
+  assign advance_base = base_q[head_advance.source];
+  assign advance_sum = index_sum(advance_base, head_advance.count);
+  assign branch_base = base_q[head_branch.source];
+  assign branch_index = index_sum(branch_base, meas_index_t'(head_branch.index));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loops_q <= '0;
       meas_index_q <= '0;
-    end else if (clear || start || take) begin
+      base_q <= '0;
+    end else if (count_clear) begin
       loops_q <= '0;
       meas_index_q <= '0;
+      base_q <= '0;
     end else begin
       if (act_count) begin
         loops_q[head_count.counter] <= loop_again ? loop_next : '0;
       end
-      if (act_measure && meas_index_q != '1) begin
+      if (act_measure && meas_index_q != MEAS_INDEX_NONE) begin
         meas_index_q <= meas_index_q + 1'b1;
+      end
+      if (act_advance) begin
+        base_q[head_advance.source] <= advance_sum;
       end
     end
   end
@@ -541,12 +594,15 @@ module aq_seq_lane
   end
 
   // Strobes
+  // A strobe is lost while any member of the group holds one, including the cycle the holder
+  // takes it, so all members lose the same strobes and stay on the same shot. Our own held flag
+  // is part of the group's, and we test it here as well.
   assign strobe_seen = shot_strobe_i && !(state_q inside {LANE_STOPPED, LANE_HALTED});
+  assign strobe_lost = strobe_seen && (strobe_lose_i || held_valid_q);
   assign take = state_q == LANE_STROBE && !stop_request && !clear
       && (held_valid_q || (shot_strobe_i && !strobe_lose_i));
   assign take_shot = held_valid_q ? held_shot_q : shot_number_i;
-  assign strobe_hold = strobe_seen && !strobe_lose_i && (take ? held_valid_q : !held_valid_q);
-  assign strobe_lost = strobe_seen && (strobe_lose_i || (!take && held_valid_q));
+  assign strobe_hold = strobe_seen && !strobe_lost && !take;
   assign strobe_held_o = held_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -588,7 +644,6 @@ module aq_seq_lane
     if (!rst_ni) begin
       stop_pending_q <= 1'b0;
       wait_stop_q <= 1'b0;
-      wait_pc_q <= '0;
       drain_armed_q <= 1'b0;
     end else begin
       if (clear || stop_now || state_q inside {LANE_STOPPED, LANE_HALTED}) begin
@@ -598,7 +653,6 @@ module aq_seq_lane
       end
       if (act_wait) begin
         wait_stop_q <= head_q.instr.operands[0];
-        wait_pc_q   <= head_q.pc;
       end
       drain_armed_q <= state_q == LANE_DRAIN;
     end
@@ -718,11 +772,7 @@ module aq_seq_lane
       meas_q <= '{length: head_measure.length, mode: head_measure.mode, index: meas_index_q};
     end
     if (act_branch) begin
-      capture_q <= '{
-          source: head_branch.source,
-          shot: shot_q,
-          index: MEAS_INDEX_WIDTH'(head_branch.index)
-      };
+      capture_q <= '{source: head_branch.source, shot: shot_q, index: branch_index};
     end
   end
 
@@ -746,15 +796,34 @@ module aq_seq_lane
   assign arrive_o = state_q inside {LANE_STOPPED, LANE_HALTED, LANE_BARRIER};
   assign running_o = !(state_q inside {LANE_STOPPED, LANE_HALTED});
   assign halted_o = state_q == LANE_HALTED;
-  assign idle_o = !engine_busy_i && !drive_busy_i
-      && (state_q inside {LANE_STOPPED, LANE_HALTED} || (state_q == LANE_STROBE && !fetch_busy));
+  assign idle_o = !engine_busy_i && !drive_busy_i && state_q inside {LANE_STOPPED, LANE_HALTED};
   assign pc_o = pc_q;
+  assign host_error_o = host_error_q;
 
   // Checks
   // The offsets count cycles, which holds only while now_i steps by one every cycle
   `AQ_ASSERT(now_steps, now_i != '0 |-> now_i == $past(now_i) + 1'b1, clk_i, rst_ni)
   `AQ_ASSERT(target_on_time, prep_load && queue_target |-> $past(redirect, 2), clk_i, rst_ni)
-  `AQ_ASSERT(host_only_when_idle, host_req_i |-> !fetch_read, clk_i, rst_ni)
+  `AQ_ASSERT(host_grant_quiet, host_grant |-> !fetch_read && !pipe_active, clk_i, rst_ni)
+  `AQ_ASSERT(host_refused_running,
+             host_req_i && !(state_q inside {LANE_STOPPED, LANE_HALTED}) |=> host_error_o, clk_i,
+             rst_ni)
+  `AQ_ASSERT(host_refused_run, host_req_i && run_i |=> host_error_o, clk_i, rst_ni)
+  `AQ_ASSERT(host_error_answers, host_error_o |-> $past(host_req_i), clk_i, rst_ni)
+  `AQ_ASSERT(held_loses_group, held_valid_q |-> strobe_lose_i, clk_i, rst_ni)
+  `AQ_ASSERT(lost_not_taken, strobe_lose_i && shot_strobe_i |-> !take || held_valid_q, clk_i,
+             rst_ni)
+  `AQ_ASSERT(lost_not_held, strobe_lose_i && shot_strobe_i && !held_valid_q |=> !held_valid_q,
+             clk_i, rst_ni)
+  `AQ_ASSERT(index_stops, meas_index_q == MEAS_INDEX_NONE && !count_clear |=> $stable(meas_index_q),
+             clk_i, rst_ni)
+  `AQ_ASSERT(none_never_hits,
+             capture_valid_o && capture_o.index == MEAS_INDEX_NONE |=> !branch_hit, clk_i, rst_ni)
+
+  for (genvar b = 0; b < NumSources; b++) begin : g_base_check
+    `AQ_ASSERT(base_grows, !count_clear |=> base_q[b] >= $past(base_q[b]), clk_i, rst_ni)
+  end
+
   `AQ_ASSERT(meas_held, meas_valid_o && !meas_ready_i && !clear |=> meas_valid_o && $stable(meas_o),
              clk_i, rst_ni)
   `AQ_ASSERT(capture_answered,
@@ -784,5 +853,8 @@ module aq_seq_lane
   `AQ_COVER(jump_keeps_t0, prep_load && queue_target && !retime, clk_i, rst_ni)
   `AQ_COVER(ran_off, head_fault && head_q.fault == HALT_RUNOFF, clk_i, rst_ni)
   `AQ_COVER(meas_refused, meas_valid_o && !meas_ready_i, clk_i, rst_ni)
+  `AQ_COVER(group_strobe_lost, strobe_seen && strobe_lose_i && !held_valid_q, clk_i, rst_ni)
+  `AQ_COVER(host_refused, host_req_i && !host_grant, clk_i, rst_ni)
+  `AQ_COVER(base_saturated, act_advance && advance_sum == MEAS_INDEX_NONE, clk_i, rst_ni)
 
 endmodule

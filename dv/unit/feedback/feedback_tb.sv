@@ -1,4 +1,4 @@
-// Unit testbench of aq_feedback: arrival timing, capture deadline and flush
+// Unit testbench of aq_feedback: arrival timing, capture deadline, whole-shot match and flush
 
 module feedback_tb;
   import aq_pkg::*;
@@ -7,6 +7,7 @@ module feedback_tb;
   localparam int Arrival = FEEDBACK_DEPTH;
   localparam int MaxCycles = 20000;
   localparam int RandomCycles = 6000;
+  localparam int IndexNone = int'(MEAS_INDEX_NONE);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -16,6 +17,7 @@ module feedback_tb;
   logic         [NumQubits-1:0] result_valid;
   result_t      [NumQubits-1:0] result;
   logic         [NumQubits-1:0] flush;
+  shot_t        [NumQubits-1:0] shot_of;
   logic         [NumQubits-1:0] own_valid;
   result_t      [NumQubits-1:0] own_result;
   logic         [NumQubits-1:0] capture_valid;
@@ -31,6 +33,7 @@ module feedback_tb;
       .result_valid_i     (result_valid),
       .result_i           (result),
       .flush_i            (flush),
+      .shot_i             (shot_of),
       .own_valid_o        (own_valid),
       .own_result_o       (own_result),
       .capture_valid_i    (capture_valid),
@@ -53,21 +56,24 @@ module feedback_tb;
 
   // Reference model of the rules: a result driven in cycle t arrives in t + Arrival unless its source
   // is flushed in any cycle from t to the arrival, and a non-herald arrival replaces the source's
-  // entry from the next cycle. A flush in cycle f empties the entry from f + 1.
+  // entry from the next cycle, with the source lane's whole shot number of the arrival cycle. A
+  // flush in cycle f empties the entry from f + 1. A request hits when the entry is valid, shot and
+  // index are equal, and the index is not 255.
   typedef struct {
     bit      valid;
-    bit      herald;
-    int      shot;
+    longint  shot;
     int      index;
     qstate_e state;
+    bit      adc_fault;
   } model_entry_t;
 
   typedef struct {
     int      due;
     bit      herald;
-    int      shot;
+    int      shot_tag;
     int      index;
     qstate_e state;
+    bit      adc_fault;
   } model_flight_t;
 
   model_entry_t  model_table     [NumQubits];
@@ -76,6 +82,7 @@ module feedback_tb;
   bit            expect_rsp_valid[NumQubits];
   bit            expect_hit      [NumQubits];
   qstate_e       expect_state    [NumQubits];
+  bit            expect_fault    [NumQubits];
 
   task automatic check(input bit condition, input string what);
     checks++;
@@ -96,9 +103,10 @@ module feedback_tb;
       if (expect_rsp_valid[l] && capture_rsp_valid[l]) begin
         check(capture_rsp[l].hit == expect_hit[l], $sformatf(
               "lane %0d hit %0b, expected %0b", l, capture_rsp[l].hit, expect_hit[l]));
-        if (expect_hit[l]) begin
-          check(capture_rsp[l].state == expect_state[l], $sformatf("lane %0d state", l));
-        end
+        check(capture_rsp[l].state == (expect_hit[l] ? expect_state[l] : STATE_GROUND), $sformatf(
+              "lane %0d state", l));
+        check(capture_rsp[l].adc_fault == (expect_hit[l] && expect_fault[l]), $sformatf(
+              "lane %0d adc_fault", l));
       end
     end
 
@@ -107,9 +115,11 @@ module feedback_tb;
       int src = int'(capture[l].source);
       expect_rsp_valid[l] = capture_valid[l] && !flush[l];
       expect_hit[l] = model_table[src].valid
-          && model_table[src].shot == int'(capture[l].shot)
-          && model_table[src].index == int'(capture[l].index);
+          && model_table[src].shot == longint'(capture[l].shot)
+          && model_table[src].index == int'(capture[l].index)
+          && int'(capture[l].index) != IndexNone;
       expect_state[l] = model_table[src].state;
+      expect_fault[l] = model_table[src].adc_fault;
     end
 
     // Results entering now
@@ -118,9 +128,10 @@ module feedback_tb;
         model_flight_t f;
         f.due = cycle + Arrival;
         f.herald = result[q].tag.herald;
-        f.shot = int'(result[q].tag.shot);
+        f.shot_tag = int'(result[q].tag.shot);
         f.index = int'(result[q].tag.index);
         f.state = result[q].state;
+        f.adc_fault = result[q].adc_fault;
         model_flight[q].push_back(f);
       end
     end
@@ -133,22 +144,25 @@ module feedback_tb;
         model_flight_t f = model_flight[q].pop_front();
         arrive[q] = !flush[q];
         arrive_data[q].tag.herald = f.herald;
-        arrive_data[q].tag.shot = 4'(f.shot);
-        arrive_data[q].tag.index = 4'(f.index);
+        arrive_data[q].tag.shot = SHOT_TAG_WIDTH'(f.shot_tag);
+        arrive_data[q].tag.index = MEAS_INDEX_WIDTH'(f.index);
         arrive_data[q].state = f.state;
+        arrive_data[q].adc_fault = f.adc_fault;
       end
       check(own_valid[q] == arrive[q], $sformatf(
             "source %0d own_valid %0b, expected %0b", q, own_valid[q], arrive[q]));
       if (arrive[q] && own_valid[q]) begin
         check(
-            own_result[q].tag == arrive_data[q].tag && own_result[q].state == arrive_data[q].state,
+            own_result[q].tag == arrive_data[q].tag && own_result[q].state == arrive_data[q].state
+            && own_result[q].adc_fault == arrive_data[q].adc_fault,
             $sformatf("source %0d own result", q));
       end
       if (arrive[q] && !arrive_data[q].tag.herald) begin
         model_table[q].valid = 1'b1;
-        model_table[q].shot  = int'(arrive_data[q].tag.shot);
+        model_table[q].shot = longint'(shot_of[q]);
         model_table[q].index = int'(arrive_data[q].tag.index);
         model_table[q].state = arrive_data[q].state;
+        model_table[q].adc_fault = arrive_data[q].adc_fault;
       end
     end
 
@@ -176,38 +190,48 @@ module feedback_tb;
     repeat (n) step();
   endtask
 
-  task automatic send(input int src, input bit herald, input int shot, input int index,
-                      input qstate_e state);
+  // The testbench plays the source lane, whose shot may only change with none of its results in
+  // flight
+  task automatic send(input int src, input bit herald, input shot_t shot, input int index,
+                      input qstate_e state, input bit adc_fault = 1'b0);
+    if (shot != shot_of[src]) begin
+      if (model_flight[src].size() != 0 || result_valid[src]) begin
+        $fatal(1, "testbench changes the shot of source %0d with a result in flight", src);
+      end
+      shot_of[src] = shot;
+    end
     result_valid[src] = 1'b1;
     result[src] = '0;
     result[src].tag.herald = herald;
-    result[src].tag.shot = 4'(shot);
-    result[src].tag.index = 4'(index);
+    result[src].tag.shot = shot[SHOT_TAG_WIDTH-1:0];
+    result[src].tag.index = MEAS_INDEX_WIDTH'(index);
     result[src].state = state;
+    result[src].adc_fault = adc_fault;
     result[src].i = iq_t'(32'h1000 * src + index);
     result[src].q = iq_t'(-index);
   endtask
 
-  task automatic ask(input int lane, input int src, input int shot, input int index);
+  task automatic ask(input int lane, input int src, input shot_t shot, input int index);
     capture_valid[lane]  = 1'b1;
     capture[lane].source = qubit_id_t'(src);
-    capture[lane].shot   = 4'(shot);
-    capture[lane].index  = 4'(index);
+    capture[lane].shot   = shot;
+    capture[lane].index  = MEAS_INDEX_WIDTH'(index);
   endtask
 
   // Directed checks give their expectations from the deadline rule, independent of the model
   int directed_errors = 0;
 
   task automatic expect_answer(input int lane, input bit hit, input qstate_e state,
-                               input string what);
+                               input string what, input bit adc_fault = 1'b0);
     checks++;
     if (capture_rsp_valid[lane] !== 1'b1 || capture_rsp[lane].hit !== hit
-        || (hit && capture_rsp[lane].state !== state)) begin
+        || (hit && capture_rsp[lane].state !== state)
+        || capture_rsp[lane].adc_fault !== (hit && adc_fault)) begin
       errors++;
       directed_errors++;
-      $error("cycle %0d: %s: got valid %0b hit %0b state %0d, expected hit %0b state %0d", cycle,
-             what, capture_rsp_valid[lane], capture_rsp[lane].hit, capture_rsp[lane].state, hit,
-             state);
+      $error("cycle %0d: %s: got valid %0b hit %0b state %0d fault %0b, expected hit %0b state %0d",
+             cycle, what, capture_rsp_valid[lane], capture_rsp[lane].hit, capture_rsp[lane].state,
+             capture_rsp[lane].adc_fault, hit, state);
     end
   endtask
 
@@ -222,12 +246,37 @@ module feedback_tb;
 
   int deadline;
 
+  // Random shots and indices, close enough to collide
+  function automatic shot_t random_shot();
+    int pick = $urandom_range(0, 5);
+    case (pick)
+      0: return 32'h0000_0000;
+      1: return 32'h0000_0001;
+      2: return 32'h0000_0100;
+      3: return 32'h0000_0101;
+      4: return 32'h0001_0001;
+      default: return 32'h8000_0000;
+    endcase
+  endfunction
+
+  function automatic int random_index();
+    int pick = $urandom_range(0, 4);
+    case (pick)
+      0: return 0;
+      1: return 1;
+      2: return 2;
+      3: return IndexNone - 1;
+      default: return IndexNone;
+    endcase
+  endfunction
+
   initial begin
     result_valid = '0;
     result = '0;
     flush = '0;
     capture_valid = '0;
     capture = '0;
+    shot_of = '0;
     for (int q = 0; q < NumQubits; q++) begin
       model_table[q].valid = 1'b0;
       expect_rsp_valid[q]  = 1'b0;
@@ -349,18 +398,84 @@ module feedback_tb;
     end
     step();
 
-    // Random traffic against the model
+    // Case 9: shot numbers that agree in their low 4 or 8 bits but differ above never match
+    send(12, 1'b0, 32'h0000_0105, 0, STATE_EXCITED);
+    steps(Arrival + 1);
+    ask(0, 12, 32'h0000_0205, 0);
+    ask(1, 12, 32'h0000_0105, 0);
+    ask(2, 12, 32'h0000_0115, 0);
+    ask(3, 12, 32'h8000_0105, 0);
+    step();
+    expect_answer(0, 1'b0, STATE_GROUND, "case 9 low 8 bits equal");
+    expect_answer(1, 1'b1, STATE_EXCITED, "case 9 whole shot equal");
+    expect_answer(2, 1'b0, STATE_GROUND, "case 9 low 4 bits equal");
+    expect_answer(3, 1'b0, STATE_GROUND, "case 9 top bit differs");
+
+    // Case 10: index 255 never matches, even against an entry of index 255
+    send(13, 1'b0, 32'h0000_0033, IndexNone, STATE_EXCITED);
+    steps(Arrival + 1);
+    ask(0, 13, 32'h0000_0033, IndexNone);
+    step();
+    expect_answer(0, 1'b0, STATE_GROUND, "case 10 index 255");
+    send(13, 1'b0, 32'h0000_0033, IndexNone - 1, STATE_EXCITED);
+    steps(Arrival + 1);
+    ask(0, 13, 32'h0000_0033, IndexNone - 1);
+    ask(1, 13, 32'h0000_0033, IndexNone);
+    ask(2, 13, 32'h0000_0033, (IndexNone - 1) % 128);
+    step();
+    expect_answer(0, 1'b1, STATE_EXCITED, "case 10 index 254");
+    expect_answer(1, 1'b0, STATE_GROUND, "case 10 index 255 after 254");
+    expect_answer(2, 1'b0, STATE_GROUND, "case 10 index 126 against 254");
+
+    // Case 11: the answer carries the entry's ADC fault, and a miss carries none
+    send(14, 1'b0, 32'h0000_0040, 7, STATE_GROUND, 1'b1);
+    steps(Arrival + 1);
+    ask(0, 14, 32'h0000_0040, 7);
+    ask(1, 14, 32'h0000_0040, 6);
+    step();
+    expect_answer(0, 1'b1, STATE_GROUND, "case 11 fault with ground", 1'b1);
+    expect_answer(1, 1'b0, STATE_GROUND, "case 11 miss without fault");
+    send(14, 1'b0, 32'h0000_0040, 8, STATE_LEAKAGE, 1'b1);
+    steps(Arrival + 1);
+    ask(0, 14, 32'h0000_0040, 8);
+    step();
+    expect_answer(0, 1'b1, STATE_LEAKAGE, "case 11 fault with leakage", 1'b1);
+
+    // Case 12: a loop that branches on its own measure in every pass. Pass 1's result is late,
+    // so its branch on index 1 misses, though pass 0's result of index 0 is still in the table.
+    send(15, 1'b0, 32'h0000_0077, 0, STATE_EXCITED);
+    steps(Arrival + 1);
+    ask(0, 15, 32'h0000_0077, 0);
+    step();
+    expect_answer(0, 1'b1, STATE_EXCITED, "case 12 pass 0");
+    send(15, 1'b0, 32'h0000_0077, 1, STATE_GROUND);
+    steps(Arrival);
+    ask(0, 15, 32'h0000_0077, 1);
+    ask(1, 15, 32'h0000_0077, 0);
+    step();
+    expect_answer(0, 1'b0, STATE_GROUND, "case 12 pass 1 result one cycle late");
+    expect_answer(1, 1'b1, STATE_EXCITED, "case 12 pass 0 entry still there");
+    ask(0, 15, 32'h0000_0077, 1);
+    step();
+    expect_answer(0, 1'b1, STATE_GROUND, "case 12 pass 1 result arrived");
+    step();
+
+    // Random traffic against the model, with shots that share low bits
     for (int n = 0; n < RandomCycles; n++) begin
       for (int q = 0; q < NumQubits; q++) begin
+        if (model_flight[q].size() == 0 && $urandom_range(0, 99) < 5) begin
+          shot_of[q] = random_shot();
+        end
         if ($urandom_range(0, 99) < 20) begin
-          send(q, $urandom_range(0, 3) == 0, $urandom_range(0, 1), $urandom_range(0, 2),
-               qstate_e'($urandom_range(0, 3)));
+          qstate_e state = qstate_e'($urandom_range(0, 3));
+          send(q, $urandom_range(0, 3) == 0, shot_of[q], random_index(), state, $urandom_range(0, 3
+               ) == 0);
         end
         if ($urandom_range(0, 999) < 8) begin
           flush[q] = 1'b1;
         end
         if ($urandom_range(0, 99) < 40) begin
-          ask(q, $urandom_range(0, NumQubits - 1), $urandom_range(0, 1), $urandom_range(0, 2));
+          ask(q, $urandom_range(0, NumQubits - 1), random_shot(), random_index());
         end
       end
       step();

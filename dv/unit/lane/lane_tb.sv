@@ -1,4 +1,4 @@
-// Unit testbench of the sequencer lane issue timing and of the timebase
+// Unit testbench of the sequencer lane, its group strobe rule, its branches and the timebase
 
 module lane_tb;
   import aq_pkg::*;
@@ -17,6 +17,11 @@ module lane_tb;
   localparam longint HaltDelay = 1;
   localparam longint CycleLimit = 300000;
 
+  // A measure accepted in cycle c enters the feedback network in c + ResultDelay
+  localparam longint ResultDelay = 20;
+  localparam longint NetworkDepth = longint'(FEEDBACK_DEPTH);
+  localparam int IndexNone = int'(MEAS_INDEX_NONE);
+
   typedef enum int {
     EV_PLAY,
     EV_MEAS,
@@ -24,9 +29,15 @@ module lane_tb;
     EV_HALT,
     EV_LATE,
     EV_TIMEOUT,
+    EV_ADC,
+    EV_STATE,
     EV_START,
     EV_END,
-    EV_TB_STROBE
+    EV_TB_STROBE,
+    EV_PEER_PLAY,
+    EV_PEER_LATE,
+    EV_PEER_START,
+    EV_PEER_END
   } event_kind_e;
 
   typedef enum int {
@@ -35,6 +46,8 @@ module lane_tb;
     LV_ARRIVE,
     LV_IDLE,
     LV_PC,
+    LV_HOST_ERROR,
+    LV_PEER_RUNNING,
     LV_TB_RUNNING,
     LV_TB_DONE
   } level_kind_e;
@@ -107,6 +120,24 @@ module lane_tb;
   pc_t host_addr = '0;
   instr_t host_wdata = '0;
   logic [INSTR_WIDTH-1:0] host_rdata;
+  logic host_error;
+  logic strobe_held;
+
+  // Capture answers come from the script or from the feedback network
+  logic use_network = 1'b0;
+  logic lane_rsp_valid;
+  capture_rsp_t lane_rsp;
+  logic [1:0] network_rsp_valid;
+  capture_rsp_t [1:0] network_rsp;
+
+  assign lane_rsp_valid = use_network ? network_rsp_valid[0] : capture_rsp_valid;
+  assign lane_rsp = use_network ? network_rsp[0] : capture_rsp;
+
+  // The peer lane shares the group, so a strobe held by either is lost to both
+  logic peer_held;
+  logic strobe_lose;
+
+  assign strobe_lose = strobe_held || peer_held;
 
   aq_seq_lane #(
       .LANE (0),
@@ -117,6 +148,8 @@ module lane_tb;
       .now_i              (time_t'(cycle)),
       .shot_strobe_i      (shot_strobe),
       .shot_number_i      (shot_number),
+      .strobe_held_o      (strobe_held),
+      .strobe_lose_i      (strobe_lose),
       .run_i              (run),
       .stop_i             (stop),
       .halt_i             (halt),
@@ -124,8 +157,8 @@ module lane_tb;
       .release_i          (release_cmd),
       .capture_valid_o    (capture_valid),
       .capture_o          (capture),
-      .capture_rsp_valid_i(capture_rsp_valid),
-      .capture_rsp_i      (capture_rsp),
+      .capture_rsp_valid_i(lane_rsp_valid),
+      .capture_rsp_i      (lane_rsp),
       .meas_valid_o       (meas_valid),
       .meas_o             (meas),
       .meas_ready_i       (meas_ready),
@@ -149,7 +182,105 @@ module lane_tb;
       .host_we_i          (host_we),
       .host_addr_i        (host_addr),
       .host_wdata_i       (host_wdata),
-      .host_rdata_o       (host_rdata)
+      .host_rdata_o       (host_rdata),
+      .host_error_o       (host_error)
+  );
+
+  // Peer lane, with its own run and program, and no measures or branches
+  logic peer_run;
+  logic peer_restart;
+  logic peer_capture_valid;
+  capture_req_t peer_capture;
+  logic peer_meas_valid;
+  meas_req_t peer_meas;
+  logic peer_shot_start;
+  shot_t peer_shot;
+  logic peer_shot_end;
+  cause_t peer_cause;
+  logic peer_play_valid;
+  drive_req_t peer_play;
+  logic peer_arrive;
+  logic peer_halt_req;
+  halt_cause_e peer_halt_cause;
+  pc_t peer_halt_pc;
+  logic peer_running;
+  logic peer_halted;
+  logic peer_idle;
+  pc_t peer_pc;
+  logic peer_host_req = 1'b0;
+  logic [INSTR_WIDTH-1:0] peer_host_rdata;
+  logic peer_host_error;
+
+  aq_seq_lane #(
+      .LANE (1),
+      .DEPTH(DEPTH)
+  ) u_peer (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .now_i              (time_t'(cycle)),
+      .shot_strobe_i      (shot_strobe),
+      .shot_number_i      (shot_number),
+      .strobe_held_o      (peer_held),
+      .strobe_lose_i      (strobe_lose),
+      .run_i              (peer_run),
+      .stop_i             (1'b0),
+      .halt_i             (1'b0),
+      .restart_i          (peer_restart),
+      .release_i          (1'b0),
+      .capture_valid_o    (peer_capture_valid),
+      .capture_o          (peer_capture),
+      .capture_rsp_valid_i(network_rsp_valid[1]),
+      .capture_rsp_i      (network_rsp[1]),
+      .meas_valid_o       (peer_meas_valid),
+      .meas_o             (peer_meas),
+      .meas_ready_i       (1'b1),
+      .engine_busy_i      (1'b0),
+      .shot_start_o       (peer_shot_start),
+      .shot_o             (peer_shot),
+      .shot_end_o         (peer_shot_end),
+      .cause_o            (peer_cause),
+      .play_valid_o       (peer_play_valid),
+      .play_o             (peer_play),
+      .drive_busy_i       (1'b0),
+      .arrive_o           (peer_arrive),
+      .halt_req_o         (peer_halt_req),
+      .halt_cause_o       (peer_halt_cause),
+      .halt_pc_o          (peer_halt_pc),
+      .running_o          (peer_running),
+      .halted_o           (peer_halted),
+      .idle_o             (peer_idle),
+      .pc_o               (peer_pc),
+      .host_req_i         (peer_host_req),
+      .host_we_i          (host_we),
+      .host_addr_i        (host_addr),
+      .host_wdata_i       (host_wdata),
+      .host_rdata_o       (peer_host_rdata),
+      .host_error_o       (peer_host_error)
+  );
+
+  // Feedback network for source 0 (this lane) and source 1 (the peer). The testbench stands in
+  // for the engine and the signal path: every accepted measure of this lane sends a result.
+  logic [1:0] result_valid;
+  result_t [1:0] result;
+  logic network_flush;
+  logic [1:0] own_valid;
+  result_t [1:0] own_result;
+
+  aq_feedback #(
+      .NUM_QUBITS(2)
+  ) u_network (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .result_valid_i     (result_valid),
+      .result_i           (result),
+      .flush_i            ({1'b0, halt || network_flush}),
+      .shot_i             ({peer_shot, shot}),
+      .own_valid_o        (own_valid),
+      .own_result_o       (own_result),
+      .capture_valid_i    ({peer_capture_valid, capture_valid}),
+      .capture_i          ({peer_capture, capture}),
+      .capture_rsp_valid_o(network_rsp_valid),
+      .capture_rsp_o      (network_rsp)
   );
 
   // Timebase ports
@@ -190,6 +321,15 @@ module lane_tb;
   bit plan_tb_stop[longint];
   bit plan_tb_soft[longint];
   bit plan_trig[longint];
+  bit plan_peer_run[longint];
+  bit plan_peer_restart[longint];
+  bit plan_flush[longint];
+  result_t plan_result[longint];
+
+  // Result of the n-th measure accepted in a network test: its delay and its state
+  longint result_delay[int];
+  qstate_e result_state[int];
+  int accepted;
 
   // A burst of timebase strobes numbered from 0, one per cycle, checked without the scoreboard
   longint burst_first = -1;
@@ -245,6 +385,8 @@ module lane_tb;
       LV_ARRIVE: return longint'(arrive);
       LV_IDLE: return longint'(idle);
       LV_PC: return longint'(pc);
+      LV_HOST_ERROR: return longint'(host_error);
+      LV_PEER_RUNNING: return longint'(peer_running);
       LV_TB_RUNNING: return longint'(tb_running);
       LV_TB_DONE: return longint'(tb_done);
       default: return -1;
@@ -271,7 +413,30 @@ module lane_tb;
         soft_shot: plan_tb_soft.exists(cycle)
     };
     tb_trig <= plan_trig.exists(cycle);
+    peer_run <= plan_peer_run.exists(cycle);
+    peer_restart <= plan_peer_restart.exists(cycle);
+    network_flush <= plan_flush.exists(cycle);
+    result_valid <= {1'b0, plan_result.exists(cycle)};
+    result[0] <= plan_result.exists(cycle) ? plan_result[cycle] : '0;
+    result[1] <= '0;
   end
+
+  // A measure accepted in a network test sends its result with its own tag
+  function automatic void send_result();
+    result_t answer;
+    longint  delay;
+    delay = result_delay.exists(accepted) ? result_delay[accepted] : ResultDelay;
+    answer = '0;
+    answer.state = result_state.exists(accepted) ? result_state[accepted] : STATE_EXCITED;
+    answer.tag.shot = shot[SHOT_TAG_WIDTH-1:0];
+    answer.tag.index = meas.index;
+    plan_result[cycle+delay] = answer;
+    accepted++;
+  endfunction
+
+  // Host access rule: refused unless the lane is stopped or halted, or when run_i comes with it
+  logic host_refuse_due;
+  logic peer_refuse_due;
 
   // Monitor, responders and level checks
   logic meas_waiting;
@@ -279,8 +444,21 @@ module lane_tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meas_waiting <= 1'b0;
-      burst_seen   <= 0;
+      burst_seen <= 0;
+      host_refuse_due <= 1'b0;
+      peer_refuse_due <= 1'b0;
     end else begin
+      if (host_error !== host_refuse_due) begin
+        fail($sformatf("host_error %0b, expected %0b", host_error, host_refuse_due));
+      end
+      if (peer_host_error !== peer_refuse_due) begin
+        fail($sformatf("peer host_error %0b, expected %0b", peer_host_error, peer_refuse_due));
+      end
+      host_refuse_due <= host_req && (running || run);
+      peer_refuse_due <= peer_host_req && (peer_running || peer_run);
+      if (use_network && meas_valid && meas_ready) begin
+        send_result();
+      end
       if (play_valid) begin
         observe(EV_PLAY, longint'(play));
       end
@@ -302,8 +480,31 @@ module lane_tb;
       if (cause.timeout) begin
         observe(EV_TIMEOUT, 0);
       end
-      if (cause.halt || cause.drive || cause.state || cause.adc) begin
+      if (cause.adc) begin
+        observe(EV_ADC, 0);
+      end
+      if (cause.state) begin
+        observe(EV_STATE, 0);
+      end
+      if (cause.halt || cause.drive || cause.exhausted) begin
         fail("lane raised a cause it does not own");
+      end
+      if (peer_play_valid) begin
+        observe(EV_PEER_PLAY, longint'(peer_play));
+      end
+      if (peer_cause.late) begin
+        observe(EV_PEER_LATE, 0);
+      end
+      if (peer_shot_start) begin
+        observe(EV_PEER_START, longint'(peer_shot));
+      end
+      if (peer_shot_end) begin
+        observe(EV_PEER_END, 0);
+      end
+      if (peer_halt_req || peer_meas_valid || peer_capture_valid || peer_cause.timeout
+          || peer_cause.adc || peer_cause.state || peer_cause.drive || peer_cause.halt
+          || peer_cause.exhausted) begin
+        fail("peer lane did something outside its program");
       end
       if (shot_start) begin
         observe(EV_START, longint'(shot));
@@ -336,9 +537,6 @@ module lane_tb;
           end
           levels.delete(i);
         end
-      end
-      if (host_req && !idle) begin
-        fail("host access while the lane is not idle");
       end
       if (cycle > CycleLimit) begin
         fail("watchdog: cycle limit reached");
@@ -392,6 +590,17 @@ module lane_tb;
     return encode(OP_BARRIER, ts, '0);
   endfunction
 
+  function automatic instr_t op_advance(longint ts, int source, int count);
+    check_field("source", longint'(source), QUBIT_ID_WIDTH);
+    check_field("count", longint'(count), MEAS_INDEX_WIDTH);
+    return encode(OP_ADVANCE, ts, OPERAND_WIDTH'({8'(count), qubit_id_t'(source)}));
+  endfunction
+
+  // Measure base arithmetic: sums stop at the index that never matches
+  function automatic int index_add(int base, int step);
+    return base + step >= IndexNone ? IndexNone : base + step;
+  endfunction
+
   // Expected payloads
   function automatic longint play_data(pulse_id_t pulse, bit phase_reset = 1'b0);
     drive_req_t request;
@@ -407,7 +616,7 @@ module lane_tb;
     return longint'(request);
   endfunction
 
-  function automatic longint capture_data(int source, logic [SHOT_TAG_WIDTH-1:0] number, int index);
+  function automatic longint capture_data(int source, shot_t number, int index);
     capture_req_t request;
     check_field("source", longint'(source), QUBIT_ID_WIDTH);
     check_field("index", longint'(index), MEAS_INDEX_WIDTH);
@@ -431,25 +640,38 @@ module lane_tb;
     end
   endtask
 
-  task automatic load(instr_t image[int]);
+  task automatic load(instr_t image[int], input bit to_peer = 1'b0);
     foreach (image[address]) begin
       @(negedge clk);
-      host_req <= 1'b1;
+      host_req <= !to_peer;
+      peer_host_req <= to_peer;
       host_we <= 1'b1;
       host_addr <= pc_t'(address);
       host_wdata <= image[address];
     end
     @(negedge clk);
     host_req <= 1'b0;
-    host_we  <= 1'b0;
+    peer_host_req <= 1'b0;
+    host_we <= 1'b0;
+    check_ram(image, to_peer);
+  endtask
+
+  // Read every word back, each read accepted
+  task automatic check_ram(instr_t image[int], input bit to_peer = 1'b0);
     foreach (image[address]) begin
-      host_req  <= 1'b1;
+      host_req <= !to_peer;
+      peer_host_req <= to_peer;
       host_addr <= pc_t'(address);
       @(negedge clk);
       host_req <= 1'b0;
+      peer_host_req <= 1'b0;
       #1;
-      if (host_rdata !== image[address]) begin
-        fail($sformatf("host read of %0d gave 0x%0h", address, host_rdata));
+      if ((to_peer ? peer_host_rdata : host_rdata) !== image[address]) begin
+        fail($sformatf(
+             "host read of %0d gave 0x%0h", address, to_peer ? peer_host_rdata : host_rdata));
+      end
+      if ((to_peer ? peer_host_error : host_error) !== 1'b0) begin
+        fail($sformatf("host read of %0d refused", address));
       end
     end
   endtask
@@ -465,6 +687,15 @@ module lane_tb;
     host_we  <= 1'b0;
   endtask
 
+  task automatic host_read(longint at, pc_t address);
+    wait_cycle(at);
+    host_req  <= 1'b1;
+    host_we   <= 1'b0;
+    host_addr <= address;
+    @(negedge clk);
+    host_req <= 1'b0;
+  endtask
+
   // Test bookkeeping
   int errors_before;
   string test_name;
@@ -472,9 +703,10 @@ module lane_tb;
   task automatic begin_test(string name);
     test_name = name;
     errors_before = errors;
+    accepted = 0;
     wait_cycle(cycle + 2);
-    if (running || !idle) begin
-      fail("lane not stopped and idle at test start");
+    if (running || !idle || peer_running) begin
+      fail("lanes not stopped and idle at test start");
     end
   endtask
 
@@ -492,6 +724,9 @@ module lane_tb;
     expected.delete();
     levels.delete();
     rsp_script.delete();
+    result_delay.delete();
+    result_state.delete();
+    use_network = 1'b0;
     if (errors == errors_before) begin
       passed++;
       $display("lane_tb: %s passed", test_name);
@@ -665,6 +900,16 @@ module lane_tb;
   endtask
 
   // Program A: the target's timestamp is not later than the branch, so T0 moves
+  // A hit on a faulty result raises adc, and a hit reading leakage or ambiguous raises state
+  function automatic void expect_hit_causes(capture_rsp_t answer, longint at);
+    if (answer.hit && answer.adc_fault) begin
+      expect_event(EV_ADC, at, 0);
+    end
+    if (answer.hit && answer.state inside {STATE_LEAKAGE, STATE_AMBIGUOUS}) begin
+      expect_event(EV_STATE, at, 0);
+    end
+  endfunction
+
   task automatic branch_run_a(string name, capture_rsp_t answer, bit taken, bit timeout,
                               shot_t number);
     instr_t image[int];
@@ -682,7 +927,8 @@ module lane_tb;
     load(image);
     rsp_script.push_back(answer);
     begin_run(s, number);
-    expect_event(EV_CAPTURE, s + 10 + Issue, capture_data(3, number[SHOT_TAG_WIDTH-1:0], 2));
+    expect_event(EV_CAPTURE, s + 10 + Issue, capture_data(3, number, 2));
+    expect_hit_causes(answer, s + 10 + FallGap);
     if (taken) begin
       t0 = s + 10 + RefetchGap - 4;
       expect_event(EV_PLAY, t0 + 4 + Issue, play_data(8'h62));
@@ -714,7 +960,8 @@ module lane_tb;
     load(image);
     rsp_script.push_back(answer);
     begin_run(s, number);
-    expect_event(EV_CAPTURE, s + 10 + Issue, capture_data(1, number[SHOT_TAG_WIDTH-1:0], 0));
+    expect_event(EV_CAPTURE, s + 10 + Issue, capture_data(1, number, 0));
+    expect_hit_causes(answer, s + 10 + FallGap);
     if (taken) begin
       expect_event(EV_PLAY, s + 10 + RefetchGap + Issue, play_data(8'h72));
       expect_event(EV_LATE, s + 10 + RefetchGap + Issue, 0);
@@ -730,11 +977,23 @@ module lane_tb;
   endtask
 
   task automatic test_branches();
-    branch_run_a("branch_taken", '{hit: 1'b1, state: STATE_EXCITED}, 1'b1, 1'b0, 32'd18);
-    branch_run_a("branch_not_taken", '{hit: 1'b1, state: STATE_GROUND}, 1'b0, 1'b0, 32'd19);
-    branch_run_a("branch_timeout", '{hit: 1'b0, state: STATE_EXCITED}, 1'b0, 1'b1, 32'd20);
-    branch_run_b("branch_taken_late_target", '{hit: 1'b1, state: STATE_LEAKAGE}, 1'b1, 32'd5);
-    branch_run_b("branch_fall_through_late", '{hit: 1'b1, state: STATE_EXCITED}, 1'b0, 32'd6);
+    branch_run_a("branch_taken", '{hit: 1'b1, state: STATE_EXCITED, adc_fault: 1'b0}, 1'b1, 1'b0,
+                 32'd18);
+    branch_run_a("branch_not_taken", '{hit: 1'b1, state: STATE_GROUND, adc_fault: 1'b0}, 1'b0,
+                 1'b0, 32'd19);
+    branch_run_a("branch_timeout", '{hit: 1'b0, state: STATE_EXCITED, adc_fault: 1'b0}, 1'b0,
+                 1'b1, 32'd20);
+    branch_run_b("branch_taken_late_target", '{hit: 1'b1, state: STATE_LEAKAGE, adc_fault: 1'b0},
+                 1'b1, 32'd5);
+    branch_run_b("branch_fall_through_late", '{hit: 1'b1, state: STATE_EXCITED, adc_fault: 1'b0},
+                 1'b0, 32'd6);
+    // The branch decides by its state set as usual, and the hit raises its causes
+    branch_run_a("branch_adc_fault_taken", '{hit: 1'b1, state: STATE_EXCITED, adc_fault: 1'b1},
+                 1'b1, 1'b0, 32'h8000_0015);
+    branch_run_a("branch_ambiguous_not_taken",
+                 '{hit: 1'b1, state: STATE_AMBIGUOUS, adc_fault: 1'b0}, 1'b0, 1'b0, 32'd22);
+    branch_run_a("branch_leakage_adc_fault", '{hit: 1'b1, state: STATE_LEAKAGE, adc_fault: 1'b1},
+                 1'b0, 1'b0, 32'hffff_fff0);
   endtask
 
   // An illegal word at PC 2 raises halt_req in place of its act
@@ -761,6 +1020,14 @@ module lane_tb;
     plan_restart[h+8] = 1'b1;
     expect_level(LV_HALTED, h + 9, 0);
     expect_level(LV_PC, h + 9, 0);
+    // A halted lane gives the host its RAM
+    expect_level(LV_IDLE, h + 4, 1);
+    expect_level(LV_HOST_ERROR, h + 5, 0);
+    host_read(h + 4, 2);
+    #1;
+    if (host_rdata !== bad) begin
+      fail($sformatf("read while halted gave 0x%0h", host_rdata));
+    end
     end_test(h + 40);
   endtask
 
@@ -787,8 +1054,10 @@ module lane_tb;
   endtask
 
   task automatic test_illegal();
-    illegal_run("illegal_opcode_6", encode(3'd6, 15, '0), HALT_OPCODE);
     illegal_run("illegal_opcode_7", encode(3'd7, 15, 21'h1), HALT_OPCODE);
+    illegal_run("illegal_opcode_7_zero", encode(3'd7, 15, '0), HALT_OPCODE);
+    illegal_run("reserved_advance_low", encode(OP_ADVANCE, 15, 21'h1000 | 21'h0ff3), HALT_RESERVED);
+    illegal_run("reserved_advance_high", encode(OP_ADVANCE, 15, 21'h100000), HALT_RESERVED);
     illegal_run("reserved_play", encode(OP_PLAY, 15, 21'h0200), HALT_RESERVED);
     illegal_run("reserved_wait", encode(OP_WAIT, 15, 21'h0020), HALT_RESERVED);
     illegal_run("reserved_barrier", encode(OP_BARRIER, 15, 21'h100000), HALT_RESERVED);
@@ -828,7 +1097,8 @@ module lane_tb;
     // shot_end follows the first cycle from WAIT + DrainGap with nothing busy or pending
     expect_event(EV_END, max2(s + 10 + DrainGap, s + 26) + 1, 0);
     expect_level(LV_IDLE, s + 24, 0);
-    expect_level(LV_IDLE, s + 34, 1);
+    // Waiting for a strobe is not idle
+    expect_level(LV_IDLE, s + 34, 0);
     second = s + 40;
     plan_strobe[second] = 32'd10;
     expect_event(EV_START, second, 10);
@@ -841,6 +1111,7 @@ module lane_tb;
     expect_event(EV_END, second + 14 + 1, 0);
     expect_level(LV_RUNNING, second + 15, 1);
     expect_level(LV_RUNNING, second + 16, 0);
+    expect_level(LV_IDLE, second + 16, 1);
     end_test(second + 30);
   endtask
 
@@ -1004,12 +1275,12 @@ module lane_tb;
     end_test(c + 65610);
   endtask
 
-  // A host write while the lane waits for its strobe replaces the word it had fetched
+  // A host write while the lane waits for its strobe is refused and leaves the fetched word
   task automatic test_rewrite();
     instr_t image  [int];
     longint s;
     longint second;
-    begin_test("rewrite_while_waiting");
+    begin_test("write_refused_while_waiting");
     image[0] = op_wait(0, 1'b0);
     image[1] = op_play(10, 8'hd1);
     image[2] = op_wait(20, 1'b0);
@@ -1019,14 +1290,16 @@ module lane_tb;
     begin_run(s, 32'd13);
     expect_event(EV_PLAY, s + 10 + Issue, play_data(8'hd1));
     expect_event(EV_END, s + 20 + DrainGap + 1, 0);
-    expect_level(LV_IDLE, s + 29, 1);
+    expect_level(LV_IDLE, s + 29, 0);
+    expect_level(LV_HOST_ERROR, s + 31, 1);
     second = s + 50;
     plan_strobe[second] = 32'd14;
     expect_event(EV_START, second, 14);
-    expect_event(EV_PLAY, second + 10 + Issue, play_data(8'hd3));
+    expect_event(EV_PLAY, second + 10 + Issue, play_data(8'hd2));
     expect_stop(second + 20);
     host_write(s + 30, 3, op_play(10, 8'hd3));
     end_test(second + 30);
+    check_ram(image);
   endtask
 
   // A group halt from elsewhere drops what the lane holds, and strobes while stopped are ignored
@@ -1057,27 +1330,415 @@ module lane_tb;
     end_test(s + 40);
   endtask
 
-  // The measure index counts measures in the shot and stays at 15
+  // The measure index counts measures in the shot and stops at 255. With the network in place,
+  // the last result in the table carries index 255, and a branch that names 255 still misses.
   task automatic test_index();
     instr_t image[int];
+    localparam int Loops = 258;
     longint s;
     longint t0;
+    longint branch_at;
+    int base;
     begin_test("index_saturates");
+    use_network = 1'b1;
     image[0] = op_wait(0, 1'b0);
     image[1] = op_measure(10, 4);
-    image[2] = op_count(12, 2, 17, 1);
-    image[3] = op_wait(30, 1'b1);
+    image[2] = op_count(12, 2, Loops, 1);
+    image[3] = op_advance(40, 0, 250);
+    image[4] = op_advance(41, 0, 3);
+    image[5] = op_branch(42, 0, 2, 4'b1111, 7);
+    image[6] = op_wait(50, 1'b1);
+    image[7] = op_wait(60, 1'b1);
     load(image);
-    begin_run(s, 32'd16);
+    plan_flush[cycle+1] = 1'b1;
+    begin_run(s, 32'h0000_0316);
     t0 = s;
-    for (int k = 0; k < 17; k++) begin
-      expect_event(EV_MEAS, t0 + 10 + Issue, meas_data(4, MEAS_PLAIN, k < 15 ? k : 15));
-      if (k < 16) begin
+    for (int k = 0; k < Loops; k++) begin
+      expect_event(EV_MEAS, t0 + 10 + Issue, meas_data(4, MEAS_PLAIN, index_add(k, 0)));
+      if (k < Loops - 1) begin
         t0 = t0 + 12 + RefetchGap - 10;
       end
     end
-    expect_stop(t0 + 30);
+    base = index_add(index_add(0, 250), 3);
+    branch_at = t0 + 42;
+    expect_event(EV_CAPTURE, branch_at + Issue, capture_data(0, 32'h0000_0316, index_add(base, 2)));
+    // Index 255 never matches, so the branch times out and falls through
+    expect_event(EV_TIMEOUT, branch_at + FallGap, 0);
+    expect_stop(t0 + 50);
+    end_test(t0 + 60);
+  endtask
+
+
+  // ADVANCE moves the measure base of its source, saturating, and a branch names base + index.
+  // The bases are cleared at the next shot start. Every answer is a miss here.
+  task automatic test_advance();
+    instr_t image[int];
+    longint s;
+    longint second;
+    int base[16];
+    shot_t number;
+    begin_test("advance_bases");
+    number = 32'h0001_2345;
+    foreach (base[i]) begin
+      base[i] = 0;
+    end
+    image[0]  = op_wait(0, 1'b0);
+    image[1]  = op_advance(5, 5, 250);
+    image[2]  = op_advance(4, 3, 5);
+    image[3]  = op_advance(7, 3, 7);
+    image[4]  = op_advance(8, 5, 10);
+    image[5]  = op_branch(9, 5, 0, 4'b1111, 0);
+    image[6]  = op_branch(12, 3, 4, 4'b1111, 0);
+    image[7]  = op_branch(15, 6, 15, 4'b1111, 0);
+    image[8]  = op_advance(18, 3, 240);
+    image[9]  = op_branch(19, 3, 2, 4'b1111, 0);
+    image[10] = op_branch(22, 3, 3, 4'b1111, 0);
+    image[11] = op_wait(30, 1'b0);
+    image[12] = op_branch(5, 3, 4, 4'b1111, 0);
+    image[13] = op_wait(10, 1'b1);
+    load(image);
+    begin_run(s, number);
+    base[5] = index_add(base[5], 250);
+    // Timestamp 4 has passed when the ADVANCE before it acts, so this one is late
+    expect_event(EV_LATE, s + 6 + Issue, 0);
+    base[3] = index_add(base[3], 5);
+    base[3] = index_add(base[3], 7);
+    base[5] = index_add(base[5], 10);
+    // A branch sees the ADVANCE of the cycle before it
+    expect_event(EV_CAPTURE, s + 9 + Issue, capture_data(5, number, index_add(base[5], 0)));
+    expect_event(EV_TIMEOUT, s + 9 + FallGap, 0);
+    expect_event(EV_CAPTURE, s + 12 + Issue, capture_data(3, number, index_add(base[3], 4)));
+    expect_event(EV_TIMEOUT, s + 12 + FallGap, 0);
+    expect_event(EV_CAPTURE, s + 15 + Issue, capture_data(6, number, index_add(base[6], 15)));
+    expect_event(EV_TIMEOUT, s + 15 + FallGap, 0);
+    base[3] = index_add(base[3], 240);
+    expect_event(EV_CAPTURE, s + 19 + Issue, capture_data(3, number, index_add(base[3], 2)));
+    expect_event(EV_TIMEOUT, s + 19 + FallGap, 0);
+    expect_event(EV_CAPTURE, s + 22 + Issue, capture_data(3, number, index_add(base[3], 3)));
+    expect_event(EV_TIMEOUT, s + 22 + FallGap, 0);
+    expect_event(EV_END, s + 30 + DrainGap + 1, 0);
+    second = s + 50;
+    number = number + 1;
+    plan_strobe[second] = number;
+    expect_event(EV_START, second, number);
+    foreach (base[i]) begin
+      base[i] = 0;
+    end
+    expect_event(EV_CAPTURE, second + 5 + Issue, capture_data(3, number, index_add(base[3], 4)));
+    expect_event(EV_TIMEOUT, second + 5 + FallGap, 0);
+    expect_stop(second + 10);
+    end_test(second + 20);
+  endtask
+
+  // A loop that measures its own qubit and branches on that measure in every pass, through the
+  // feedback network. The taken path advances the base, so pass k names index k. The result of
+  // pass late_pass (if any) enters the network late_by cycles after its deadline would allow.
+  task automatic loop_run(string name, int passes, int late_pass, shot_t number);
+    instr_t image[int];
+    longint s;
+    longint t0;
+    longint branch_at;
+    longint accept_at;
+    longint arrival[int];
+    int entry_index;
+    int request;
+    int base;
+    bit hit;
+    begin_test(name);
+    use_network = 1'b1;
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_measure(10, 4);
+    image[2] = op_branch(40, 0, 0, 4'b0010, 4);
+    image[3] = op_wait(50, 1'b1);
+    image[4] = op_advance(36, 0, 1);
+    image[5] = op_play(37, 8'h5a);
+    image[6] = op_count(39, 0, passes, 1);
+    image[7] = op_wait(60, 1'b1);
+    load(image);
+    plan_flush[cycle+1] = 1'b1;
+    begin_run(s, number);
+    t0   = s;
+    base = 0;
+    for (int k = 0; k < passes; k++) begin
+      expect_event(EV_MEAS, t0 + 10 + Issue, meas_data(4, MEAS_PLAIN, k));
+      accept_at = t0 + 10 + Issue;
+      branch_at = t0 + 40;
+      if (k == late_pass) begin
+        // Enters so that it arrives one cycle after the branch's deadline
+        result_delay[k] = branch_at + 1 - NetworkDepth - accept_at;
+      end
+      arrival[k] = result_delay.exists(k) ? result_delay[k] : ResultDelay;
+      arrival[k] += accept_at + NetworkDepth;
+      // The capture sees the latest result that arrived by the deadline
+      entry_index = -1;
+      for (int m = 0; m <= k; m++) begin
+        if (arrival[m] <= branch_at) begin
+          entry_index = m;
+        end
+      end
+      request = index_add(base, 0);
+      hit = entry_index >= 0 && entry_index == request && request != IndexNone;
+      expect_event(EV_CAPTURE, branch_at + Issue, capture_data(0, number, request));
+      if (!hit) begin
+        // Every result reads excited, so only a miss falls through, to the WAIT that stops
+        expect_event(EV_TIMEOUT, branch_at + FallGap, 0);
+        expect_stop(t0 + 50);
+        t0 = t0 + 50;
+        break;
+      end
+      base = index_add(base, 1);
+      expect_event(EV_PLAY, branch_at + RefetchGap + 1 + Issue, play_data(8'h5a));
+      if (k < passes - 1) begin
+        t0 = branch_at + RefetchGap + 3 + RefetchGap - 10;
+      end else begin
+        expect_stop(branch_at + RefetchGap - 36 + 60);
+        t0 = branch_at + RefetchGap - 36 + 60;
+      end
+    end
     end_test(t0 + 40);
+  endtask
+
+  task automatic test_loops();
+    loop_run("advance_loop_hits", 6, -1, 32'h0000_0a01);
+    loop_run("advance_loop_late_result", 6, 1, 32'h0000_0a02);
+  endtask
+
+  // The table keeps whole shot numbers, so a result of shot 0x105 does not answer a branch of
+  // shot 0x205 on the same index
+  task automatic test_shot_wrap();
+    instr_t image[int];
+    longint s;
+    longint second;
+    shot_t first_shot;
+    shot_t second_shot;
+    bit hit;
+    begin_test("shot_wrap_misses");
+    use_network = 1'b1;
+    first_shot = 32'h0000_0105;
+    second_shot = 32'h0000_0205;
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_measure(10, 4);
+    image[2] = op_wait(50, 1'b0);
+    image[3] = op_branch(10, 0, 0, 4'b1111, 5);
+    image[4] = op_wait(20, 1'b1);
+    image[5] = op_wait(30, 1'b1);
+    load(image);
+    plan_flush[cycle+1] = 1'b1;
+    begin_run(s, first_shot);
+    expect_event(EV_MEAS, s + 10 + Issue, meas_data(4, MEAS_PLAIN, 0));
+    expect_event(EV_END, s + 50 + DrainGap + 1, 0);
+    second = s + 70;
+    plan_strobe[second] = second_shot;
+    expect_event(EV_START, second, second_shot);
+    expect_event(EV_CAPTURE, second + 10 + Issue, capture_data(0, second_shot, 0));
+    hit = first_shot == second_shot;
+    if (!hit) begin
+      expect_event(EV_TIMEOUT, second + 10 + FallGap, 0);
+      expect_stop(second + 20);
+    end
+    end_test(second + 40);
+  endtask
+
+  // Two lanes of one group take the same strobe. A second strobe comes while both hold the
+  // first, so both lose it and both mark the shot of the held strobe late. Both stay on it.
+  task automatic test_group_strobe();
+    instr_t image[int];
+    instr_t peer_image[int];
+    longint run_at;
+    longint s;
+    longint held_at;
+    longint take_at;
+    longint peer_take_at;
+    longint next_at;
+    begin_test("group_double_strobe");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(10, 8'h71);
+    image[2] = op_wait(30, 1'b0);
+    image[3] = op_play(40, 8'h72);
+    image[4] = op_wait(60, 1'b0);
+    image[5] = op_play(5, 8'h73);
+    image[6] = op_wait(10, 1'b1);
+    peer_image[0] = op_wait(0, 1'b0);
+    peer_image[1] = op_play(10, 8'h81);
+    peer_image[2] = op_wait(40, 1'b0);
+    peer_image[3] = op_play(40, 8'h82);
+    peer_image[4] = op_wait(60, 1'b0);
+    peer_image[5] = op_play(5, 8'h83);
+    peer_image[6] = op_wait(10, 1'b1);
+    load(image);
+    load(peer_image, 1'b1);
+    run_at = cycle + 2;
+    plan_run[run_at] = 1'b1;
+    plan_peer_run[run_at] = 1'b1;
+    expect_event(EV_END, run_at + RunGap + DrainGap + 1, 0);
+    expect_event(EV_PEER_END, run_at + RunGap + DrainGap + 1, 0);
+    s = run_at + RunGap + DrainGap + 6;
+    plan_strobe[s] = 32'd40;
+    expect_event(EV_START, s, 40);
+    expect_event(EV_PEER_START, s, 40);
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'h71));
+    expect_event(EV_PEER_PLAY, s + 10 + Issue, play_data(8'h81));
+    held_at = s + 15;
+    plan_strobe[held_at] = 32'd41;
+    plan_strobe[s+17] = 32'd42;
+    // Each takes the held strobe at its own WAIT and marks that shot late
+    expect_event(EV_END, s + 30 + DrainGap + 1, 0);
+    take_at = s + 30 + DrainGap + 2;
+    expect_event(EV_START, take_at, 41);
+    expect_event(EV_LATE, take_at + 1, 0);
+    expect_event(EV_PEER_END, s + 40 + DrainGap + 1, 0);
+    peer_take_at = s + 40 + DrainGap + 2;
+    expect_event(EV_PEER_START, peer_take_at, 41);
+    expect_event(EV_PEER_LATE, peer_take_at + 1, 0);
+    // T0 of both is the held strobe's cycle, so they play together
+    expect_event(EV_PLAY, held_at + 40 + Issue, play_data(8'h72));
+    expect_event(EV_PEER_PLAY, held_at + 40 + Issue, play_data(8'h82));
+    expect_event(EV_END, held_at + 60 + DrainGap + 1, 0);
+    expect_event(EV_PEER_END, held_at + 60 + DrainGap + 1, 0);
+    next_at = held_at + 60 + DrainGap + 10;
+    plan_strobe[next_at] = 32'd43;
+    expect_event(EV_START, next_at, 43);
+    expect_event(EV_PEER_START, next_at, 43);
+    expect_event(EV_PLAY, next_at + 5 + Issue, play_data(8'h73));
+    expect_event(EV_PEER_PLAY, next_at + 5 + Issue, play_data(8'h83));
+    expect_stop(next_at + 10);
+    expect_event(EV_PEER_END, next_at + 10 + DrainGap + 1, 0);
+    expect_level(LV_PEER_RUNNING, next_at + 10 + DrainGap + 2, 0);
+    end_test(next_at + 30);
+  endtask
+
+  // While the peer holds a strobe, a waiting lane loses a new one and marks its next shot. The
+  // peer loses it too, before it takes its held strobe, so that mark lands on the held shot.
+  task automatic test_group_strobe_waiting();
+    instr_t image[int];
+    instr_t peer_image[int];
+    longint run_at;
+    longint s;
+    longint peer_take_at;
+    begin_test("group_strobe_lost_while_waiting");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(5, 8'h91);
+    image[2] = op_wait(10, 1'b0);
+    image[3] = op_play(5, 8'h92);
+    image[4] = op_wait(10, 1'b0);
+    image[5] = op_play(5, 8'h93);
+    image[6] = op_wait(10, 1'b1);
+    peer_image[0] = op_wait(0, 1'b0);
+    peer_image[1] = op_play(5, 8'ha1);
+    peer_image[2] = op_wait(40, 1'b0);
+    peer_image[3] = op_play(5, 8'ha2);
+    peer_image[4] = op_wait(40, 1'b0);
+    peer_image[5] = op_play(5, 8'ha3);
+    peer_image[6] = op_wait(10, 1'b1);
+    load(image);
+    load(peer_image, 1'b1);
+    run_at = cycle + 2;
+    plan_run[run_at] = 1'b1;
+    plan_peer_run[run_at] = 1'b1;
+    expect_event(EV_END, run_at + RunGap + DrainGap + 1, 0);
+    expect_event(EV_PEER_END, run_at + RunGap + DrainGap + 1, 0);
+    s = run_at + RunGap + DrainGap + 6;
+    plan_strobe[s] = 32'd50;
+    expect_event(EV_START, s, 50);
+    expect_event(EV_PEER_START, s, 50);
+    expect_event(EV_PLAY, s + 5 + Issue, play_data(8'h91));
+    expect_event(EV_PEER_PLAY, s + 5 + Issue, play_data(8'ha1));
+    expect_event(EV_END, s + 10 + DrainGap + 1, 0);
+    // Strobe 51: the waiting lane takes it, the running peer holds it
+    plan_strobe[s+20] = 32'd51;
+    expect_event(EV_START, s + 20, 51);
+    expect_event(EV_PLAY, s + 25 + Issue, play_data(8'h92));
+    expect_event(EV_END, s + 30 + DrainGap + 1, 0);
+    // Strobe 52 comes while the peer holds 51, so it is lost to both
+    plan_strobe[s+36] = 32'd52;
+    expect_event(EV_PEER_END, s + 40 + DrainGap + 1, 0);
+    peer_take_at = s + 40 + DrainGap + 2;
+    expect_event(EV_PEER_START, peer_take_at, 51);
+    expect_event(EV_PEER_LATE, peer_take_at + 1, 0);
+    // The peer's T0 is s + 20, so timestamp 5 has passed and its play is late
+    expect_event(EV_PEER_PLAY, peer_take_at + StrobeGap + Issue, play_data(8'ha2));
+    expect_event(EV_PEER_LATE, peer_take_at + StrobeGap + Issue, 0);
+    expect_event(EV_PEER_END, s + 20 + 40 + DrainGap + 1, 0);
+    // Strobe 53 finds both waiting, and the lane marks it for the strobe it lost
+    plan_strobe[s+70] = 32'd53;
+    expect_event(EV_START, s + 70, 53);
+    expect_event(EV_LATE, s + 71, 0);
+    expect_event(EV_PEER_START, s + 70, 53);
+    expect_event(EV_PLAY, s + 75 + Issue, play_data(8'h93));
+    expect_event(EV_PEER_PLAY, s + 75 + Issue, play_data(8'ha3));
+    expect_stop(s + 80);
+    expect_event(EV_PEER_END, s + 80 + DrainGap + 1, 0);
+    expect_level(LV_PEER_RUNNING, s + 80 + DrainGap + 2, 0);
+    end_test(s + 100);
+  endtask
+
+  // A strobe in the cycle a held one is taken is lost, because the held flag is still up
+  task automatic test_take_cycle_strobe();
+    instr_t image[int];
+    longint s;
+    longint held_at;
+    longint take_at;
+    longint next_at;
+    begin_test("strobe_in_take_cycle");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(10, 8'hb1);
+    image[2] = op_wait(20, 1'b0);
+    image[3] = op_play(30, 8'hb2);
+    image[4] = op_wait(40, 1'b0);
+    image[5] = op_play(10, 8'hb3);
+    image[6] = op_wait(20, 1'b1);
+    load(image);
+    begin_run(s, 32'd60);
+    held_at = s + 12;
+    plan_strobe[held_at] = 32'd61;
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'hb1));
+    expect_event(EV_END, s + 20 + DrainGap + 1, 0);
+    take_at = s + 20 + DrainGap + 2;
+    plan_strobe[take_at] = 32'd62;
+    expect_event(EV_START, take_at, 61);
+    expect_event(EV_PLAY, held_at + 30 + Issue, play_data(8'hb2));
+    expect_event(EV_END, held_at + 40 + DrainGap + 1, 0);
+    next_at = held_at + 40 + DrainGap + 10;
+    plan_strobe[next_at] = 32'd63;
+    expect_event(EV_START, next_at, 63);
+    expect_event(EV_LATE, next_at + 1, 0);
+    expect_event(EV_PLAY, next_at + 10 + Issue, play_data(8'hb3));
+    expect_stop(next_at + 20);
+    end_test(next_at + 30);
+  endtask
+
+  // Host requests meet run_i, the strobe cycle and the two cycles after it. Each is refused, the
+  // RAM keeps its words and the shot fetches and plays them as written.
+  task automatic test_host_refused();
+    instr_t image  [int];
+    longint run_at;
+    longint s;
+    begin_test("host_refused");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(3, 8'hc1);
+    image[2] = op_play(4, 8'hc2);
+    image[3] = op_wait(10, 1'b1);
+    load(image);
+    run_at = cycle + 3;
+    plan_run[run_at] = 1'b1;
+    expect_event(EV_END, run_at + RunGap + DrainGap + 1, 0);
+    s = run_at + RunGap + DrainGap + 6;
+    plan_strobe[s] = 32'd70;
+    expect_event(EV_START, s, 70);
+    expect_event(EV_PLAY, s + 3 + Issue, play_data(8'hc1));
+    expect_event(EV_PLAY, s + 4 + Issue, play_data(8'hc2));
+    expect_stop(s + 10);
+    expect_level(LV_HOST_ERROR, run_at + 1, 1);
+    expect_level(LV_HOST_ERROR, s + 1, 1);
+    expect_level(LV_HOST_ERROR, s + 2, 1);
+    expect_level(LV_HOST_ERROR, s + 3, 1);
+    expect_level(LV_HOST_ERROR, s + 4, 0);
+    host_write(run_at, 1, op_play(3, 8'hee));
+    host_write(s, 2, op_play(4, 8'hef));
+    host_read(s + 1, 1);
+    host_write(s + 2, 1, op_play(3, 8'hed));
+    end_test(s + 20);
+    check_ram(image);
   endtask
 
   initial begin
@@ -1099,6 +1760,13 @@ module lane_tb;
     test_rewrite();
     test_outside_halt();
     test_index();
+    test_advance();
+    test_loops();
+    test_shot_wrap();
+    test_group_strobe();
+    test_group_strobe_waiting();
+    test_take_cycle_strobe();
+    test_host_refused();
     $display("lane_tb: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) begin
       $fatal(1, "lane_tb: %0d errors", errors);

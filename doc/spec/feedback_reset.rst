@@ -10,17 +10,20 @@ drive channels put the plays of the lanes and the triggers of the engines on the
 Measurement tags
 ~~~~~~~~~~~~~~~~
 
-Every window carries a 9-bit tag from its request to its result:
+Every window carries a 13-bit tag from its request to its result:
 
 ========= ====== ===============================================================
 field     bits   meaning
 ========= ====== ===============================================================
 herald    1      1 for a herald window of a conditional reset, 0 otherwise
 shot      4      bits 3:0 of the shot number latched at the shot's start
-index     4      the measure's count within the shot, from the lane
+index     8      the measure's count within the shot, from the lane, which stops
+                 at 255 (``MEAS_INDEX_NONE``)
 ========= ====== ===============================================================
 
-A herald window carries the shot and index of the reset measure it belongs to.
+A herald window carries the shot and index of the reset measure it belongs to. The 4 shot bits only serve
+the engine's check that a result belongs to its window. The feedback network compares whole shot
+numbers.
 
 Feedback network
 ~~~~~~~~~~~~~~~~
@@ -28,19 +31,32 @@ Feedback network
 A discriminator result enters the feedback network in cycle E0 + 16 and passes three register stages
 (FEEDBACK_DEPTH), so it arrives in cycle E0 + 19. In its arrival cycle every result, herald or not, is
 handed to its own reset engine. A result with herald 0 also replaces the table entry of its source at the
-end of the arrival cycle. The table holds one entry per source (a valid bit, the state and the tag), and
-every lane sees the same table. Herald results never enter the table, so a branch always sees a measure
-that a lane requested.
+end of the arrival cycle. Herald results never enter the table, so a branch always sees a measure that a
+lane requested. Every lane sees the same table, which holds one entry per source:
 
-Each lane has one capture port. A request in cycle c names a source, a shot and an index, and it is
-compared with the source's entry as it is in cycle c, which holds arrivals up to cycle c - 1. The answer
-comes in cycle c + 1:
+=========== ====== ==============================================================================
+field       bits   value
+=========== ====== ==============================================================================
+valid       1      set by a result, cleared by a flush of the source
+state       2      the result's state
+adc_fault   1      the result's ADC fault flag
+shot        32     the source lane's whole shot number in the arrival cycle
+index       8      the result's measure index
+=========== ====== ==============================================================================
+
+The shot is taken from the source lane's shot register, not from the tag. This is exact because a lane
+never changes its shot while a result of its own is in flight, and a flush empties the entry.
+
+Each lane has one capture port. A request in cycle c names a source, the branching lane's whole shot
+number and an 8-bit index, and it is compared with the source's entry as it is in cycle c, which holds
+arrivals up to cycle c - 1. The answer comes in cycle c + 1:
 
 =========== ===================================================================================
 field       value
 =========== ===================================================================================
-hit         entry valid, entry shot and index equal to the request's
+hit         entry valid, entry shot and index equal to the request's, and the index not 255
 state       the entry's state when hit is set, otherwise 0 (ground)
+adc_fault   the entry's ADC fault flag when hit is set, otherwise 0
 =========== ===================================================================================
 
 A branch that acts in cycle A asks in A + 1, so A is its deadline. A result that arrives in A is taken,
@@ -57,6 +73,17 @@ branch with deadline 99 asks                100      miss
 Only the latest result of a source is kept. If a source is measured twice in a shot, a branch on the
 first measure misses once the second one has arrived, and a branch on the second measure hits. A result
 stays in the table until the next result of its source or a flush, however long ago it arrived.
+
+A loop that measures and branches in every pass names a new index in each pass with ADVANCE (see
+Measure bases). Say qubit 0 measures with index 0 in pass 1 and with index 1 in pass 2 of shot 7. If the
+result of pass 2 arrives one cycle after the deadline of its branch, the branch asks for (7, 1) while the
+entry still holds (7, 0) from pass 1, so it misses and times out. It never decides on the result of
+pass 1.
+
+The whole shot number also keeps old results out of later shots. Qubit 2 measures with index 0 in shot
+0x105 and not again until shot 0x205, where a branch on (2, index 0) acts before the new result arrives.
+The entry still holds the result of shot 0x105. The two numbers agree in their low 8 bits, but the entry
+does not match, so the branch times out.
 
 Measurement control
 ~~~~~~~~~~~~~~~~~~~
@@ -157,7 +184,7 @@ herald result                      outcome
 ================================== ==============================================================
 ground                             success
 excited, fewer than limit+1 rounds retry, pi_pulse at the port in E(k) + 23
-excited, limit+1 rounds done       gives up, retries exhausted
+excited, limit+1 rounds done       gives up (cause exhausted)
 leakage or ambiguous               gives up (cause state)
 ADC fault or missing               gives up (cause adc or timeout)
 ================================== ==============================================================
@@ -169,14 +196,41 @@ and reaches the port in 1023. The herald window is requested in 1035 and covers 
 Its result arrives in 1063. If it reads excited and a round is left, the second trigger is requested in
 1065 and reaches the port in 1067, and the second herald window ends at 1088.
 
-A shot error during the reset (ADC fault, timeout, drive fault or late) ends the retries. The engine acts
-on it at the next result the reset waits for. It sends no further trigger and gives up there. A drive
+With a limit of 0 and heralding on, an excited first herald already gives up with exhausted.
+
+A shot error found while the reset is in progress ends the retries. Shot errors are the causes adc,
+timeout, drive and late, whether the engine found them or the lane strobed them. State is not one, since
+a result of the reset that reads leakage or ambiguous gives up by itself, and a lane's state strobe only
+marks the records. The reset is in progress from the cycle it is accepted, so a shot error in the
+acceptance cycle counts, and so does the fault of a plain measure whose result comes during the reset.
+The engine acts on the shot error at the next result the reset waits for, including that result's own
+cycle. It sends no further trigger there and gives up with that cause, but not with exhausted. A drive
 fault of round k's trigger comes in E(k-1) + 24, after that round's herald window has been scheduled, so
-the herald window is still measured and the member gives up at its result in E(k) + 19. With heralding
-off a drive fault only marks the record, since no trigger follows anyway.
+the herald window is still measured and the member gives up at its result in E(k) + 19, even if it reads
+ground. With heralding off a drive fault only marks the record, since no trigger follows anyway.
 
 Whatever the outcome, with E_last the last word of the last window the reset used, the member arrives in
-E_last + 21 and the reset record appears in E_last + 25.
+E_last + 21 and the reset record appears in E_last + 25. ``busy`` drops in E_last + 25, so a reset that
+gives up delays neither the rest of the shot nor the next one. The error paths are:
+
+============================================= ================ ================ ==================
+event                                         found in         gives up in      cause
+============================================= ================ ================ ==================
+first result missing                          E0 + 19          E0 + 19          timeout
+first result with an ADC fault                E0 + 19          E0 + 19          adc
+first result leakage or ambiguous             E0 + 19          E0 + 19          state
+herald k missing                              E(k) + 19        E(k) + 19        timeout
+herald k with an ADC fault (any sample)       E(k) + 19        E(k) + 19        adc
+herald k leakage or ambiguous                 E(k) + 19        E(k) + 19        state
+drive not ready for round k's trigger         E(k-1) + 24      E(k) + 19 (1)    drive
+lane strobe late, timeout or adc              its cycle        next result      the strobe's
+herald k = limit + 1 excited                  E(k) + 19        E(k) + 19        exhausted
+============================================= ================ ================ ==================
+
+(1) With heralding off the reset does not give up, and the fault only marks its record.
+
+A reset that gives up at its first result sends no trigger and has attempts 0. Every reset that gives up
+has discard set in its record.
 
 Records
 ~~~~~~~
@@ -217,9 +271,10 @@ discard        note 4          note 5         1              1
 4. Set when any cause is set.
 5. Set when the reset gave up or any cause is set.
 
-The shot number is the 32-bit number latched at the shot's start. The timestamp of a measure or reset is
-the port cycle of its first window's first word. The timestamp of a shot error or halt record is the
-cycle count in the cycle of shot_end or halt. A missing result is reported as state ground with I and Q
+The shot number is the lane's 32-bit ``shot`` latched at the shot's start, which is 0 between a run or a
+restart and the first shot start. The timestamp of a measure or reset is the port cycle of its first
+window's first word. The timestamp of a shot error or halt record is the cycle count in the cycle of
+shot_end or halt. A missing result is reported as state ground with I and Q
 of 0. With heralding off a reset record has heralded 0, herald_state ground and attempts 1, or attempts 0
 when it gave up before any trigger.
 
@@ -231,18 +286,24 @@ Each engine keeps the causes of the current shot:
 ========= ================================================================================
 cause     set by
 ========= ================================================================================
-adc       a result with an ADC fault
+adc       a result with an ADC fault, or the lane's adc strobe (a branch hit such a result)
 timeout   a missing result (window or herald), or the lane's branch timeout strobe
-state     a result reading leakage or ambiguous
+state     a result reading leakage or ambiguous, or the lane's state strobe (a branch hit
+          such a result)
 drive     a drive fault report of the qubit's channel, from a play or a trigger
 late      the lane's late strobe
 halt      only in a halt record
+exhausted a conditional reset that ran out of rounds (see Heralding and retries)
 ========= ================================================================================
 
-The start of a shot clears the accumulator and the set of reported causes. Every record carries the causes
-accumulated so far, including those of its own measurement, and marks them as reported. At the end of the
-shot the causes that no record carried go into a shot error record. A halt record carries the causes not
-yet reported plus halt.
+The start of a shot clears the accumulator and the set of reported causes. So do a restart and the end of
+a shot, once its shot error record has taken what was left, because a run after a stop starts the lane
+without a shot start. Every record carries the causes accumulated so far, including those of its own
+measurement, and marks them as reported. At the end of the shot the causes that no record carried go into
+a shot error record. A halt record carries the causes not yet reported plus halt.
+
+Exhausted is accumulated like the others. The reset record that gave up carries it, and so does every
+later record of the shot, each with discard set.
 
 For example, a lane that acts late in a shot with two plain measures gets records with cause late and
 discard set for every measure after the late strobe. No shot error record follows, because the late cause
@@ -272,7 +333,8 @@ Each qubit belongs to one group, given by its group field (0 to N - 1), and lane
 member. The group map is registered, so a change takes effect one cycle later. It must only change while
 the members concerned are stopped.
 
-Run, stop and restart commands of a group reach all its members in the next cycle. A member has arrived
+Run and stop commands of a group reach all its members in the next cycle, and so does a restart of a
+stopped or halted group (see Restart for a running one). A member has arrived
 when its lane or its engine shows ``arrive``, or when its lane is not running. A member waits at a barrier
 when its engine shows ``arrive`` or its running lane does. A barrier opens when every member of the group
 has arrived and at least one of them waits, so a group of stopped lanes never releases itself. The release
@@ -282,6 +344,42 @@ last member arrives in cycle a, all members see the release in cycle a + 2.
 Members must drop ``arrive`` in the cycle after their release. The group is not evaluated again in the two
 cycles after it opened, to avoid a second release on arrivals that are still up.
 
+Shot strobes are held and lost per group. ``strobe_lose`` is high for every member of a group in each
+cycle in which a running member of the group holds a strobe (``strobe_held``). The held flags are
+registers, so this includes the cycle in which the held strobe is taken. A strobe that arrives in such a
+cycle is lost to all members alike, and they stay on the same shot. A stopped or halted lane holds no
+strobe, and its flag is masked as well, so it never makes the other members lose one.
+
+Group completion bound
+~~~~~~~~~~~~~~~~~~~~~~
+
+Take a group whose members each run a conditional reset and meet at its implicit barrier. Let E0 be the
+last word of the latest member's first window, limit the largest retry limit and R_max the longest round
+R = FEEDBACK_LATENCY + P + S + W of the members. Then the last member is released no later than
+E0 + (limit + 1) x R_max + 32, whatever the outcome (success, give up or any error path).
+
+The bound follows from the reset timing. A member whose first window ends in E0(q), at or before E0, uses
+at most limit + 1 rounds, so its last window ends by E0 + (limit + 1) x R_max. It arrives 21 cycles later
+(RESULT_LATENCY + ENGINE_LATENCY) on every outcome, and the release follows the last arrival by
+BARRIER_LATENCY, 23 cycles in all and within the margin of 32. A member with heralding off has no herald
+round and arrives in E0(q) + 21. The bound does not cover a member that arrives later at a BARRIER of its
+lane, because the group waits for it.
+
+For example, member 0 has P = 3, S = 2, W = 8 and a limit of 2, so R is 36, and member 1 has P = 20, S = 0,
+W = 16 and a limit of 1, so R is 59:
+
+========= =========== ========================================= ============ ==========
+member    E0          herald results                            last E       arrives
+========= =========== ========================================= ============ ==========
+0         1000        excited in 1055, ground in 1091           1072         1093
+1         1010        excited in 1088, excited in 1147          1128         1149
+========= =========== ========================================= ============ ==========
+
+Member 1 runs out of rounds in 1147 and gives up with exhausted. Both members are released in 1151, and
+the bound is 1010 + 3 x 59 + 32 = 1219. The engine asserts that its member arrives exactly n x R + 21
+cycles after its own E0 with n <= limit + 1 herald windows, and the group controller asserts that all
+members are released together, BARRIER_LATENCY after all have arrived and never before.
+
 Halts
 ~~~~~
 
@@ -290,7 +388,7 @@ the request, and the group's halted status is set in the same cycle. The cause, 
 first halt are latched one cycle later. When several members request in the same cycle, the
 lowest-numbered one is recorded, and a halt request wins over a watchdog trip in the same cycle. A halted
 group keeps its status and releases nothing, not even a release that was already under way in the halt
-cycle. A restart command clears the status and pulses ``restart`` for every member.
+cycle. A restart command clears the status (see Restart).
 
 The barrier watchdog of a group is set in cycles (24 bits, 0 turns it off). It counts the consecutive
 cycles in which some member waits at a barrier while not every member has arrived. If the group has waited
@@ -318,9 +416,42 @@ reset engine    every window, result and reset in flight is abandoned without a 
 
 A lane in another group can still branch on the flushed qubit, and it misses from h + 1. After a halt the
 engine ignores its inputs until ``restart``, which clears its causes and its reset state. The engine is
-ready again in the cycle after the restart. A restart is meant for a halted or stopped group, because it
-abandons the engine's windows without flushing the signal path. Records already handed to the result
-stream are never withdrawn.
+ready again in the cycle after the restart. A record that appears in h itself was decided in h - 1 and
+is kept, for example the measure record of a result that arrived in h - 1. Records already handed to the
+result stream are never withdrawn.
+
+Restart
+~~~~~~~
+
+A restart command returns a group to its start state. For a stopped or halted group, ``restart`` pulses
+for every member in the next cycle, and the halted status, cause, lane and PC are cleared in that cycle.
+
+A group is running when it is not halted and the lane of at least one member is running. The restart
+pulse alone would abandon the engines' windows with their results still in the signal path, so a running
+group is first flushed exactly like a halt and restarted one cycle later. For a command in cycle c:
+
+=========== ========================================================================================
+cycle       event
+=========== ========================================================================================
+c           restart command
+c + 1 (h)   ``halt`` for every member, the flush of the table above
+c + 2       halt record of every member (its unreported causes plus halt), ``restart`` for every
+            member
+c + 3       lanes stopped, engines ready
+=========== ========================================================================================
+
+The halted status, cause, lane and PC are not set, so no interrupt follows, but each halt record sets
+the qubit's sticky HALT bit as usual. No trigger of the group reaches the drive port after h, except one
+that is in its port cycle in h. A release that was under way is dropped, a halt request of a member in h
+is ignored (it comes from an instruction that acted before the flush), and the barrier watchdog starts
+again from 0. A halt request or a watchdog trip in cycle c wins over the restart, and the group halts as
+in Halts.
+
+For example, a member whose first reset window ends in E0 = 500 raises its trigger request in 521. A
+restart command in 521 flushes the group in 522, which drops the trigger from the channel's first stage,
+so nothing reaches the port in 523. The halt records appear in 523 with timestamp 522, and the lanes are
+stopped from 524. A command in 522 flushes in 523 instead, where the trigger is already on the port. It
+stays there, and no fault is reported for it.
 
 Drive channels
 ~~~~~~~~~~~~~~

@@ -3,7 +3,8 @@
 // Every qubit belongs to one group, and a group runs, stops, halts and restarts as a unit. A barrier
 // opens two cycles after the last member arrives, first registering the per-group decision and then the
 // per-member release. A halt request or a watchdog trip halts the whole group in the next cycle and
-// latches the first cause until the group is restarted.
+// latches the first cause until the group is restarted. A restart of a running group first flushes it
+// with a halt pulse that sets no status, and restarts the members one cycle later.
 
 `include "aq_assert.svh"
 
@@ -85,20 +86,42 @@ module aq_group_ctrl
   logic [NumGroups-1:0] halt_request;
   logic [NumGroups-1:0] halt_event;
   logic [NumGroups-1:0] halted_q;
+  logic [NumGroups-1:0] group_running;
+  logic [NumGroups-1:0] restart_flush;
+  logic [NumGroups-1:0] flush_event;
+  logic [NumGroups-1:0] restart_pending_q;
+  logic [NumGroups-1:0] quiet;
+
+  // A group in its restart flush takes no halt request. The request comes from an act before the
+  // flush, and the restart that follows would otherwise meet a second halt.
+  assign quiet = halted_q | restart_pending_q;
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_group
     assign all_arrived[g] = &(arrived | ~member_q[g]);
     assign any_waiting[g] = |(at_barrier & member_q[g]);
-    assign stalled[g] = any_waiting[g] && !all_arrived[g] && !halted_q[g];
-    assign halt_request[g] = |(halt_req_i & member_q[g]);
+    assign stalled[g] = any_waiting[g] && !all_arrived[g] && !quiet[g];
+    assign halt_request[g] = |(halt_req_i & member_q[g]) && !restart_pending_q[g];
     assign halt_event[g] = halt_request[g] || trip[g];
+    assign group_running[g] = |(lane_running_i & member_q[g]);
+    assign restart_flush[g] = restart_cmd_i[g] && group_running[g] && !halted_q[g]
+        && !halt_event[g];
+    assign flush_event[g] = halt_event[g] || restart_flush[g];
   end
 
-  // Strobe ownership per group
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_pending_q <= '0;
+    end else begin
+      restart_pending_q <= restart_flush;
+    end
+  end
+
+  // Strobe ownership per group. A stopped or halted lane holds no strobe, and we mask its flag
+  // anyway so that it can never take strobes from the running members.
   logic [NumGroups-1:0] group_holds;
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_holds
-    assign group_holds[g] = |(strobe_held_i & member_q[g]);
+    assign group_holds[g] = |(strobe_held_i & lane_running_i & member_q[g]);
   end
 
   always_comb begin
@@ -110,7 +133,7 @@ module aq_group_ctrl
 
   // Members hold their arrival until they see the release, so a group that just opened is not
   // evaluated again until those arrivals have dropped.
-  assign open_d = all_arrived & any_waiting & ~open_q & ~settle_q & ~halted_q;
+  assign open_d = all_arrived & any_waiting & ~open_q & ~settle_q & ~quiet;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,8 +148,9 @@ module aq_group_ctrl
   // Member outputs, one cycle after their group event
   logic [NumGroups-1:0] release_group;
 
-  // A watchdog trip can't meet an open barrier, so only a halt request has to hold the release back
-  assign release_group = open_q & ~halted_q & ~halt_request;
+  // A watchdog trip can't meet an open barrier, so only a halt request or a restart flush has to
+  // hold the release back
+  assign release_group = open_q & ~quiet & ~halt_request & ~restart_flush;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,9 +170,9 @@ module aq_group_ctrl
           if (member_q[g][q]) begin
             run_o[q] <= run_cmd_i[g];
             stop_o[q] <= stop_cmd_i[g];
-            restart_o[q] <= restart_cmd_i[g];
+            restart_o[q] <= (restart_cmd_i[g] && !flush_event[g]) || restart_pending_q[g];
             release_o[q] <= release_group[g];
-            halt_o[q] <= halt_event[g];
+            halt_o[q] <= flush_event[g];
           end
         end
       end
@@ -180,7 +204,7 @@ module aq_group_ctrl
       wait_high_q <= '0;
       low_full_q <= '0;
     end else begin
-      stalled_q <= stalled & ~halt_event;
+      stalled_q <= stalled & ~flush_event;
       arrived_q <= arrived;
       for (int g = 0; g < NumGroups; g++) begin
         watchdog_on_q[g] <= watchdog_i[g] != '0;
@@ -201,7 +225,7 @@ module aq_group_ctrl
   for (genvar g = 0; g < NumGroups; g++) begin : g_trip
     logic at_limit;
     assign at_limit = {wait_high_q[g], wait_low_q[g]} == limit_q[g];
-    assign trip[g]  = stalled_q[g] && !halted_q[g] && watchdog_on_q[g] && at_limit;
+    assign trip[g]  = stalled_q[g] && !quiet[g] && watchdog_on_q[g] && at_limit;
   end
 
   // Halt source: the lowest requesting member, or for the watchdog the lowest member not arrived.
@@ -218,6 +242,7 @@ module aq_group_ctrl
   member_mask_t [ NumGroups-1:0] selected_q;
   logic         [ NumGroups-1:0] latch_q;
   logic         [ NumGroups-1:0] by_request_q;
+  pc_t          [NUM_QUBITS-1:0] lane_pc_q;
   pc_t          [NUM_QUBITS-1:0] pc_snapshot_q;
   halt_cause_e  [NUM_QUBITS-1:0] cause_snapshot_q;
 
@@ -236,8 +261,10 @@ module aq_group_ctrl
       );
       by_request_q[g] <= halt_request[g];
     end
+    // A trip in cycle t names the members not arrived in t - 1, so their PC is taken from t - 1 too
     for (int q = 0; q < NUM_QUBITS; q++) begin
-      pc_snapshot_q[q] <= halt_req_i[q] ? halt_pc_i[q] : lane_pc_i[q];
+      lane_pc_q[q] <= lane_pc_i[q];
+      pc_snapshot_q[q] <= halt_req_i[q] ? halt_pc_i[q] : lane_pc_q[q];
       cause_snapshot_q[q] <= halt_cause_i[q];
     end
   end
@@ -306,8 +333,45 @@ module aq_group_ctrl
     `AQ_ASSERT(a_arrival_dropped, release_o[q] |=> !at_barrier[q] || halt_o[q], clk_i, rst_ni)
   end
 
+  // No member is released before every member of its group has arrived, and a group in which all
+  // have arrived and one waits releases all of them BARRIER_LATENCY later unless it is flushed. With
+  // the arrival time each engine asserts, this bounds the completion of a group.
   for (genvar g = 0; g < NumGroups; g++) begin : g_group_assert
+`ifdef AQ_ASSERTIONS_ON
+    logic ready;
+    logic ready_q;
+    logic member_halted;
+    logic member_halted_q;
+    logic whole_release;
+
+    assign ready = all_arrived[g] && any_waiting[g] && !quiet[g];
+    assign member_halted = |(halt_o & member_q[g]);
+    assign whole_release = (release_o & member_q[g]) == member_q[g];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_q <= 1'b0;
+        member_halted_q <= 1'b0;
+      end else begin
+        ready_q <= ready;
+        member_halted_q <= member_halted;
+      end
+    end
+
+    `AQ_ASSERT(a_release_all_arrived, |(release_o & member_q[g]) |-> $past(all_arrived[g], 2),
+               clk_i, rst_ni)
+    `AQ_ASSERT(a_release_whole_group, |(release_o & member_q[g]) |-> whole_release, clk_i, rst_ni)
+    `AQ_ASSERT(
+        a_release_timely,
+        ready && !ready_q ##BARRIER_LATENCY !member_halted_q |-> whole_release || member_halted,
+        clk_i, rst_ni)
+    `AQ_ASSERT(a_restart_flush_order,
+               restart_flush[g] |=> member_halted && !halted_q[g] ##1 (restart_o & member_q[g]) ==
+                   member_q[g] && !member_halted,
+               clk_i, rst_ni)
+`endif
     `AQ_ASSERT(a_trip_not_open, trip[g] |-> !open_q[g], clk_i, rst_ni)
+    `AQ_COVER(c_restart_flush, restart_flush[g], clk_i, rst_ni)
     `AQ_COVER(c_release, open_q[g] && !halted_q[g], clk_i, rst_ni)
     `AQ_COVER(c_watchdog, trip[g], clk_i, rst_ni)
     `AQ_COVER(c_halt, halt_request[g], clk_i, rst_ni)

@@ -94,7 +94,6 @@ module aq_reset_engine
   logic        halted_q;
   logic        halt_now;
   logic        clear;
-  shot_t       shot_q;
   logic        meas_ready_q;
   window_len_t hold_q;
   logic        due_q;
@@ -145,7 +144,7 @@ module aq_reset_engine
     end else begin
       issue_kind = (meas_i.mode == MEAS_RESET) ? WINDOW_RESET : WINDOW_PLAIN;
       issue_tag.herald = 1'b0;
-      issue_tag.shot = shot_q[SHOT_TAG_WIDTH-1:0];
+      issue_tag.shot = shot_i[SHOT_TAG_WIDTH-1:0];
       issue_tag.index = meas_i.index;
       issue_length = meas_i.length;
     end
@@ -293,23 +292,32 @@ module aq_reset_engine
   assign first_done  = pop && due_kind_q == WINDOW_RESET;
   assign herald_done = pop && due_kind_q == WINDOW_HERALD;
 
-  // Causes found in this cycle
+  // Causes found in this cycle. A shot error (adc, timeout, drive or late) ends the retries of a
+  // reset in progress. State does not, because a result of the reset that reads leakage gives up by
+  // itself, and exhausted comes from the decision.
+  cause_t errors;
   cause_t events;
+  logic   exhausted;
   logic   shot_error_now;
 
   // A result due in the halt cycle is abandoned along with its causes
   always_comb begin
-    events = '0;
+    errors = '0;
     if (!halted_q) begin
-      events.late = lane_cause_i.late;
-      events.timeout = lane_cause_i.timeout || (result_missing && !clear);
-      events.drive = drive_fault_i;
-      events.state = result_bad_state && !clear;
-      events.adc = result_adc && !clear;
+      errors.late = lane_cause_i.late;
+      errors.timeout = lane_cause_i.timeout || (result_missing && !clear);
+      errors.drive = drive_fault_i;
+      errors.state = lane_cause_i.state || (result_bad_state && !clear);
+      errors.adc = lane_cause_i.adc || (result_adc && !clear);
     end
   end
 
-  assign shot_error_now = events.late || events.timeout || events.drive || events.adc;
+  assign shot_error_now = errors.adc || errors.timeout || errors.drive || errors.late;
+
+  always_comb begin
+    events = errors;
+    events.exhausted = exhausted && !clear && !halted_q;
+  end
 
   // Conditional reset decision
   logic                     reset_active_q;
@@ -323,9 +331,10 @@ module aq_reset_engine
   logic                     finish;
   logic                     give_up;
 
-  assign error_seen  = error_q || shot_error_now;
+  assign error_seen = error_q || shot_error_now;
   assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit);
   assign herald_pass = result_usable && own_result_i.state == STATE_GROUND;
+  assign exhausted = herald_done && result_usable && result_excited && !rounds_left && !error_seen;
 
   always_comb begin
     fire = 1'b0;
@@ -454,7 +463,7 @@ module aq_reset_engine
       error_q <= 1'b0;
     end else if (start_reset) begin
       reset_active_q <= 1'b1;
-      error_q <= 1'b0;
+      error_q <= shot_error_now;
       attempts_q <= '0;
       herald_state_q <= STATE_GROUND;
       heralded_q <= 1'b0;
@@ -483,13 +492,16 @@ module aq_reset_engine
     end
   end
 
-  // Shot state and cause accumulator
+  // Cause accumulator. It is also cleared at the end of a shot, after the shot error record has taken
+  // what was left, because a run starts the lane without a shot start.
   cause_t accumulated_q;
   cause_t reported_q;
   cause_t causes_now;
   cause_t unreported;
 
-  assign causes_now = accumulated_q | events;
+  // Exhausted is found at a herald result, and no record can appear in that cycle, so it goes into
+  // the accumulator without passing through the record select
+  assign causes_now = accumulated_q | errors;
   assign unreported = causes_now & ~reported_q;
 
   logic         record_valid_d;
@@ -498,7 +510,6 @@ module aq_reset_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halted_q <= 1'b0;
-      shot_q <= '0;
       accumulated_q <= '0;
       reported_q <= '0;
     end else if (clear) begin
@@ -506,11 +517,13 @@ module aq_reset_engine
       accumulated_q <= '0;
       reported_q <= '0;
     end else if (shot_start_i && !halted_q) begin
-      shot_q <= shot_i;
       accumulated_q <= events;
       reported_q <= '0;
+    end else if (shot_end_i && !halted_q) begin
+      accumulated_q <= '0;
+      reported_q <= '0;
     end else begin
-      accumulated_q <= causes_now;
+      accumulated_q <= causes_now | events;
       if (record_valid_d) reported_q <= reported_q | record_d.causes;
     end
   end
@@ -524,7 +537,7 @@ module aq_reset_engine
     record_valid_d = 1'b0;
     record_d = '0;
     record_d.qubit = qubit_id_t'(QUBIT);
-    record_d.shot = shot_q;
+    record_d.shot = shot_i;
     record_d.state = STATE_GROUND;
     record_d.herald_state = STATE_GROUND;
     if (halt_now) begin
@@ -624,7 +637,13 @@ module aq_reset_engine
   assign busy_o = count_q != '0 || reset_active_q;
 
   // Assertions
-  localparam cause_t LaneCauses = '{late: 1'b1, timeout: 1'b1, default: 1'b0};
+  localparam cause_t LaneCauses = '{
+      late: 1'b1,
+      timeout: 1'b1,
+      adc: 1'b1,
+      state: 1'b1,
+      default: 1'b0
+  };
 
   function automatic logic length_ok(window_len_t length);
     return length >= window_len_t'(MIN_WINDOW) && length <= window_len_t'(MAX_WINDOW);
@@ -657,10 +676,59 @@ module aq_reset_engine
   `AQ_ASSERT(a_halted_quiet, halted_q |-> !win_req_o && !trig_valid_o && count_q == '0, clk_i,
              rst_ni)
 
+  // Completion bound. A reset's member arrives ENGINE_LATENCY after the last result it used, and its
+  // herald windows end R apart, so the arrival is exactly rounds x R + 21 cycles after E0 with at
+  // most limit + 1 rounds. R is taken from the configuration here, apart from the herald timers.
+`ifdef AQ_ASSERTIONS_ON
+  localparam int unsigned BoundWidth = 24;
+
+  typedef logic [BoundWidth-1:0] bound_t;
+
+  bound_t                   since_first_q;
+  logic   [ATTEMPT_WIDTH:0] heralds_done_q;
+  logic                     arrive_q;
+  bound_t                   round_length;
+  bound_t                   arrival_expected;
+
+  assign round_length = bound_t'(FEEDBACK_LATENCY) + bound_t'(cfg_i.herald_length)
+      + ((32'(cfg_i.pulse_slot) + 32'(cfg_i.settle) == 0) ? bound_t'(1)
+          : bound_t'(cfg_i.pulse_slot) + bound_t'(cfg_i.settle));
+  assign arrival_expected = bound_t'(heralds_done_q) * round_length
+      + bound_t'(RESULT_LATENCY + ENGINE_LATENCY);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_first_q <= '0;
+      heralds_done_q <= '0;
+      arrive_q <= 1'b0;
+    end else begin
+      arrive_q <= arrive_o;
+      if (first_done) begin
+        since_first_q <= bound_t'(RESULT_LATENCY + 1);
+      end else if (since_first_q != '1) begin
+        since_first_q <= since_first_q + 1'b1;
+      end
+      if (start_reset) begin
+        heralds_done_q <= '0;
+      end else if (herald_done) begin
+        heralds_done_q <= heralds_done_q + 1'b1;
+      end
+    end
+  end
+
+  `AQ_ASSERT(a_arrival_time, arrive_o && !arrive_q |-> since_first_q == arrival_expected, clk_i,
+             rst_ni)
+  `AQ_ASSERT(a_rounds_bound,
+             arrive_o && !arrive_q |-> 32'(heralds_done_q) <= 32'(cfg_i.retry_limit) + 1, clk_i,
+             rst_ni)
+`endif
+
   `AQ_COVER(c_trigger_pi, trig_valid_o && fire_excited_q, clk_i, rst_ni)
   `AQ_COVER(c_trigger_identity, trig_valid_o && !fire_excited_q, clk_i, rst_ni)
   `AQ_COVER(c_retry, herald_done && fire, clk_i, rst_ni)
   `AQ_COVER(c_give_up, finish && give_up, clk_i, rst_ni)
+  `AQ_ASSERT(a_exhausted_no_record, events.exhausted |-> !record_valid_d, clk_i, rst_ni)
+  `AQ_COVER(c_exhausted, events.exhausted, clk_i, rst_ni)
   `AQ_COVER(c_shot_error, shot_error_record, clk_i, rst_ni)
   `AQ_COVER(c_back_to_back, accept && $past(accept, MIN_WINDOW), clk_i, rst_ni)
 

@@ -1,0 +1,1 @@
+dv/unit/engine/engine_tb.sv

@@ -1,0 +1,1315 @@
+// Unit testbench of the reset engine, the group controller and the drive channels
+
+module engine_tb;
+  import aq_pkg::*;
+
+  localparam int unsigned NumEngines = 2;
+  localparam int unsigned NumMembers = 4;
+
+  // Timing of the specification, in cycles
+  localparam longint FirstWord = 5;  // acceptance to the window's first word
+  localparam longint WindowEnd = 4;  // acceptance + length + WindowEnd is the last word E
+  localparam longint ResultDelay = 19;  // E to the result at the engine
+  localparam longint Feedback = 23;  // E to the trigger at the drive port
+  localparam longint ArriveDelay = 21;  // E of the last window to the member's arrival
+  localparam longint ResetRecordDelay = 25;  // E of the last window to the reset record
+  localparam longint ReleaseDelay = 2;  // last arrival to the release
+  localparam longint HeraldRequest = 3;  // E(k) - W - 3 is the herald window's request
+  localparam longint GroupMargin = 32;
+  localparam longint TimeLimit = 1000000;
+
+  typedef enum int {
+    EV_WINDOW,
+    EV_TRIGGER,
+    EV_ARRIVE,
+    EV_RELEASE,
+    EV_HALT,
+    EV_RESTART,
+    EV_BUSY_FALL
+  } event_kind_e;
+
+  typedef struct {
+    event_kind_e kind;
+    int unit;
+    longint cycle;
+    longint data;
+  } event_t;
+
+  typedef struct {
+    int unit;
+    longint cycle;
+    record_desc_t record;
+  } record_entry_t;
+
+  typedef struct {
+    qstate_e state;
+    bit adc;
+    bit missing;
+    int i;
+    int q;
+  } outcome_t;
+
+  typedef struct {
+    longint from;
+    meas_req_t request;
+  } meas_plan_t;
+
+  // Clock, reset and the cycle count that drives now_i
+  logic   clk;
+  /* verilator lint_off SYNCASYNCNET */  // the design's assertions disable on this reset
+  logic   rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  // Engine ports
+  qubit_cfg_t     [NumEngines-1:0]       cfg;
+  logic           [NumEngines-1:0]       meas_valid;
+  meas_req_t      [NumEngines-1:0]       meas;
+  logic           [NumEngines-1:0]       meas_ready;
+  logic           [NumEngines-1:0]       busy;
+  logic           [NumEngines-1:0]       shot_start;
+  shot_t          [NumEngines-1:0]       shot;
+  logic           [NumEngines-1:0]       shot_end;
+  cause_t         [NumEngines-1:0]       lane_cause;
+  logic           [NumEngines-1:0]       win_req;
+  window_req_t    [NumEngines-1:0]       win_req_data;
+  logic           [NumEngines-1:0]       own_valid;
+  result_t        [NumEngines-1:0]       own_result;
+  logic           [NumEngines-1:0]       trig_valid;
+  drive_req_t     [NumEngines-1:0]       trig;
+  logic           [NumEngines-1:0]       drive_fault;
+  logic           [NumEngines-1:0]       engine_arrive;
+  logic           [NumEngines-1:0]       record_valid;
+  record_desc_t   [NumEngines-1:0]       record;
+  counter_event_t [NumEngines-1:0]       counter;
+  cause_t         [NumEngines-1:0]       cause_event;
+
+  // Group controller ports
+  group_id_t      [NumMembers-1:0]       group_map;
+  logic           [NumMembers-1:0]       run_cmd;
+  logic           [NumMembers-1:0]       stop_cmd;
+  logic           [NumMembers-1:0]       restart_cmd;
+  logic           [NumMembers-1:0][23:0] watchdog;
+  logic           [NumMembers-1:0]       lane_arrive;
+  logic           [NumMembers-1:0]       lane_running;
+  pc_t            [NumMembers-1:0]       lane_pc;
+  logic           [NumMembers-1:0]       halt_req;
+  halt_cause_e    [NumMembers-1:0]       halt_cause;
+  pc_t            [NumMembers-1:0]       halt_pc;
+  logic           [NumMembers-1:0]       strobe_held;
+  logic           [NumMembers-1:0]       strobe_lose;
+  logic           [NumMembers-1:0]       member_run;
+  logic           [NumMembers-1:0]       member_stop;
+  logic           [NumMembers-1:0]       member_restart;
+  logic           [NumMembers-1:0]       member_release;
+  logic           [NumMembers-1:0]       member_halt;
+  logic           [NumMembers-1:0]       halted;
+  halt_cause_e    [NumMembers-1:0]       status_cause;
+  qubit_id_t      [NumMembers-1:0]       status_lane;
+  pc_t            [NumMembers-1:0]       status_pc;
+
+  // Drive channel ports
+  logic           [NumEngines-1:0]       drive_valid;
+  pulse_id_t      [NumEngines-1:0]       drive_pulse;
+  logic           [NumEngines-1:0]       drive_phase_reset;
+  logic           [NumEngines-1:0]       drive_ready;
+  logic           [NumEngines-1:0]       drive_busy;
+
+  for (genvar q = 0; q < NumEngines; q++) begin : g_engine
+    aq_reset_engine #(
+        .QUBIT(q)
+    ) u_engine (
+        .clk_i         (clk),
+        .rst_ni        (rst_n),
+        .now_i         (time_t'(cycle)),
+        .cfg_i         (cfg[q]),
+        .meas_valid_i  (meas_valid[q]),
+        .meas_i        (meas[q]),
+        .meas_ready_o  (meas_ready[q]),
+        .busy_o        (busy[q]),
+        .shot_start_i  (shot_start[q]),
+        .shot_i        (shot[q]),
+        .shot_end_i    (shot_end[q]),
+        .lane_cause_i  (lane_cause[q]),
+        .win_req_o     (win_req[q]),
+        .win_req_data_o(win_req_data[q]),
+        .window_busy_i (1'b0),
+        .own_valid_i   (own_valid[q]),
+        .own_result_i  (own_result[q]),
+        .trig_valid_o  (trig_valid[q]),
+        .trig_o        (trig[q]),
+        .drive_fault_i (drive_fault[q]),
+        .arrive_o      (engine_arrive[q]),
+        .release_i     (member_release[q]),
+        .halt_i        (member_halt[q]),
+        .restart_i     (member_restart[q]),
+        .record_valid_o(record_valid[q]),
+        .record_o      (record[q]),
+        .counter_o     (counter[q]),
+        .cause_event_o (cause_event[q])
+    );
+  end
+
+  aq_group_ctrl #(
+      .NUM_QUBITS(NumMembers)
+  ) u_group_ctrl (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .group_i        (group_map),
+      .run_cmd_i      (run_cmd),
+      .stop_cmd_i     (stop_cmd),
+      .restart_cmd_i  (restart_cmd),
+      .watchdog_i     (watchdog),
+      .lane_arrive_i  (lane_arrive),
+      .engine_arrive_i({{(NumMembers - NumEngines) {1'b0}}, engine_arrive}),
+      .lane_running_i (lane_running),
+      .lane_pc_i      (lane_pc),
+      .halt_req_i     (halt_req),
+      .halt_cause_i   (halt_cause),
+      .halt_pc_i      (halt_pc),
+      .strobe_held_i  (strobe_held),
+      .strobe_lose_o  (strobe_lose),
+      .run_o          (member_run),
+      .stop_o         (member_stop),
+      .restart_o      (member_restart),
+      .release_o      (member_release),
+      .halt_o         (member_halt),
+      .halted_o       (halted),
+      .halt_cause_o   (status_cause),
+      .halt_lane_o    (status_lane),
+      .halt_pc_o      (status_pc)
+  );
+
+  aq_drive_if #(
+      .NUM_QUBITS(NumEngines)
+  ) u_drive_if (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .play_valid_i       ('0),
+      .play_i             ('0),
+      .trig_valid_i       (trig_valid),
+      .trig_i             (trig),
+      .flush_i            (member_halt[NumEngines-1:0]),
+      .drive_valid_o      (drive_valid),
+      .drive_pulse_o      (drive_pulse),
+      .drive_phase_reset_o(drive_phase_reset),
+      .drive_ready_i      (drive_ready),
+      .fault_o            (drive_fault),
+      .busy_o             (drive_busy)
+  );
+
+  // Stimulus plans, keyed by cycle
+  meas_plan_t     meas_plan        [NumEngines] [$];
+  outcome_t       outcomes         [NumEngines] [$];
+  result_t        pending          [NumEngines] [longint];
+  bit             plan_not_ready   [NumEngines] [longint];
+  cause_t         plan_cause       [NumEngines] [longint];
+  shot_t          plan_start       [NumEngines] [longint];
+  shot_t          plan_shot        [NumEngines] [longint];
+  bit             plan_end         [NumEngines] [longint];
+  bit             plan_restart     [NumMembers] [longint];
+  halt_cause_e    plan_halt_req    [NumMembers] [longint];
+  bit             pc_follows_cycle;
+
+  // Model state of the specification: causes found per qubit and cycle, the current shot's first
+  // cycle and what its records have reported
+  outcome_t       model_outcomes   [NumEngines] [$];
+  cause_t         found            [NumEngines] [longint];
+  longint         shot_begin       [NumEngines];
+  cause_t         reported         [NumEngines];
+  shot_t          shot_number      [NumEngines];
+
+  // Expectations
+  event_t         expected         [         $];
+  record_entry_t  expected_records [         $];
+  cause_t         expected_causes  [NumEngines] [longint];
+  cause_t         seen_causes      [NumEngines] [longint];
+  counter_event_t expected_counts  [NumEngines] [longint];
+  counter_event_t seen_counts      [NumEngines] [longint];
+  int             errors = 0;
+  int             passed = 0;
+  int             failed = 0;
+  string          test_name;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("engine_tb: %s: cycle %0d: %s", test_name, cycle, message);
+  endfunction
+
+  function automatic void expect_event(event_kind_e kind, int unit, longint at, longint data);
+    expected.push_back('{kind: kind, unit: unit, cycle: at, data: data});
+  endfunction
+
+  function automatic void observe(event_kind_e kind, int unit, longint data);
+    foreach (expected[i]) begin
+      if (expected[i].kind == kind && expected[i].unit == unit && expected[i].cycle == cycle
+          && expected[i].data == data) begin
+        expected.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("unexpected %s of unit %0d, data 0x%0h", kind.name(), unit, data));
+  endfunction
+
+  function automatic void expect_record(int unit, longint at, record_desc_t value);
+    expected_records.push_back('{unit: unit, cycle: at, record: value});
+  endfunction
+
+  function automatic void observe_record(int unit, record_desc_t value);
+    foreach (expected_records[i]) begin
+      if (expected_records[i].unit == unit && expected_records[i].cycle == cycle) begin
+        if (expected_records[i].record != value) begin
+          fail($sformatf(
+               "record of qubit %0d is %h, expected %h", unit, value, expected_records[i].record));
+        end
+        expected_records.delete(i);
+        return;
+      end
+    end
+    fail($sformatf(
+         "unexpected record of qubit %0d, kind %s, causes %b", unit, value.kind.name(), value.causes
+         ));
+  endfunction
+
+  function automatic void expect_count(int unit, longint at, counter_event_t bits);
+    counter_event_t value;
+    value = expected_counts[unit].exists(at) ? expected_counts[unit][at] : '0;
+    expected_counts[unit][at] = value | bits;
+  endfunction
+
+  // Model of the causes: a cause found in cycle t pulses cause_event in t + 1
+  function automatic void add_found(int unit, longint at, cause_t bits);
+    cause_t value;
+    value = found[unit].exists(at) ? found[unit][at] : '0;
+    found[unit][at] = value | bits;
+    value = expected_causes[unit].exists(at + 1) ? expected_causes[unit][at+1] : '0;
+    expected_causes[unit][at+1] = value | bits;
+  endfunction
+
+  function automatic cause_t cause_bit(string name);
+    cause_t bits;
+    bits = '0;
+    case (name)
+      "adc": bits.adc = 1'b1;
+      "timeout": bits.timeout = 1'b1;
+      "state": bits.state = 1'b1;
+      "drive": bits.drive = 1'b1;
+      "late": bits.late = 1'b1;
+      "halt": bits.halt = 1'b1;
+      "exhausted": bits.exhausted = 1'b1;
+      default: bits = '0;
+    endcase
+    return bits;
+  endfunction
+
+  // Causes of the current shot found before cycle at
+  function automatic cause_t causes_in(int unit, longint first, longint last);
+    cause_t entries[longint];
+    cause_t value;
+    entries = found[unit];
+    value   = '0;
+    foreach (entries[c]) begin
+      if (c >= first && c <= last) begin
+        value |= entries[c];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic cause_t accumulated(int unit, longint at);
+    return causes_in(unit, shot_begin[unit], at - 1);
+  endfunction
+
+  // A shot error (adc, timeout, drive or late) found from cycle first to cycle last ends the retries
+  // of a reset
+  function automatic bit error_between(int unit, longint first, longint last);
+    cause_t errors_found;
+    errors_found = causes_in(unit, first, last);
+    errors_found.exhausted = 1'b0;
+    errors_found.halt = 1'b0;
+    errors_found.state = 1'b0;
+    return errors_found != '0;
+  endfunction
+
+  function automatic bit bad_state(qstate_e state);
+    return state == STATE_LEAKAGE || state == STATE_AMBIGUOUS;
+  endfunction
+
+  function automatic longint round_length(int unit);
+    longint gap;
+    gap = longint'(cfg[unit].pulse_slot) + longint'(cfg[unit].settle);
+    return Feedback + (gap == 0 ? 1 : gap) + longint'(cfg[unit].herald_length);
+  endfunction
+
+  // Stimulus and model helpers
+  function automatic void give(int unit, qstate_e state, bit adc = 1'b0, bit missing = 1'b0);
+    outcome_t value;
+    value = '{
+        state: state,
+        adc: adc,
+        missing: missing,
+        i: 1000 * unit + 17 * outcomes[unit].size() + 3,
+        q: -(5 + outcomes[unit].size())
+    };
+    outcomes[unit].push_back(value);
+    model_outcomes[unit].push_back(value);
+  endfunction
+
+  function automatic void lane_cause_at(int unit, longint at, string name);
+    cause_t value;
+    value = plan_cause[unit].exists(at) ? plan_cause[unit][at] : '0;
+    plan_cause[unit][at] = value | cause_bit(name);
+    add_found(unit, at, cause_bit(name));
+  endfunction
+
+  function automatic void start_shot(int unit, longint at, shot_t number);
+    plan_start[unit][at] = number;
+    shot_begin[unit] = at;
+    reported[unit] = '0;
+    shot_number[unit] = number;
+  endfunction
+
+  // End of a shot, with its shot error record if causes are left unreported
+  function automatic void end_shot(int unit, longint at);
+    cause_t left;
+    record_desc_t value;
+    plan_end[unit][at] = 1'b1;
+    left = accumulated(unit, at + 1) & ~reported[unit];
+    if (left != '0) begin
+      value = '0;
+      value.kind = REC_SHOT_ERROR;
+      value.qubit = qubit_id_t'(unit);
+      value.shot = shot_number[unit];
+      value.timestamp = time_t'(at);
+      value.causes = left;
+      value.discard = 1'b1;
+      expect_record(unit, at + 1, value);
+      expect_count(unit, at + 1, '{discard: 1'b1, default: 1'b0});
+    end
+    shot_begin[unit] = at + 1;
+    reported[unit]   = '0;
+  endfunction
+
+  // A run segment: the lane shows shot 0 without a start
+  function automatic void run_segment(int unit, longint at);
+    plan_shot[unit][at] = '0;
+    shot_number[unit]   = '0;
+  endfunction
+
+  function automatic void present(int unit, longint at, int length, meas_mode_e mode, int index);
+    meas_req_t request;
+    request.length = window_len_t'(length);
+    request.mode   = mode;
+    request.index  = index[MEAS_INDEX_WIDTH-1:0];
+    meas_plan[unit].push_back('{from : at, request: request});
+    expect_event(EV_WINDOW, unit, at + 1, longint'({1'b0, request.length}));
+  endfunction
+
+  // Plain measure presented in an idle cycle, so it is accepted in that cycle
+  function automatic longint expect_measure(int unit, longint at, int length, int index);
+    longint last;
+    longint arrival;
+    outcome_t result;
+    record_desc_t value;
+    present(unit, at, length, MEAS_PLAIN, index);
+    last = at + longint'(length) + WindowEnd;
+    arrival = last + ResultDelay;
+    result = model_outcomes[unit].pop_front();
+    if (result.missing) begin
+      add_found(unit, arrival, cause_bit("timeout"));
+    end else begin
+      if (result.adc) add_found(unit, arrival, cause_bit("adc"));
+      if (bad_state(result.state)) begin
+        add_found(unit, arrival, cause_bit("state"));
+        expect_count(unit, arrival + 1, '{leakage: 1'b1, default: 1'b0});
+      end
+    end
+    value = '0;
+    value.kind = REC_MEASURE;
+    value.qubit = qubit_id_t'(unit);
+    value.shot = shot_number[unit];
+    value.timestamp = time_t'(at + FirstWord);
+    value.state = result.missing ? STATE_GROUND : result.state;
+    value.herald_state = STATE_GROUND;
+    value.i = result.missing ? '0 : iq_t'(result.i);
+    value.q = result.missing ? '0 : iq_t'(result.q);
+    value.causes = accumulated(unit, arrival + 1);
+    value.discard = value.causes != '0;
+    reported[unit] |= value.causes;
+    expect_record(unit, arrival + 1, value);
+    if (value.discard) expect_count(unit, arrival + 1, '{discard: 1'b1, default: 1'b0});
+    expect_event(EV_BUSY_FALL, unit, arrival + 1, 0);
+    return arrival + 1;
+  endfunction
+
+  // Conditional reset presented in an idle cycle. Returns E of its last window. The member is
+  // alone in its group unless released is 0, in which case the caller expects the release.
+  function automatic longint expect_reset(int unit, longint at, int length, int index,
+                                          bit released = 1'b1);
+    longint last;
+    longint arrival;
+    longint port;
+    longint round;
+    outcome_t first;
+    outcome_t result;
+    bit is_first;
+    bit gave_up;
+    bit heralded;
+    bit leakage_seen;
+    int attempts;
+    qstate_e herald_state;
+    record_desc_t value;
+    present(unit, at, length, MEAS_RESET, index);
+    round = round_length(unit);
+    last = at + longint'(length) + WindowEnd;
+    first = model_outcomes[unit].pop_front();
+    result = first;
+    is_first = 1'b1;
+    gave_up = 1'b0;
+    heralded = 1'b0;
+    leakage_seen = 1'b0;
+    attempts = 0;
+    herald_state = STATE_GROUND;
+    forever begin
+      arrival = last + ResultDelay;
+      if (result.missing) begin
+        add_found(unit, arrival, cause_bit("timeout"));
+        if (!is_first) expect_count(unit, arrival + 1, '{herald_fail: 1'b1, default: 1'b0});
+        gave_up = 1'b1;
+        break;
+      end
+      if (!is_first) herald_state = result.state;
+      if (result.adc) add_found(unit, arrival, cause_bit("adc"));
+      if (bad_state(result.state)) begin
+        add_found(unit, arrival, cause_bit("state"));
+        expect_count(unit, arrival + 1, '{leakage: 1'b1, default: 1'b0});
+        leakage_seen = 1'b1;
+      end
+      if (!is_first && (result.adc || result.state != STATE_GROUND)) begin
+        expect_count(unit, arrival + 1, '{herald_fail: 1'b1, default: 1'b0});
+      end
+      if (result.adc || bad_state(result.state) || error_between(unit, at, arrival)) begin
+        gave_up = 1'b1;
+        break;
+      end
+      if (!is_first && result.state == STATE_GROUND) break;
+      if (!is_first && attempts > int'(cfg[unit].retry_limit)) begin
+        add_found(unit, arrival, cause_bit("exhausted"));
+        gave_up = 1'b1;
+        break;
+      end
+      attempts++;
+      port = last + Feedback;
+      expect_event(
+          EV_TRIGGER, unit, port,
+          longint'(result.state == STATE_EXCITED ? cfg[unit].pi_pulse : cfg[unit].identity_pulse));
+      expect_count(unit, port - 2, '{attempt: 1'b1, default: 1'b0});
+      if (plan_not_ready[unit].exists(port)) add_found(unit, port + 1, cause_bit("drive"));
+      if (!cfg[unit].herald_enable) break;
+      heralded = 1'b1;
+      last = last + round;
+      expect_event(EV_WINDOW, unit, last - longint'(cfg[unit].herald_length) - HeraldRequest,
+                   longint'({1'b1, cfg[unit].herald_length}));
+      result   = model_outcomes[unit].pop_front();
+      is_first = 1'b0;
+    end
+    expect_event(EV_ARRIVE, unit, last + ArriveDelay, 0);
+    if (released) expect_event(EV_RELEASE, unit, last + ArriveDelay + ReleaseDelay, 0);
+    value = '0;
+    value.kind = REC_RESET;
+    value.qubit = qubit_id_t'(unit);
+    value.shot = shot_number[unit];
+    value.timestamp = time_t'(at + FirstWord);
+    value.state = first.missing ? STATE_GROUND : first.state;
+    value.i = first.missing ? '0 : iq_t'(first.i);
+    value.q = first.missing ? '0 : iq_t'(first.q);
+    value.herald_state = herald_state;
+    value.attempts = ATTEMPT_WIDTH'(attempts);
+    value.leakage_seen = leakage_seen;
+    value.heralded = heralded;
+    value.causes = accumulated(unit, last + ResetRecordDelay);
+    value.discard = gave_up || value.causes != '0;
+    reported[unit] |= value.causes;
+    expect_record(unit, last + ResetRecordDelay, value);
+    if (value.discard)
+      expect_count(unit, last + ResetRecordDelay, '{discard: 1'b1, default: 1'b0});
+    expect_event(EV_BUSY_FALL, unit, last + ResetRecordDelay, 0);
+    return last;
+  endfunction
+
+  // Halt record of a flush in cycle at
+  function automatic void expect_halt_record(int unit, longint at);
+    record_desc_t value;
+    value = '0;
+    value.kind = REC_HALT;
+    value.qubit = qubit_id_t'(unit);
+    value.shot = shot_number[unit];
+    value.timestamp = time_t'(at);
+    value.causes = accumulated(unit, at + 1) & ~reported[unit];
+    value.causes.halt = 1'b1;
+    value.discard = 1'b1;
+    expect_record(unit, at + 1, value);
+    expect_count(unit, at + 1, '{discard: 1'b1, default: 1'b0});
+    expect_causes_merge(unit, at + 1, cause_bit("halt"));
+  endfunction
+
+  function automatic void expect_causes_merge(int unit, longint at, cause_t bits);
+    cause_t value;
+    value = expected_causes[unit].exists(at) ? expected_causes[unit][at] : '0;
+    expected_causes[unit][at] = value | bits;
+  endfunction
+
+  // Drivers, changed between clock edges
+  always @(negedge clk) begin
+    for (int q = 0; q < NumEngines; q++) begin
+      meas_valid[q] <= meas_plan[q].size() != 0 && meas_plan[q][0].from <= cycle;
+      meas[q] <= meas_plan[q].size() != 0 ? meas_plan[q][0].request : '0;
+      own_valid[q] <= pending[q].exists(cycle) && !member_halt[q];
+      own_result[q] <= pending[q].exists(cycle) ? pending[q][cycle] : '0;
+      drive_ready[q] <= !plan_not_ready[q].exists(cycle);
+      lane_cause[q] <= plan_cause[q].exists(cycle) ? plan_cause[q][cycle] : '0;
+      shot_start[q] <= plan_start[q].exists(cycle);
+      if (!rst_n) begin
+        shot[q] <= '0;
+      end else if (plan_start[q].exists(cycle)) begin
+        shot[q] <= plan_start[q][cycle];
+      end else if (plan_shot[q].exists(cycle)) begin
+        shot[q] <= plan_shot[q][cycle];
+      end
+      shot_end[q] <= plan_end[q].exists(cycle);
+    end
+    for (int m = 0; m < NumMembers; m++) begin
+      restart_cmd[m] <= plan_restart[m].exists(cycle);
+      halt_req[m] <= plan_halt_req[m].exists(cycle);
+      halt_cause[m] <= plan_halt_req[m].exists(cycle) ? plan_halt_req[m][cycle] : HALT_NONE;
+      lane_pc[m] <= pc_follows_cycle ? pc_t'(cycle + 3 * m) : '0;
+    end
+  end
+
+  // Monitor and the signal path stand-in: a window requested in cycle c with length L ends in
+  // c + L + 3 and its result arrives 19 cycles later with the window's tag
+  logic [NumEngines-1:0] busy_q;
+  logic [NumEngines-1:0] arrive_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q   <= '0;
+      arrive_q <= '0;
+    end else begin
+      for (int q = 0; q < NumEngines; q++) begin
+        if (meas_valid[q] && meas_ready[q]) begin
+          if (meas_plan[q][0].from != cycle) begin
+            fail($sformatf(
+                 "measure of qubit %0d presented in %0d accepted late", q, meas_plan[q][0].from));
+          end
+          void'(meas_plan[q].pop_front());
+        end
+        if (win_req[q]) begin
+          observe(EV_WINDOW, q, longint'({win_req_data[q].tag.herald, win_req_data[q].length}));
+          if (outcomes[q].size() == 0) begin
+            fail($sformatf("window of qubit %0d without an outcome", q));
+          end else begin
+            outcome_t result;
+            result_t  answer;
+            result = outcomes[q].pop_front();
+            answer = '0;
+            answer.state = result.state;
+            answer.i = iq_t'(result.i);
+            answer.q = iq_t'(result.q);
+            answer.adc_fault = result.adc;
+            answer.tag = win_req_data[q].tag;
+            if (!result.missing) begin
+              pending[q][cycle+longint'(win_req_data[q].length)+3+ResultDelay] = answer;
+            end
+          end
+        end
+        if (member_halt[q]) begin
+          result_t entries[longint];
+          entries = pending[q];
+          foreach (entries[c]) begin
+            if (c >= cycle) pending[q].delete(c);
+          end
+        end
+        if (drive_valid[q]) begin
+          if (drive_phase_reset[q]) fail("trigger with phase reset");
+          observe(EV_TRIGGER, q, longint'(drive_pulse[q]));
+        end
+        if (engine_arrive[q] && !arrive_q[q]) observe(EV_ARRIVE, q, 0);
+        if (busy_q[q] && !busy[q]) observe(EV_BUSY_FALL, q, 0);
+        if (record_valid[q]) observe_record(q, record[q]);
+        if (cause_event[q] != '0) seen_causes[q][cycle] = cause_event[q];
+        if (counter[q] != '0) seen_counts[q][cycle] = counter[q];
+      end
+      busy_q   <= busy;
+      arrive_q <= engine_arrive;
+      for (int m = 0; m < NumMembers; m++) begin
+        if (member_release[m]) observe(EV_RELEASE, m, 0);
+        if (member_halt[m]) observe(EV_HALT, m, 0);
+        if (member_restart[m]) observe(EV_RESTART, m, 0);
+        if (member_run[m] || member_stop[m]) fail("run or stop without a command");
+      end
+    end
+  end
+
+  // Test bookkeeping
+  int errors_before;
+
+  task automatic wait_cycle(longint at);
+    while (cycle < at) @(negedge clk);
+  endtask
+
+  task automatic begin_test(string name);
+    test_name = name;
+    errors_before = errors;
+    rst_n = 1'b0;
+    for (int q = 0; q < NumEngines; q++) begin
+      cfg[q] = '0;
+      cfg[q].pi_pulse = pulse_id_t'(8'h40 + q);
+      cfg[q].identity_pulse = pulse_id_t'(8'h20 + q);
+      cfg[q].herald_length = window_len_t'(4);
+      cfg[q].group = group_id_t'(q);
+      meas_plan[q].delete();
+      outcomes[q].delete();
+      model_outcomes[q].delete();
+      pending[q].delete();
+      plan_not_ready[q].delete();
+      plan_cause[q].delete();
+      plan_start[q].delete();
+      plan_shot[q].delete();
+      plan_end[q].delete();
+      found[q].delete();
+      expected_causes[q].delete();
+      seen_causes[q].delete();
+      expected_counts[q].delete();
+      seen_counts[q].delete();
+      shot_begin[q] = 0;
+      reported[q] = '0;
+      shot_number[q] = '0;
+    end
+    for (int m = 0; m < NumMembers; m++) begin
+      plan_restart[m].delete();
+      plan_halt_req[m].delete();
+      group_map[m] = group_id_t'(m);
+      watchdog[m] = '0;
+      lane_arrive[m] = 1'b0;
+      lane_running[m] = m < NumEngines;
+      halt_pc[m] = '0;
+      strobe_held[m] = 1'b0;
+    end
+    run_cmd = '0;
+    stop_cmd = '0;
+    pc_follows_cycle = 1'b0;
+    expected.delete();
+    expected_records.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  function automatic void compare_causes(int unit, cause_t want[longint], cause_t seen[longint]);
+    foreach (want[c]) begin
+      if (!seen.exists(c) || seen[c] != want[c]) begin
+        fail($sformatf(
+             "cause event of qubit %0d at %0d is %b, expected %b",
+             unit,
+             c,
+             seen.exists(
+                 c
+             ) ? seen[c] : cause_t'('0),
+             want[c]
+             ));
+      end
+    end
+    foreach (seen[c]) begin
+      if (!want.exists(c)) begin
+        fail($sformatf("unexpected cause event of qubit %0d at %0d: %b", unit, c, seen[c]));
+      end
+    end
+  endfunction
+
+  function automatic void compare_counts(int unit, counter_event_t want[longint],
+                                         counter_event_t seen[longint]);
+    foreach (want[c]) begin
+      if (!seen.exists(c) || seen[c] != want[c]) begin
+        fail($sformatf(
+             "counter event of qubit %0d at %0d is %b, expected %b",
+             unit,
+             c,
+             seen.exists(
+                 c
+             ) ? seen[c] : counter_event_t'('0),
+             want[c]
+             ));
+      end
+    end
+    foreach (seen[c]) begin
+      if (!want.exists(c)) begin
+        fail($sformatf("unexpected counter event of qubit %0d at %0d: %b", unit, c, seen[c]));
+      end
+    end
+  endfunction
+
+  task automatic end_test(longint stop_at);
+    wait_cycle(stop_at);
+    foreach (expected[i]) begin
+      fail($sformatf(
+           "missing %s of unit %0d at %0d, data 0x%0h",
+           expected[i].kind.name(),
+           expected[i].unit,
+           expected[i].cycle,
+           expected[i].data
+           ));
+    end
+    foreach (expected_records[i]) begin
+      fail($sformatf(
+           "missing %s record of qubit %0d at %0d",
+           expected_records[i].record.kind.name(),
+           expected_records[i].unit,
+           expected_records[i].cycle
+           ));
+    end
+    for (int q = 0; q < NumEngines; q++) begin
+      compare_causes(q, expected_causes[q], seen_causes[q]);
+      compare_counts(q, expected_counts[q], seen_counts[q]);
+      if (outcomes[q].size() != 0) fail($sformatf("qubit %0d left outcomes unused", q));
+      if (meas_plan[q].size() != 0) fail($sformatf("qubit %0d left measures unaccepted", q));
+    end
+    if (errors == errors_before) begin
+      passed++;
+      $display("engine_tb: %s passed", test_name);
+    end else begin
+      failed++;
+      $display("engine_tb: %s FAILED", test_name);
+    end
+  endtask
+
+  // Tests
+  function automatic void check_value(string what, longint got, longint want);
+    if (got != want) fail($sformatf("%s is 0x%0h, expected 0x%0h", what, got, want));
+  endfunction
+
+  function automatic void set_herald(int unit, int limit, int pulse_slot, int settle, int length);
+    cfg[unit].herald_enable = 1'b1;
+    cfg[unit].retry_limit = RETRY_WIDTH'(limit);
+    cfg[unit].pulse_slot = SLOT_WIDTH'(pulse_slot);
+    cfg[unit].settle = SLOT_WIDTH'(settle);
+    cfg[unit].herald_length = window_len_t'(length);
+  endfunction
+
+  // Plain measures, lane causes, the shot error record and a run segment
+  task automatic test_plain_causes();
+    longint done;
+    begin_test("plain_causes");
+    start_shot(0, 20, shot_t'(32'h0001_0105));
+    give(0, STATE_GROUND);
+    done = expect_measure(0, 30, 8, 0);
+    lane_cause_at(0, done + 8, "adc");
+    give(0, STATE_EXCITED);
+    done = expect_measure(0, done + 18, 4, 1);
+    lane_cause_at(0, done + 12, "state");
+    end_shot(0, done + 22);
+    run_segment(0, done + 30);
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, done + 40, 6, 0);
+    end_shot(0, done + 3);
+    start_shot(0, done + 20, shot_t'(7));
+    give(0, STATE_GROUND, 1'b1);
+    lane_cause_at(0, done + 31, "late");
+    done = expect_measure(0, done + 30, 5, 0);
+    end_shot(0, done + 5);
+    end_test(done + 40);
+  endtask
+
+  // One round per reset: both pulses, and a drive fault on the only trigger
+  task automatic test_single_round();
+    longint last;
+    longint at;
+    begin_test("single_round");
+    start_shot(0, 10, shot_t'(1));
+    give(0, STATE_EXCITED);
+    last = expect_reset(0, 20, 16, 0);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, last + ResetRecordDelay + 5, 8, 1);
+    at = last + ResetRecordDelay + 5;
+    plan_not_ready[0][at+12+WindowEnd+Feedback] = 1'b1;
+    give(0, STATE_EXCITED);
+    last = expect_reset(0, at, 12, 2);
+    end_shot(0, last + ResetRecordDelay + 3);
+    end_test(last + 80);
+  endtask
+
+  // The example of the specification: P = 10, S = 5, W = 6 and E(0) = 1000
+  task automatic test_herald_example();
+    longint last;
+    begin_test("herald_example");
+    set_herald(0, 3, 10, 5, 6);
+    check_value("round length", round_length(0), 44);
+    start_shot(0, 900, shot_t'(3));
+    give(0, STATE_EXCITED);
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, 1000 - 16 - WindowEnd, 16, 0);
+    check_value("last window end", last, 1088);
+    end_shot(0, last + ResetRecordDelay + 2);
+    end_test(last + 80);
+  endtask
+
+  // Every retry limit with heralds that stay excited: limit + 1 rounds, exhausted and discard,
+  // and the cause stays with the later records of the shot
+  task automatic test_exhausted();
+    longint at;
+    longint last;
+    longint first_end;
+    longint done;
+    begin_test("exhausted");
+    at = 20;
+    for (int limit = 0; limit <= 7; limit++) begin
+      wait_cycle(at - 5);
+      set_herald(0, limit, 2, 1, 4 + limit);
+      start_shot(0, at, shot_t'(100 + limit));
+      for (int k = 0; k <= limit + 1; k++) give(0, STATE_EXCITED);
+      first_end = at + 10 + 8 + WindowEnd;
+      last = expect_reset(0, at + 10, 8, 0);
+      if (last != first_end + longint'(limit + 1) * round_length(0)) begin
+        fail($sformatf("limit %0d: last window end %0d", limit, last));
+      end
+      give(0, STATE_GROUND);
+      done = expect_measure(0, last + ResetRecordDelay + 1, 4, 1);
+      end_shot(0, done + 2);
+      at = done + 20;
+    end
+    end_test(at + 20);
+  endtask
+
+  // Herald errors: missing, ADC fault, ambiguous; first result leakage, ambiguous and missing
+  task automatic test_herald_errors();
+    longint last;
+    longint done;
+    begin_test("herald_errors");
+    set_herald(0, 2, 4, 4, 5);
+    start_shot(0, 10, shot_t'(11));
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND, 1'b0, 1'b1);
+    last = expect_reset(0, 20, 8, 0);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(12));
+    give(0, STATE_GROUND);
+    give(0, STATE_GROUND, 1'b1);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(13));
+    give(0, STATE_EXCITED);
+    give(0, STATE_AMBIGUOUS);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(14));
+    give(0, STATE_LEAKAGE);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0);
+    give(0, STATE_GROUND);
+    done = expect_measure(0, last + ResetRecordDelay + 1, 4, 1);
+    end_shot(0, done + 1);
+    start_shot(0, done + 3, shot_t'(15));
+    give(0, STATE_AMBIGUOUS, 1'b1);
+    last = expect_reset(0, done + 4, 8, 0);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(16));
+    give(0, STATE_EXCITED, 1'b0, 1'b1);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0);
+    end_shot(0, last + ResetRecordDelay + 1);
+    end_test(last + 80);
+  endtask
+
+  // A drive channel not ready on a retry's trigger gives up at the next herald result
+  task automatic test_drive_retry();
+    longint first_end;
+    longint last;
+    begin_test("drive_retry");
+    set_herald(0, 3, 6, 0, 8);
+    start_shot(0, 10, shot_t'(21));
+    first_end = 20 + 8 + WindowEnd;
+    plan_not_ready[0][first_end+round_length(0)+Feedback] = 1'b1;
+    give(0, STATE_EXCITED);
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, 20, 8, 0);
+    check_value("last window end", last, first_end + 2 * round_length(0));
+    end_shot(0, last + ResetRecordDelay + 1);
+    end_test(last + 80);
+  endtask
+
+  // Lane shot errors end the retries from the acceptance cycle on, and a lane state strobe only
+  // marks the record
+  task automatic test_lane_errors();
+    longint first_end;
+    longint last;
+    begin_test("lane_errors");
+    set_herald(0, 5, 3, 3, 4);
+    start_shot(0, 10, shot_t'(31));
+    first_end = 20 + 8 + WindowEnd;
+    lane_cause_at(0, first_end + round_length(0) + 5, "late");
+    give(0, STATE_EXCITED);
+    give(0, STATE_EXCITED);
+    last = expect_reset(0, 20, 8, 0);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(32));
+    lane_cause_at(0, last + ResetRecordDelay + 4, "adc");
+    give(0, STATE_EXCITED);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(33));
+    lane_cause_at(0, last + ResetRecordDelay + 10, "state");
+    give(0, STATE_GROUND);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0);
+    end_shot(0, last + ResetRecordDelay + 1);
+    end_test(last + 80);
+  endtask
+
+  // Two members with different rounds, the example of the specification: released together after
+  // the later arrival in 1151, within the completion bound of 1219
+  task automatic test_group_bound();
+    longint last[2];
+    longint first_end[2];
+    longint release_at;
+    longint round_max;
+    begin_test("group_bound");
+    group_map[1] = group_id_t'(0);
+    set_herald(0, 2, 3, 2, 8);
+    set_herald(1, 1, 20, 0, 16);
+    check_value("round of member 0", round_length(0), 36);
+    check_value("round of member 1", round_length(1), 59);
+    start_shot(0, 900, shot_t'(41));
+    start_shot(1, 900, shot_t'(41));
+    give(0, STATE_EXCITED);
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND);
+    give(1, STATE_EXCITED);
+    give(1, STATE_EXCITED);
+    give(1, STATE_EXCITED);
+    first_end[0] = 1000;
+    first_end[1] = 1010;
+    last[0] = expect_reset(0, first_end[0] - 8 - WindowEnd, 8, 0, 1'b0);
+    last[1] = expect_reset(1, first_end[1] - 4 - WindowEnd, 4, 0, 1'b0);
+    check_value("last window end of member 0", last[0], 1072);
+    check_value("last window end of member 1", last[1], 1128);
+    release_at = (last[0] > last[1] ? last[0] : last[1]) + ArriveDelay + ReleaseDelay;
+    check_value("release", release_at, 1151);
+    expect_event(EV_RELEASE, 0, release_at, 0);
+    expect_event(EV_RELEASE, 1, release_at, 0);
+    round_max = round_length(0) > round_length(1) ? round_length(0) : round_length(1);
+    if (release_at > first_end[1] + 3 * round_max + GroupMargin) begin
+      fail($sformatf("release in %0d is past the completion bound", release_at));
+    end
+    end_shot(0, last[0] + ResetRecordDelay + 1);
+    end_shot(1, last[1] + ResetRecordDelay + 1);
+    end_test(release_at + 80);
+
+    begin_test("group_early_give_up");
+    group_map[1] = group_id_t'(0);
+    set_herald(1, 7, 2, 2, 4);
+    start_shot(0, 10, shot_t'(42));
+    start_shot(1, 10, shot_t'(42));
+    give(0, STATE_LEAKAGE);
+    for (int k = 0; k < 9; k++) give(1, STATE_EXCITED);
+    last[0] = expect_reset(0, 20, 8, 0, 1'b0);
+    last[1] = expect_reset(1, 20, 8, 0, 1'b0);
+    release_at = last[1] + ArriveDelay + ReleaseDelay;
+    if (release_at - (20 + 8 + WindowEnd) > 8 * round_length(1) + GroupMargin) begin
+      fail($sformatf("release in %0d is past the completion bound", release_at));
+    end
+    expect_event(EV_RELEASE, 0, release_at, 0);
+    expect_event(EV_RELEASE, 1, release_at, 0);
+    end_shot(0, last[0] + ResetRecordDelay + 1);
+    end_shot(1, last[1] + ResetRecordDelay + 1);
+    end_test(release_at + 80);
+  endtask
+
+  // Restart of a running group: a flush like a halt with halt records, then the restart. The flush
+  // comes in the first stage of the reset's trigger, or in its port cycle. The reset's first result
+  // reads excited and causes nothing.
+  task automatic restart_running(string name, longint command_offset);
+    longint first_end;
+    longint command_at;
+    longint flush_at;
+    longint done;
+    begin_test(name);
+    group_map[1] = group_id_t'(0);
+    set_herald(0, 3, 4, 4, 6);
+    start_shot(0, 10, shot_t'(51));
+    start_shot(1, 10, shot_t'(52));
+    lane_cause_at(1, 30, "late");
+    present(0, 40, 8, MEAS_RESET, 0);
+    give(0, STATE_EXCITED);
+    void'(model_outcomes[0].pop_front());
+    first_end = 40 + 8 + WindowEnd;
+    command_at = first_end + command_offset;
+    flush_at = command_at + 1;
+    plan_restart[0][command_at] = 1'b1;
+    plan_not_ready[0][first_end+Feedback] = 1'b1;
+    expect_count(0, first_end + Feedback - 2, '{attempt: 1'b1, default: 1'b0});
+    if (flush_at == first_end + Feedback) begin
+      expect_event(EV_TRIGGER, 0, first_end + Feedback, longint'(cfg[0].pi_pulse));
+    end
+    expect_event(EV_HALT, 0, flush_at, 0);
+    expect_event(EV_HALT, 1, flush_at, 0);
+    expect_halt_record(0, flush_at);
+    expect_halt_record(1, flush_at);
+    expect_event(EV_RESTART, 0, flush_at + 1, 0);
+    expect_event(EV_RESTART, 1, flush_at + 1, 0);
+    expect_event(EV_BUSY_FALL, 0, flush_at + 1, 0);
+    for (int q = 0; q < NumEngines; q++) begin
+      shot_begin[q] = flush_at + 1;
+      reported[q]   = '0;
+      run_segment(q, flush_at + 2);
+    end
+    give(0, STATE_GROUND);
+    done = expect_measure(0, flush_at + 2, 4, 0);
+    while (cycle < done + 30) begin
+      wait_cycle(cycle + 1);
+      if (halted[0] || status_cause[0] != HALT_NONE) fail("restart set the halted status");
+      if (cycle == flush_at + 2) lane_running[1:0] = 2'b00;
+    end
+    end_test(done + 40);
+  endtask
+
+  task automatic test_restart_running();
+    restart_running("restart_running", Feedback - 2);
+    restart_running("restart_port_cycle", Feedback - 1);
+  endtask
+
+  // A restart drops a release under way and ignores a halt request in its flush cycle, and a halt
+  // request in the command's cycle wins over the restart
+  task automatic test_restart_barrier();
+    begin_test("restart_barrier");
+    group_map[1] = group_id_t'(0);
+    start_shot(0, 10, shot_t'(71));
+    start_shot(1, 10, shot_t'(72));
+    plan_restart[0][41]  = 1'b1;
+    plan_halt_req[1][42] = HALT_RUNOFF;
+    expect_event(EV_HALT, 0, 42, 0);
+    expect_event(EV_HALT, 1, 42, 0);
+    expect_halt_record(0, 42);
+    expect_halt_record(1, 42);
+    expect_event(EV_RESTART, 0, 43, 0);
+    expect_event(EV_RESTART, 1, 43, 0);
+    wait_cycle(20);
+    lane_arrive[0] = 1'b1;
+    wait_cycle(40);
+    lane_arrive[1] = 1'b1;
+    wait_cycle(43);
+    lane_arrive[1:0]  = 2'b00;
+    lane_running[1:0] = 2'b00;
+    for (int q = 0; q < NumEngines; q++) begin
+      shot_begin[q] = 43;
+      reported[q]   = '0;
+    end
+    while (cycle < 60) begin
+      wait_cycle(cycle + 1);
+      if (halted[0]) fail("restart set the halted status");
+    end
+    lane_running[1:0] = 2'b11;
+    plan_restart[0][70] = 1'b1;
+    plan_halt_req[0][70] = HALT_TARGET;
+    expect_event(EV_HALT, 0, 71, 0);
+    expect_event(EV_HALT, 1, 71, 0);
+    expect_halt_record(0, 71);
+    expect_halt_record(1, 71);
+    wait_cycle(72);
+    lane_running[1:0] = 2'b00;
+    check_value("halted", longint'(halted[0]), 1);
+    check_value("halt cause", longint'(status_cause[0]), longint'(HALT_TARGET));
+    check_value("halt lane", longint'(status_lane[0]), 0);
+    end_test(100);
+  endtask
+
+  // A halt keeps the record that appears in its own cycle and abandons the window after it, so busy
+  // stays up until the flush
+  task automatic test_halt_record_cycle();
+    longint done;
+    begin_test("halt_record_cycle");
+    start_shot(0, 10, shot_t'(81));
+    give(0, STATE_EXCITED, 1'b1);
+    done = expect_measure(0, 20, 4, 0);
+    present(0, 24, 4, MEAS_PLAIN, 1);
+    give(0, STATE_GROUND);
+    void'(model_outcomes[0].pop_front());
+    for (int i = expected.size() - 1; i >= 0; i--) begin
+      if (expected[i].kind == EV_BUSY_FALL && expected[i].cycle == done) expected.delete(i);
+    end
+    plan_halt_req[0][done-1] = HALT_WINDOW;
+    expect_event(EV_HALT, 0, done, 0);
+    expect_halt_record(0, done);
+    expect_event(EV_BUSY_FALL, 0, done + 1, 0);
+    wait_cycle(done + 1);
+    lane_running[0] = 1'b0;
+    end_test(done + 60);
+  endtask
+
+  // Restart of a stopped group, and of a halted one
+  task automatic test_restart_stopped_halted();
+    begin_test("restart_stopped");
+    lane_running[1:0]   = 2'b00;
+    plan_restart[0][20] = 1'b1;
+    plan_restart[1][30] = 1'b1;
+    expect_event(EV_RESTART, 0, 21, 0);
+    expect_event(EV_RESTART, 1, 31, 0);
+    end_test(60);
+
+    begin_test("restart_halted");
+    group_map[1] = group_id_t'(0);
+    start_shot(0, 10, shot_t'(61));
+    start_shot(1, 10, shot_t'(62));
+    lane_cause_at(0, 20, "timeout");
+    halt_pc[1] = pc_t'(9'h55);
+    plan_halt_req[1][30] = HALT_OPCODE;
+    expect_event(EV_HALT, 0, 31, 0);
+    expect_event(EV_HALT, 1, 31, 0);
+    expect_halt_record(0, 31);
+    expect_halt_record(1, 31);
+    plan_restart[0][50] = 1'b1;
+    expect_event(EV_RESTART, 0, 51, 0);
+    expect_event(EV_RESTART, 1, 51, 0);
+    wait_cycle(30);
+    check_value("halted before the halt", longint'(halted[0]), 0);
+    wait_cycle(31);
+    check_value("halted", longint'(halted[0]), 1);
+    wait_cycle(32);
+    lane_running[1:0] = 2'b00;
+    check_value("halt cause", longint'(status_cause[0]), longint'(HALT_OPCODE));
+    check_value("halt lane", longint'(status_lane[0]), 1);
+    check_value("halt PC", longint'(status_pc[0]), 'h55);
+    wait_cycle(50);
+    check_value("halted at the restart", longint'(halted[0]), 1);
+    wait_cycle(51);
+    check_value("halted after the restart", longint'(halted[0]), 0);
+    check_value("halt cause after the restart", longint'(status_cause[0]), longint'(HALT_NONE));
+    end_test(80);
+  endtask
+
+  // Barrier watchdog: member 3 never arrives while member 2 waits from cycle a
+  task automatic watchdog_trip(longint wait_from, int limit);
+    longint halt_at;
+    halt_at = wait_from + longint'(limit) + 1;
+    expect_event(EV_HALT, 2, halt_at, 0);
+    expect_event(EV_HALT, 3, halt_at, 0);
+    wait_cycle(wait_from);
+    lane_arrive[2] = 1'b1;
+    wait_cycle(halt_at - 1);
+    check_value("halted before the trip", longint'(halted[2]), 0);
+    wait_cycle(halt_at);
+    check_value("halted", longint'(halted[2]), 1);
+    lane_running[3:2] = 2'b00;
+    wait_cycle(halt_at + 1);
+    check_value("halt cause", longint'(status_cause[2]), longint'(HALT_WATCHDOG));
+    check_value("halt lane", longint'(status_lane[2]), 3);
+    check_value("halt PC", longint'(status_pc[2]),
+                longint'(pc_t'(wait_from + longint'(limit) - 1 + 9)));
+  endtask
+
+  task automatic test_watchdog();
+    begin_test("watchdog");
+    group_map[3] = group_id_t'(2);
+    watchdog[2] = 24'd20;
+    lane_running[3:2] = 2'b11;
+    pc_follows_cycle = 1'b1;
+    watchdog_trip(40, 20);
+    plan_restart[2][80] = 1'b1;
+    expect_event(EV_RESTART, 2, 81, 0);
+    expect_event(EV_RESTART, 3, 81, 0);
+    wait_cycle(81);
+    lane_arrive[2] = 1'b0;
+    lane_running[3:2] = 2'b11;
+    watchdog[2] = 24'd1;
+    watchdog_trip(100, 1);
+    end_test(140);
+
+    begin_test("watchdog_off");
+    group_map[3] = group_id_t'(2);
+    lane_running[3:2] = 2'b11;
+    wait_cycle(20);
+    lane_arrive[2] = 1'b1;
+    wait_cycle(300);
+    check_value("halted without a watchdog", longint'(halted[2]), 0);
+    lane_arrive[3] = 1'b1;
+    expect_event(EV_RELEASE, 2, 302, 0);
+    expect_event(EV_RELEASE, 3, 302, 0);
+    wait_cycle(303);
+    lane_arrive[3:2] = 2'b00;
+    end_test(320);
+  endtask
+
+  // Strobes are lost per group, and a lane that is not running never holds them for the others
+  task automatic test_strobe_lose();
+    begin_test("strobe_lose");
+    group_map[3] = group_id_t'(2);
+    wait_cycle(20);
+    lane_running[3:2] = 2'b01;
+    strobe_held[3] = 1'b1;
+    #1;
+    check_value("lose with a stopped holder", longint'(strobe_lose), 0);
+    wait_cycle(21);
+    lane_running[3:2] = 2'b01;
+    strobe_held[3:2]  = 2'b01;
+    #1;
+    check_value("lose with a running holder", longint'(strobe_lose), 'b1100);
+    wait_cycle(22);
+    lane_running[3:2] = 2'b11;
+    strobe_held[3:2]  = 2'b10;
+    #1;
+    check_value("lose with a running holder", longint'(strobe_lose), 'b1100);
+    wait_cycle(23);
+    strobe_held[3:2] = 2'b00;
+    strobe_held[0]   = 1'b1;
+    #1;
+    check_value("lose of a group of one", longint'(strobe_lose), 'b0001);
+    strobe_held[0] = 1'b0;
+    end_test(40);
+  endtask
+
+  task automatic run_tests();
+    test_plain_causes();
+    test_single_round();
+    test_herald_example();
+    test_exhausted();
+    test_herald_errors();
+    test_drive_retry();
+    test_lane_errors();
+    test_group_bound();
+    test_restart_running();
+    test_restart_barrier();
+    test_halt_record_cycle();
+    test_restart_stopped_halted();
+    test_watchdog();
+    test_strobe_lose();
+  endtask
+
+  initial begin
+    test_name = "start";
+    rst_n = 1'b0;
+    run_tests();
+    $display("engine_tb: %0d passed, %0d failed", passed, failed);
+    if (failed != 0 || errors != 0) begin
+      $fatal(1, "engine_tb: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(TimeLimit * 10);
+    $fatal(1, "engine_tb: time limit reached");
+  end
+
+endmodule

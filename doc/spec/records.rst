@@ -18,6 +18,7 @@ drop_o             out    one drop reported in this cycle
 drop_qubit_o       out    the qubit of that drop
 head_o             out    acknowledged bytes of the current run, free-running
 error_o            out    a write response failed, set until the next start
+tail_error_o       out    tail was ahead of head or more than a ring behind it, set until the next start
 busy_o             out    a burst is planned or issued and its response has not come back
 m_axi_*            both   AXI4 write channels, one ID (0), bready always high
 ================== ====== ===============================================================================
@@ -36,9 +37,9 @@ same for every record type:
 word   bits    field
 ====== ======= =================================================================================
 0      23:0    sequence number
-0      29:24   causes (cause_t: bit 24 adc, 25 timeout, 26 state, 27 drive, 28 late, 29 halt)
-0      30      heralded
-0      31      reserved, 0
+0      30:24   causes (cause_t: bit 24 adc, 25 timeout, 26 state, 27 drive, 28 late, 29 halt,
+               30 exhausted)
+0      31      heralded
 1      31:0    shot number
 2      31:0    timestamp bits 31:0
 3      15:0    timestamp bits 47:32
@@ -173,6 +174,17 @@ error_o clears at the start, and the stream writes the kept records from ring of
 original sequence numbers, so nothing is lost unless the queues overflowed meanwhile. Setting enable
 again without clearing it first does not restart the stream.
 
+For example, take three bursts A, B and C of eight full records each (256 bytes) in flight from head
+0x400. A gets SLVERR, then B and C get OKAY. Head stays at 0x400 through all three responses, and the 24
+records stay in the FIFO. After the recovery they are at ring offsets 0 to 0x2ff with the same sequence
+numbers as before. Had A and B got OKAY and C failed, head would have moved to 0x600, and only C's eight
+records would be written again from offset 0.
+
+Software owns tail but must keep it between head minus the ring size and head. A tail outside that range
+on cfg_i in cycle c sets tail_error_o from cycle c + 4, and the stream plans no burst while a tail ahead
+of the bursts in flight leaves no room. Bursts go out again once tail is back in range, but
+tail_error_o stays set until the next start, so the fault is never lost.
+
 When requests meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -190,4 +202,6 @@ tail written while a burst is planned        the burst uses the older tail, whic
 enable cleared while a burst waits for       the burst stays valid until accepted, then drains
 awready
 enable set again before the bursts drained   the new run starts after the last response
+failed response with later bursts in flight  their responses, OKAY or not, leave head alone, and their
+                                             records stay in the FIFO for the next run
 ============================================ =======================================================

@@ -48,6 +48,9 @@ count cycles from the cycle in which the later of the two handshakes completes (
 * cycle 2, the write is executed, and the register holds the new value from cycle 3
 * cycle 3, BVALID is asserted and stays asserted until BREADY
 
+The one exception is the write that commits an instruction (see RAM windows). It waits for the lane's
+answer, so its BVALID is asserted in cycle 6.
+
 For a read, cycle 0 is the cycle of the AR handshake:
 
 * cycle 1, the address is decoded, a RAM window read is issued and a read of NOW_LO latches NOW
@@ -78,6 +81,7 @@ OKAY     every other access, including writes to RO registers and reads of WO re
 SLVERR   address not a multiple of 4 (inside a mapped word)
 SLVERR   WSTRB other than 0xF
 SLVERR   RAM window access while the owning qubit is not idle
+SLVERR   instruction window read or commit that the lane refuses
 SLVERR   configuration shadow write while that qubit's APPLY is pending
 SLVERR   GROUP value not below the number of groups
 SLVERR   TB_SOURCE value 3
@@ -97,10 +101,14 @@ Event inputs
 
 The block registers these inputs on entry: ``counter_event_i``, ``cause_event_i``, ``drop_i`` with
 ``drop_qubit_i``, ``shot_start_i`` with ``shot_i``, ``group_halted_i``, ``stream_error_i``,
-``stream_busy_i``, ``timebase_running_i``, ``timebase_done_i``, and ``qubit_idle_i`` where it decides a
-configuration copy. An event on one of them in cycle c acts at the end of cycle c + 1, together with a
-write whose execute cycle is c + 1, and shows in the registers from cycle c + 2. The other inputs are read
-as they are in the read's cycle 2. ``qubit_idle_i`` is used unregistered for the RAM window check.
+``stream_busy_i``, ``tail_error_i``, ``timebase_running_i``, ``timebase_done_i``, and ``qubit_idle_i``
+where it decides a configuration copy. An event on one of them in cycle c acts at the end of cycle c + 1,
+together with a write whose execute cycle is c + 1, and shows in the registers from cycle c + 2. The other
+inputs are read as they are in the read's cycle 2. ``qubit_idle_i`` is used unregistered for the RAM
+window check, and ``instr_error_i`` is taken with the read data of its request.
+
+A qubit is idle when its lane is stopped or halted and nothing of the qubit is in flight, which is what
+the lane reports on ``idle_o``. A lane that waits for a shot strobe is not idle.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -131,7 +139,7 @@ offset  name             type   reset        fields
 0x08C   RING_SIZE        RW     12           [4:0] log2 of the ring size in bytes
 0x090   STREAM_HEAD      RO     input        head pointer of the result stream
 0x094   STREAM_TAIL      RW     0            tail pointer, owned by software
-0x098   STREAM_STATUS    RO     input        [0] error, [1] busy
+0x098   STREAM_STATUS    RO     input        [0] error, [1] busy, [2] tail error
 0x09C   DROP_COUNT       RW     0            dropped records, saturating counter
 0x0C0   ERROR_CAUSE      W1C    0            causes seen on any qubit, bits as ERROR below
 0x0C4   ERROR_QUBIT      RO     0            [q] qubit q has a sticky error bit set
@@ -178,7 +186,8 @@ The base, the size and FULL_MODE can change only while ENABLE is 0. Disabling th
 ENABLE = 0 with FULL_MODE unchanged, after which the mode can be changed by a second write. For example,
 to move a running stream to the full I/Q mode software writes STREAM_CTRL = 0x0, then 0x2, then 0x3. The
 head and tail pointers are defined by the result stream, which owns the head. Software owns the tail and
-may write it at any time.
+may write it at any time. A tail ahead of head, or more than a ring behind it, sets the tail error bit of
+STREAM_STATUS until the next start of the stream.
 
 Errors and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -196,8 +205,11 @@ bit   name         set by
 3     DRIVE        ``cause_event_i[q].drive``
 4     LATE         ``cause_event_i[q].late``
 5     HALT         ``cause_event_i[q].halt``
-6     OVERFLOW     ``drop_i`` with ``drop_qubit_i`` = q
+6     EXHAUSTED    ``cause_event_i[q].exhausted``
+7     OVERFLOW     ``drop_i`` with ``drop_qubit_i`` = q
 ===== ============ =========================================================
+
+Bits 0 to 6 are the causes of record word 0 in the same order.
 
 An event on an input in cycle c sets its bit from cycle c + 2. The interrupt sources are events as well,
 and each sets its INT_STATUS bit from cycle c + 2:
@@ -207,7 +219,7 @@ bit   name             event
 ===== ================ =============================================================
 0     ERROR            any ERROR bit of any qubit set (any cause event or drop)
 1     GROUP_HALT       ``group_halted_i`` of some group rises
-2     STREAM_ERROR     ``stream_error_i`` rises
+2     STREAM_ERROR     ``stream_error_i`` or ``tail_error_i`` rises
 3     TIMEBASE_DONE    ``timebase_done_i`` rises
 ===== ================ =============================================================
 
@@ -249,7 +261,8 @@ coefficients 0, and each qubit is a group of its own.
 
 Software writes the shadows in any order and then sets APPLY. The whole set is copied to the active set
 in one cycle. A busy qubit takes it at the start of its next shot and an idle qubit takes it at once (by
-the time the write response arrives). Both inputs are registered (see Event inputs), so the copy is made
+the time the write response arrives). A lane that waits for a strobe is busy in this sense, so it takes
+the copy with its next shot start. Both inputs are registered (see Event inputs), so the copy is made
 at the end of the first cycle c + 1, from the APPLY write's execute cycle on, for which
 ``shot_start_i[q]`` or ``qubit_idle_i[q]`` was high in cycle c. In that cycle APPLY clears and the shot
 number is latched into APPLIED_SHOT, and ``qubit_cfg_o[q]`` shows the new set from cycle c + 2. For
@@ -298,10 +311,12 @@ offset  name             type   reset   event
 0xC     DISCARD          RW     0       ``counter_event_i[q].discard``
 ======= ================ ====== ======= ===========================================
 
-A write loads the counter with the written value, so writing 0 clears one counter. The COUNTER_CLEAR
-command clears all of them and DROP_COUNT, which counts ``drop_i`` in the same way. An event that acts in
-the same cycle as a load or a clear is counted on top, so no event is ever lost. A clear that meets an
-event leaves 1, and a load of 0x100 that meets one leaves 0x101.
+A write loads the counter with any 32-bit value, so writing 0 clears one counter and a value near
+0xFFFFFFFF lets software check the saturation. The COUNTER_CLEAR command clears all of them and
+DROP_COUNT, which counts ``drop_i`` in the same way. An event that acts in the same cycle as a load or a
+clear is counted on top, so no event is ever lost, and the sum stops at 0xFFFFFFFF as well. A clear that
+meets an event leaves 1, a load of 0x100 that meets one leaves 0x101, and a load of 0xFFFFFFFF that meets
+one leaves 0xFFFFFFFF.
 
 Qubit status
 ~~~~~~~~~~~~
@@ -311,7 +326,7 @@ Block base 0x05000 + q x 0x10.
 ======= ================ ====== ======= ====================================================
 offset  name             type   reset   fields
 ======= ================ ====== ======= ====================================================
-0x0     ERROR            W1C    0       [6:0] sticky error causes, bits as listed above
+0x0     ERROR            W1C    0       [7:0] sticky error causes, bits as listed above
 0x4     LANE_STATUS      RO     input   [0] running, [1] halted, [2] idle, [24:16] PC
 ======= ================ ====== ======= ====================================================
 
@@ -321,10 +336,34 @@ RAM windows
 Each qubit has a window onto its lane's instruction RAM at 0x10000 + q x 0x1000 and onto its kernel RAM at
 0x20000 + q x 0x1000. A window access is allowed only while ``qubit_idle_i[q]`` is high in the access's
 check cycle (cycle 1 of a read, cycle 2 of a write). Otherwise it is refused with SLVERR, a write does
-not reach the RAM and a read returns 0. The block drives the RAM port in the following cycle. A lane that
-waits for its shot strobe counts as idle and leaves idle when it takes one, which can happen between the
-check and the RAM access. Software must therefore reach the instruction window of a lane only while the
-lane is stopped or halted, or while no shot strobe can arrive.
+not reach the RAM and a read returns 0. The block drives the RAM port in the following cycle.
+
+The lane owns its instruction RAM port and makes the last check itself. It refuses a request that reaches
+it while it is not stopped or halted, or while its ``run_i`` is high, and reports the refusal on
+``instr_error_i[q]`` with the read data. A request reaches the lane in cycle 3 of a read and in cycle 4
+of a commit write. A refused read returns 0 with SLVERR in cycle 6 as usual, and a refused commit writes
+nothing and answers SLVERR. A commit therefore answers in cycle 6 whether it is refused or not. The
+kernel RAM needs no such check, because a run that starts after the check cycle reaches the kernel with
+its first window many cycles after the access.
+
+A host access can meet a lane event in one cycle. The outcome is fixed in each case:
+
+=============================================================== =========================================
+case                                                            outcome
+=============================================================== =========================================
+lane runs or waits for a strobe in the check cycle              refused with SLVERR by the block
+shot strobe while the lane is stopped or halted                 ignored by the lane, the access completes
+``run_i`` in the cycle the request reaches the lane             refused with SLVERR by the lane
+``run_i`` between the check cycle and that cycle                refused with SLVERR by the lane
+``run_i`` after the request reached the lane                    the access completes before the first
+                                                                fetch of the run
+instruction fetch                                               cannot meet an access, because a stopped
+                                                                or halted lane does not fetch
+kernel window access and a run of the same qubit                the access completes
+=============================================================== =========================================
+
+So software need not order its window accesses against strobes or run commands. An access refused by a
+race is simply repeated once the lane is stopped again.
 
 Instruction i (0 to 511) sits at +8i. The low 32 bits are written at +0 into a staging register, and the
 write of the upper 16 bits at +4 (bits 15:0 of the data) commits the whole 48-bit word to the RAM. Bits
@@ -360,5 +399,6 @@ read sampled in the execute cycle of a write to the register  the read returns t
 read whose AR handshake is one cycle after the write's        the read returns the new value
 window read issued in the execute cycle of a window write     the read waits one cycle
 ``qubit_idle_i[q]`` low in a window access's check cycle      refused with SLVERR
+lane refuses an instruction window request                    SLVERR, nothing written, a read returns 0
 NOW_LO read                                                   NOW_HI keeps the upper bits of that value
 ============================================================= =========================================

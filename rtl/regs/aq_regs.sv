@@ -62,6 +62,7 @@ module aq_regs
     output pc_t                                                       instr_addr_o,
     output logic           [     INSTR_WIDTH-1:0]                     instr_wdata_o,
     input  logic           [       NumQubits-1:0][   INSTR_WIDTH-1:0] instr_rdata_i,
+    input  logic           [       NumQubits-1:0]                     instr_error_i,
     // kernel RAM windows
     output logic           [       NumQubits-1:0]                     kernel_req_o,
     output logic                                                      kernel_we_o,
@@ -76,6 +77,7 @@ module aq_regs
     input  logic           [                31:0]                     stream_head_i,
     input  logic                                                      stream_error_i,
     input  logic                                                      stream_busy_i,
+    input  logic                                                      tail_error_i,
     input  logic           [       NumGroups-1:0]                     group_halted_i,
     input  halt_cause_e    [       NumGroups-1:0]                     group_halt_cause_i,
     input  qubit_id_t      [       NumGroups-1:0]                     group_halt_lane_i,
@@ -108,6 +110,9 @@ module aq_regs
   region_e rd_final_region;
   reg_data_t rd_data;
   logic rd_refuse;
+  logic wr_defer;
+  logic wr_late_valid;
+  logic wr_late_refuse;
 
   aq_regs_axi #(
       .NUM_QUBITS(NumQubits)
@@ -137,6 +142,9 @@ module aq_regs
       .wr_access_o       (wr_access),
       .wr_data_o         (wr_data),
       .wr_refuse_i       (wr_refuse),
+      .wr_defer_i        (wr_defer),
+      .wr_late_valid_i   (wr_late_valid),
+      .wr_late_refuse_i  (wr_late_refuse),
       .rd_issue_o        (rd_issue),
       .rd_issue_access_o (rd_issue_access),
       .rd_sample_o       (rd_sample),
@@ -162,6 +170,7 @@ module aq_regs
   logic [NumGroups-1:0] group_halted_q;
   logic stream_error_q;
   logic stream_busy_q;
+  logic tail_error_q;
   logic timebase_running_q;
   logic timebase_done_q;
 
@@ -177,6 +186,7 @@ module aq_regs
       group_halted_q <= '0;
       stream_error_q <= 1'b0;
       stream_busy_q <= 1'b0;
+      tail_error_q <= 1'b0;
       timebase_running_q <= 1'b0;
       timebase_done_q <= 1'b0;
     end else begin
@@ -194,6 +204,7 @@ module aq_regs
       group_halted_q <= group_halted_i;
       stream_error_q <= stream_error_i;
       stream_busy_q <= stream_busy_i;
+      tail_error_q <= tail_error_i;
       timebase_running_q <= timebase_running_i;
       timebase_done_q <= timebase_done_i;
     end
@@ -231,6 +242,7 @@ module aq_regs
       .stream_head_i     (stream_head_i),
       .stream_error_i    (stream_error_q),
       .stream_busy_i     (stream_busy_q),
+      .tail_error_i      (tail_error_q),
       .group_halted_i    (group_halted_q),
       .qubit_idle_i      (qubit_idle_i),
       .now_i             (now_i),
@@ -319,6 +331,9 @@ module aq_regs
       .wr_access_i      (wr_access),
       .wr_data_i        (wr_data),
       .wr_refuse_o      (ram_refuse),
+      .wr_defer_o       (wr_defer),
+      .wr_late_valid_o  (wr_late_valid),
+      .wr_late_refuse_o (wr_late_refuse),
       .rd_issue_i       (rd_issue),
       .rd_issue_access_i(rd_issue_access),
       .rd_word_o        (ram_word),
@@ -329,6 +344,7 @@ module aq_regs
       .instr_addr_o     (instr_addr_o),
       .instr_wdata_o    (instr_wdata_o),
       .instr_rdata_i    (instr_rdata_i),
+      .instr_error_i    (instr_error_i),
       .kernel_req_o     (kernel_req_o),
       .kernel_we_o      (kernel_we_o),
       .kernel_addr_o    (kernel_addr_o),

@@ -2,7 +2,8 @@
 //
 // We take one write and one read at a time, and the two proceed independently. A write waits until
 // both its address and its data are held, is decoded in the next cycle and executed in the one
-// after, where every register block sees it on a single-cycle bus and may refuse it. A read is
+// after, where every register block sees it on a single-cycle bus and may refuse it. An
+// instruction commit defers its response until the lane has answered. A read is
 // decoded in its issue cycle, sampled by the blocks one cycle later and comes back through the
 // register stages that cover the RAM read latency, so RVALID rises six cycles after the address
 // handshake.
@@ -42,6 +43,9 @@ module aq_regs_axi
     output reg_access_t                        wr_access_o,
     output reg_data_t                          wr_data_o,
     input  logic                               wr_refuse_i,
+    input  logic                               wr_defer_i,
+    input  logic                               wr_late_valid_i,
+    input  logic                               wr_late_refuse_i,
     // read stages
     output logic                               rd_issue_o,
     output reg_access_t                        rd_issue_access_o,
@@ -69,6 +73,7 @@ module aq_regs_axi
   logic b_done;
 
   logic b_valid_q;
+  logic b_wait_q;
   logic [1:0] b_resp_q;
 
   assign aw_take = s_axil_awvalid_i && aw_ready_q;
@@ -140,6 +145,7 @@ module aq_regs_axi
       wr_exec_q <= 1'b0;
       wr_decode_q <= '{access : '{region: REGION_NONE, index: '0, offset: '0}, resp: RESP_OKAY};
       b_valid_q <= 1'b0;
+      b_wait_q <= 1'b0;
       b_resp_q <= RESP_OKAY;
     end else begin
       if (wr_start) begin
@@ -152,14 +158,22 @@ module aq_regs_axi
 
       if (wr_exec_q) begin
         wr_exec_q <= 1'b0;
-        b_valid_q <= 1'b1;
         if (wr_decode_q.resp != RESP_OKAY) begin
-          b_resp_q <= wr_decode_q.resp;
+          b_valid_q <= 1'b1;
+          b_resp_q  <= wr_decode_q.resp;
         end else if (wr_refuse_i) begin
-          b_resp_q <= RESP_SLVERR;
+          b_valid_q <= 1'b1;
+          b_resp_q  <= RESP_SLVERR;
+        end else if (wr_defer_i) begin
+          b_wait_q <= 1'b1;
         end else begin
-          b_resp_q <= RESP_OKAY;
+          b_valid_q <= 1'b1;
+          b_resp_q  <= RESP_OKAY;
         end
+      end else if (b_wait_q && wr_late_valid_i) begin
+        b_wait_q  <= 1'b0;
+        b_valid_q <= 1'b1;
+        b_resp_q  <= wr_late_refuse_i ? RESP_SLVERR : RESP_OKAY;
       end else if (b_done) begin
         b_valid_q <= 1'b0;
       end
@@ -319,6 +333,9 @@ module aq_regs_axi
   `AQ_ASSERT(a_w_one, s_axil_wready_o |-> !w_hold_q, clk_i, rst_ni)
   `AQ_ASSERT(a_ar_one, s_axil_arready_o |-> !ar_hold_q && !s_axil_rvalid_o, clk_i, rst_ni)
   `AQ_ASSERT(a_b_after_both, s_axil_bvalid_o |-> aw_hold_q && w_hold_q && !wr_exec_q, clk_i, rst_ni)
+  `AQ_ASSERT(a_b_wait_alone, b_wait_q |-> !s_axil_bvalid_o && !wr_exec_q, clk_i, rst_ni)
+  `AQ_ASSERT(a_late_answer_awaited, wr_late_valid_i |-> b_wait_q, clk_i, rst_ni)
+  `AQ_ASSERT(a_defer_clean, wr_exec_q && wr_defer_i |-> !wr_refuse_i, clk_i, rst_ni)
   `AQ_ASSERT(a_r_after_ar, s_axil_rvalid_o |-> ar_hold_q, clk_i, rst_ni)
   `AQ_ASSERT(a_r_latency, rd_issue |-> ##(ReturnStages+2) s_axil_rvalid_o, clk_i, rst_ni)
   `AQ_STATIC_ASSERT(s_return_stages, ReturnStages >= 2)

@@ -42,6 +42,7 @@ module aq_regs_global
     input  logic          [             31:0]                     stream_head_i,
     input  logic                                                  stream_error_i,
     input  logic                                                  stream_busy_i,
+    input  logic                                                  tail_error_i,
     input  logic          [    NumGroups-1:0]                     group_halted_i,
     input  logic          [    NumQubits-1:0]                     qubit_idle_i,
     input  time_t                                                 now_i,
@@ -311,6 +312,7 @@ module aq_regs_global
   // Interrupt sources, each on its rising edge
   logic [NumGroups-1:0] group_halted_q;
   logic stream_error_q;
+  logic tail_error_q;
   logic timebase_done_q;
   logic [INT_WIDTH-1:0] int_status_q;
   logic [INT_WIDTH-1:0] int_enable_q;
@@ -320,7 +322,8 @@ module aq_regs_global
 
   assign int_set[INT_ERROR] = |error_cause_set;
   assign int_set[INT_GROUP_HALT] = |(group_halted_i & ~group_halted_q);
-  assign int_set[INT_STREAM_ERROR] = stream_error_i && !stream_error_q;
+  assign int_set[INT_STREAM_ERROR] = (stream_error_i && !stream_error_q) ||
+                                     (tail_error_i && !tail_error_q);
   assign int_set[INT_TIMEBASE_DONE] = timebase_done_i && !timebase_done_q;
   assign int_clear = write.int_status ? wr_data_i[INT_WIDTH-1:0] : '0;
 
@@ -328,6 +331,7 @@ module aq_regs_global
     if (!rst_ni) begin
       group_halted_q <= '0;
       stream_error_q <= 1'b0;
+      tail_error_q <= 1'b0;
       timebase_done_q <= 1'b0;
       int_status_q <= '0;
       int_enable_q <= '0;
@@ -335,6 +339,7 @@ module aq_regs_global
     end else begin
       group_halted_q <= group_halted_i;
       stream_error_q <= stream_error_i;
+      tail_error_q <= tail_error_i;
       timebase_done_q <= timebase_done_i;
       int_status_q <= (int_status_q & ~int_clear) | int_set;
       if (write.int_enable) begin
@@ -383,7 +388,11 @@ module aq_regs_global
       REG_RING_SIZE: read_value = reg_data_t'(ring_size_q);
       REG_STREAM_HEAD: read_value = stream_head_i;
       REG_STREAM_TAIL: read_value = stream_tail_q;
-      REG_STREAM_STATUS: read_value = {30'd0, stream_busy_i, stream_error_i};
+      REG_STREAM_STATUS: begin
+        read_value[STREAM_STATUS_ERROR] = stream_error_i;
+        read_value[STREAM_STATUS_BUSY] = stream_busy_i;
+        read_value[STREAM_STATUS_TAIL_ERROR] = tail_error_i;
+      end
       REG_DROP_COUNT: read_value = drop_count_q;
       REG_ERROR_CAUSE: read_value = reg_data_t'(error_cause_q);
       REG_ERROR_QUBIT: read_value = reg_data_t'(error_qubit_i);

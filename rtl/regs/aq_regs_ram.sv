@@ -1,10 +1,11 @@
 // Host windows onto the instruction and kernel RAMs.
 //
-// The RAMs are one-port and belong to their lane and integrator, so we reach them only while the
-// owning qubit is idle and refuse the access otherwise. An instruction is 48 bits wide. Its low
-// word waits in a staging register until the write of its upper half commits both. The read
-// pipeline covers the RAM read latency, so a window read returns with the same timing as any
-// register.
+// The RAMs belong to their lane and integrator, so we reach them only while the owning qubit is
+// idle, which means its lane is stopped or halted with nothing in flight, and refuse the access
+// otherwise. The lane makes the final decision for its instruction RAM in the cycle the request
+// arrives and may still refuse it, so an instruction commit waits for that answer before its write
+// response. An instruction is 48 bits wide. Its low word waits in a staging register until the
+// write of its upper half commits both.
 
 `include "aq_assert.svh"
 
@@ -21,6 +22,9 @@ module aq_regs_ram
     input  reg_access_t                                     wr_access_i,
     input  reg_data_t                                       wr_data_i,
     output logic                                            wr_refuse_o,
+    output logic                                            wr_defer_o,
+    output logic                                            wr_late_valid_o,
+    output logic                                            wr_late_refuse_o,
     input  logic                                            rd_issue_i,
     input  reg_access_t                                     rd_issue_access_i,
     output reg_data_t                                       rd_word_o,
@@ -32,6 +36,7 @@ module aq_regs_ram
     output pc_t                                             instr_addr_o,
     output logic         [INSTR_WIDTH-1:0]                  instr_wdata_o,
     input  logic         [ NUM_QUBITS-1:0][INSTR_WIDTH-1:0] instr_rdata_i,
+    input  logic         [ NUM_QUBITS-1:0]                  instr_error_i,
     // kernel RAMs
     output logic         [ NUM_QUBITS-1:0]                  kernel_req_o,
     output logic                                            kernel_we_o,
@@ -66,6 +71,7 @@ module aq_regs_ram
   assign read_idle = qubit_idle_i[read_index];
 
   assign wr_refuse_o = (write_instr || write_kernel) && !write_idle;
+  assign wr_defer_o = write_instr && wr_access_i.offset[2] && write_idle;
 
   // Low instruction word. The staging register loads one cycle after the write executes, so the
   // late idle check drives a single flop. The bus data is still stable then, because the next
@@ -138,44 +144,60 @@ module aq_regs_ram
     end
   end
 
-  // Read return. The request is on the ports in the cycle after issue and its data comes back
-  // RAM_READ_LATENCY cycles later. One read is in flight at a time, so its kind and qubit are
-  // simply held.
+  // Answers of the RAM ports. A request is on the ports in the cycle after issue or execute, and
+  // its read data and the lane's refusal come back RAM_READ_LATENCY cycles later. One read and one
+  // write are in flight at most, and the read-side stall keeps them on different cycles.
   localparam int unsigned ReturnStages = RAM_READ_LATENCY + 1;
 
   logic [ReturnStages-1:0] read_ram_q;
+  logic [ReturnStages-1:0] commit_q;
   logic read_refuse_q;
   logic read_kernel_q;
   logic read_high_q;
   index_t read_index_q;
+  index_t commit_index_q;
+  logic read_returns;
   reg_data_t rd_word_q;
   logic [INSTR_WIDTH-1:0] instr_word;
   reg_data_t instr_half;
 
+  assign read_returns = read_ram_q[ReturnStages-1];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_ram_q <= '0;
+      commit_q <= '0;
       read_refuse_q <= 1'b0;
       read_kernel_q <= 1'b0;
       read_high_q <= 1'b0;
       read_index_q <= '0;
+      commit_index_q <= '0;
     end else begin
       read_ram_q <= {read_ram_q[ReturnStages-2:0], (read_instr || read_kernel) && read_idle};
+      commit_q   <= {commit_q[ReturnStages-2:0], wr_defer_o};
       if (read_instr || read_kernel) begin
         read_refuse_q <= !read_idle;
         read_kernel_q <= read_kernel;
         read_high_q   <= rd_issue_access_i.offset[2];
         read_index_q  <= read_index;
+      end else if (read_returns && !read_kernel_q && instr_error_i[read_index_q]) begin
+        read_refuse_q <= 1'b1;
+      end
+      if (wr_defer_o) begin
+        commit_index_q <= write_index;
       end
     end
   end
+
+  assign wr_late_valid_o = commit_q[ReturnStages-1];
+  assign wr_late_refuse_o = instr_error_i[commit_index_q];
 
   assign instr_word = instr_rdata_i[read_index_q];
   assign instr_half = read_high_q ? reg_data_t'(instr_word[INSTR_WIDTH-1:REG_DATA_WIDTH]) :
                                     instr_word[REG_DATA_WIDTH-1:0];
 
   always_ff @(posedge clk_i) begin
-    if (read_ram_q[ReturnStages-1]) begin
+    if (read_returns) begin
       rd_word_q <= read_kernel_q ? reg_data_t'(kernel_rdata_i[read_index_q]) : instr_half;
     end
   end
@@ -196,7 +218,10 @@ module aq_regs_ram
   `AQ_ASSERT(a_kernel_idle, |(kernel_req_o & ~$past(qubit_idle_i)) == 1'b0, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_ports_known, {instr_req_o, instr_we_o, instr_addr_o, kernel_req_o,
                                    kernel_we_o, kernel_addr_o}, clk_i, rst_ni)
+  `AQ_ASSERT(a_one_commit, wr_defer_o |-> commit_q == '0, clk_i, rst_ni)
+  `AQ_ASSERT(a_answers_apart, !(read_returns && wr_late_valid_o), clk_i, rst_ni)
   `AQ_COVER(c_instr_read, |instr_req_o && !instr_we_o, clk_i, rst_ni)
+  `AQ_COVER(c_lane_refused, wr_late_valid_o && wr_late_refuse_o, clk_i, rst_ni)
   `AQ_COVER(c_refused, wr_refuse_o, clk_i, rst_ni)
 
 endmodule

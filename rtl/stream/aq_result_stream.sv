@@ -26,6 +26,7 @@ module aq_result_stream
     output qubit_id_t                           drop_qubit_o,
     output logic         [                31:0] head_o,
     output logic                                error_o,
+    output logic                                tail_error_o,
     output logic                                busy_o,
     // AXI4 write master
     output logic                                m_axi_awvalid_o,
@@ -133,6 +134,7 @@ module aq_result_stream
       .release_count_o(release_count),
       .head_o         (head_o),
       .error_o        (error_o),
+      .tail_error_o   (tail_error_o),
       .busy_o         (busy_o),
       .m_axi_awvalid_o(m_axi_awvalid_o),
       .m_axi_awready_i(m_axi_awready_i),
@@ -154,6 +156,6 @@ module aq_result_stream
 
   `AQ_STATIC_ASSERT(s_qubit_count, NUM_QUBITS >= 1 && NUM_QUBITS <= MAX_QUBITS)
   `AQ_ASSERT_KNOWN(a_drop_known, drop_o, clk_i, rst_ni)
-  `AQ_ASSERT_KNOWN(a_status_known, {head_o, error_o, busy_o}, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_status_known, {head_o, error_o, tail_error_o, busy_o}, clk_i, rst_ni)
 
 endmodule

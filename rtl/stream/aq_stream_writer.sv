@@ -6,6 +6,8 @@
 // for it on top of the bursts in flight, and move head by a burst when its OKAY
 // comes back. After a failed response nothing new is planned until software
 // restarts the stream, and the FIFO then sends the unacknowledged records again.
+// A tail that software sets ahead of head, or more than a ring behind it, sets
+// a sticky tail error until the next start.
 
 `include "aq_assert.svh"
 
@@ -32,6 +34,7 @@ module aq_stream_writer
     // status
     output logic        [                31:0] head_o,
     output logic                               error_o,
+    output logic                               tail_error_o,
     output logic                               busy_o,
     // AXI4 write master
     output logic                               m_axi_awvalid_o,
@@ -219,6 +222,29 @@ module aq_stream_writer
     end
   end
 
+  // Tail check. A legal tail trails head by a ring at most, so a larger used count means that
+  // software moved tail past head or too far back. The settle cycles after a start cover these
+  // two stages.
+  pointer_t used_q;
+  logic     tail_bad_q;
+  logic     tail_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q       <= '0;
+      tail_bad_q   <= 1'b0;
+      tail_error_q <= 1'b0;
+    end else begin
+      used_q     <= head_q - tail_q;
+      tail_bad_q <= used_q > size_q;
+      if (start) begin
+        tail_error_q <= 1'b0;
+      end else if (active_q && settle_q == '0 && tail_bad_q) begin
+        tail_error_q <= 1'b1;
+      end
+    end
+  end
+
   // Burst planning
   logic   [PointerWidth-1:0] avail_q;
   logic   [  PointerWidth:0] avail_beats;
@@ -372,6 +398,7 @@ module aq_stream_writer
 
   assign head_o = head_q;
   assign error_o = error_q;
+  assign tail_error_o = tail_error_q;
   assign busy_o = outstanding != '0;
 
   // AXI rules

@@ -95,6 +95,7 @@ module aq_qcu
   pc_t instr_addr;
   logic [INSTR_WIDTH-1:0] instr_wdata;
   logic [NumQubits-1:0][INSTR_WIDTH-1:0] instr_rdata;
+  logic [NumQubits-1:0] instr_error;
   logic [NumQubits-1:0] kernel_req;
   logic kernel_we;
   kernel_addr_t kernel_addr;
@@ -188,6 +189,7 @@ module aq_qcu
   qubit_id_t drop_qubit;
   logic [31:0] stream_head;
   logic stream_error;
+  logic stream_tail_error;
   logic stream_busy;
 
   // Latency budget
@@ -238,6 +240,7 @@ module aq_qcu
       .instr_addr_o      (instr_addr),
       .instr_wdata_o     (instr_wdata),
       .instr_rdata_i     (instr_rdata),
+      .instr_error_i     (instr_error),
       .kernel_req_o      (kernel_req),
       .kernel_we_o       (kernel_we),
       .kernel_addr_o     (kernel_addr),
@@ -250,6 +253,7 @@ module aq_qcu
       .stream_head_i     (stream_head),
       .stream_error_i    (stream_error),
       .stream_busy_i     (stream_busy),
+      .tail_error_i      (stream_tail_error),
       .group_halted_i    (group_halted),
       .group_halt_cause_i(group_halt_cause),
       .group_halt_lane_i (group_halt_lane),
@@ -389,7 +393,7 @@ module aq_qcu
 
     // Each lane takes its own copy of the host request, one cycle late, because a shared write
     // word would drive the data pins of every program RAM. The register block expects the read
-    // data two cycles after its request.
+    // data and the lane's refusal two cycles after its request.
     logic                   instr_req_q;
     logic                   instr_we_q;
     pc_t                    instr_addr_q;
@@ -454,7 +458,8 @@ module aq_qcu
         .host_we_i          (instr_we_q),
         .host_addr_i        (instr_addr_q),
         .host_wdata_i       (instr_wdata_q),
-        .host_rdata_o       (instr_rdata[q])
+        .host_rdata_o       (instr_rdata[q]),
+        .host_error_o       (instr_error[q])
     );
 
     aq_reset_engine #(
@@ -555,6 +560,7 @@ module aq_qcu
       .drop_qubit_o   (drop_qubit),
       .head_o         (stream_head),
       .error_o        (stream_error),
+      .tail_error_o   (stream_tail_error),
       .busy_o         (stream_busy),
       .m_axi_awvalid_o(m_axi_awvalid_o),
       .m_axi_awready_i(m_axi_awready_i),

@@ -95,6 +95,7 @@ module regs_tb;
   logic [31:0] stream_head = '0;
   logic stream_error = 1'b0;
   logic stream_busy = 1'b0;
+  logic stream_tail_error = 1'b0;
   logic [NumGroups-1:0] group_halted = '0;
   halt_cause_e [NumGroups-1:0] group_halt_cause;
   qubit_id_t [NumGroups-1:0] group_halt_lane = '0;
@@ -184,6 +185,7 @@ module regs_tb;
       .instr_addr_o      (instr_addr),
       .instr_wdata_o     (instr_wdata),
       .instr_rdata_i     (instr_rdata),
+      .instr_error_i     (instr_error),
       .kernel_req_o      (kernel_req),
       .kernel_we_o       (kernel_we),
       .kernel_addr_o     (kernel_addr),
@@ -196,6 +198,7 @@ module regs_tb;
       .stream_head_i     (stream_head),
       .stream_error_i    (stream_error),
       .stream_busy_i     (stream_busy),
+      .tail_error_i      (stream_tail_error),
       .group_halted_i    (group_halted),
       .group_halt_cause_i(group_halt_cause),
       .group_halt_lane_i (group_halt_lane),
@@ -221,12 +224,18 @@ module regs_tb;
 
   // RAM models. A request may only follow a cycle in which the qubit was idle. Like the top, the
   // model registers each request once before its RAM, so read data returns two cycles after the
-  // request.
+  // request. The lane refuses an instruction request that reaches its RAM while lane_refuse is
+  // set, which stands for a lane that left the stopped state or takes a run in that cycle. It
+  // then writes nothing and answers with the error and the word at the address, so that a block
+  // that ignored the refusal would return data.
   logic [INSTR_WIDTH-1:0] instr_mem[NumQubits][INSTR_DEPTH];
   kernel_word_t kernel_mem[NumQubits][KERNEL_DEPTH];
   logic [NumQubits-1:0] idle_prev = '0;
   int unsigned ram_busy_access = 0;
   logic [NumQubits-1:0] instr_req_q = '0;
+  logic [NumQubits-1:0] lane_refuse = '0;
+  logic [NumQubits-1:0] instr_error = '0;
+  int unsigned lane_refusals = 0;
   logic instr_we_q;
   pc_t instr_addr_q;
   logic [INSTR_WIDTH-1:0] instr_wdata_q;
@@ -249,10 +258,14 @@ module regs_tb;
       if ((instr_req[q] || kernel_req[q]) && !idle_prev[q]) begin
         ram_busy_access++;
       end
+      instr_error[q] <= instr_req_q[q] && lane_refuse[q];
       if (instr_req_q[q]) begin
-        if (instr_we_q) begin
+        if (lane_refuse[q]) begin
+          lane_refusals++;
+        end
+        if (instr_we_q && !lane_refuse[q]) begin
           instr_mem[q][instr_addr_q] <= instr_wdata_q;
-        end else begin
+        end else if (!instr_we_q) begin
           instr_rdata[q] <= instr_mem[q][instr_addr_q];
         end
       end
@@ -1179,6 +1192,20 @@ module regs_tb;
     join
     read_ok(status, aq_const("CAUSE_HALT"));
     read_ok(reg_addr("ERROR_CAUSE"), aq_const("CAUSE_HALT"));
+
+    // Exhausted retries and a drop of the same qubit in one cycle
+    cause_event[q] <= cause_bits("CAUSE_EXHAUSTED");
+    drop <= 1'b1;
+    drop_qubit <= qubit_id_t'(q);
+    @(posedge clk);
+    cause_event[q] <= '0;
+    drop <= 1'b0;
+    @(posedge clk);
+    read_ok(status, aq_const("CAUSE_HALT") | aq_const("CAUSE_EXHAUSTED") | overflow);
+    read_ok(reg_addr("ERROR_CAUSE"), aq_const("CAUSE_HALT") | aq_const("CAUSE_EXHAUSTED"
+            ) | overflow);
+    write_ok(status, aq_const("CAUSE_EXHAUSTED"));
+    read_ok(status, aq_const("CAUSE_HALT") | overflow);
     write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR") | aq_const("CMD_COUNTER_CLEAR"));
     write_ok(reg_addr("INT_STATUS"), '1);
     read_ok(status, '0);
@@ -1243,7 +1270,19 @@ module regs_tb;
     read_ok(reg_addr("STREAM_STATUS"), aq_const("STREAM_STATUS_ERROR"));
     write_ok(reg_addr("INT_STATUS"), aq_const("INT_STREAM_ERROR"));
     expect_irq(0, "after clearing a stream error that is still high");
-    stream_error  <= 1'b0;
+    stream_error <= 1'b0;
+    stream_tail_error <= 1'b1;
+    expect_irq(1, "after a tail error");
+    read_ok(reg_addr("STREAM_STATUS"), aq_const("STREAM_STATUS_TAIL_ERROR"));
+    write_ok(reg_addr("INT_STATUS"), aq_const("INT_STREAM_ERROR"));
+    expect_irq(0, "after clearing a tail error that is still high");
+    stream_error <= 1'b1;
+    expect_irq(1, "after a stream error on top of a tail error");
+    read_ok(reg_addr("STREAM_STATUS"), aq_const("STREAM_STATUS_ERROR") | aq_const(
+            "STREAM_STATUS_TAIL_ERROR"));
+    write_ok(reg_addr("INT_STATUS"), aq_const("INT_STREAM_ERROR"));
+    stream_error <= 1'b0;
+    stream_tail_error <= 1'b0;
     timebase_done <= 1'b1;
     @(posedge clk);
     timebase_done <= 1'b0;
@@ -1496,6 +1535,231 @@ module regs_tb;
     finish_test("random_traffic", errors_at_start);
   endtask
 
+  // Response cycles counted from the handshake (cycle 0), with the bus otherwise idle
+  task automatic write_timed(input addr_t addr, input data_t data, input logic [1:0] expected,
+                             input int cycles);
+    logic [1:0] resp;
+    int seen = 0;
+    fork
+      axi_write(addr, data, resp);
+      begin
+        @(posedge clk iff (awvalid && awready && wvalid && wready));
+        do begin
+          @(posedge clk);
+          seen++;
+        end while (!bvalid);
+      end
+    join
+    check(resp == expected, $sformatf(
+          "write %05h <= %08h: resp %0d, expected %0d", addr, data, resp, expected));
+    check(seen == cycles, $sformatf(
+          "write %05h: BVALID in cycle %0d, expected %0d", addr, seen, cycles));
+  endtask
+
+  task automatic read_timed(input addr_t addr, input data_t expected,
+                            input logic [1:0] resp_expected, input int cycles);
+    data_t data;
+    logic [1:0] resp;
+    int seen = 0;
+    fork
+      axi_read(addr, data, resp);
+      begin
+        @(posedge clk iff (arvalid && arready));
+        do begin
+          @(posedge clk);
+          seen++;
+        end while (!rvalid);
+      end
+    join
+    check(resp == resp_expected && data == expected, $sformatf(
+          "read %05h: %08h resp %0d, expected %08h resp %0d",
+          addr,
+          data,
+          resp,
+          expected,
+          resp_expected
+          ));
+    check(seen == cycles, $sformatf(
+          "read %05h: RVALID in cycle %0d, expected %0d", addr, seen, cycles));
+  endtask
+
+  task automatic at_read_cycle(input int n);
+    @(posedge clk iff (arvalid && arready));
+    repeat (n - 1) @(posedge clk);
+  endtask
+
+  task automatic pulse_lane_refuse(input int q);
+    lane_refuse[q] <= 1'b1;
+    @(posedge clk);
+    lane_refuse[q] <= 1'b0;
+  endtask
+
+  // The lane's refusal of an instruction window access. A commit reaches the lane in cycle 4 of
+  // its write and answers in cycle 6, and a read reaches it in cycle 3 and answers in cycle 6.
+  task automatic test_lane_refusal(input int q);
+    int unsigned errors_at_start = errors;
+    int unsigned refusals_before = lane_refusals;
+    int unsigned busy_before = ram_busy_access;
+    logic [1:0] okay = resp_code("RESP_OKAY");
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    logic [INSTR_WIDTH-1:0] word;
+    logic [INSTR_WIDTH-1:0] stored;
+    kernel_word_t weight;
+    int i = $urandom_range(0, INSTR_DEPTH - 2);
+    int j = $urandom_range(0, KERNEL_DEPTH - 1);
+
+    qubit_idle[q] <= 1'b1;
+    @(posedge clk);
+
+    // Accepted accesses and their timing
+    word   = INSTR_WIDTH'({$urandom, $urandom});
+    weight = $urandom;
+    write_timed(addr_t'(aq_instr_lo(q, i)), word[31:0], okay, 3);
+    write_timed(addr_t'(aq_instr_hi(q, i)), data_t'(word[47:32]), okay, 6);
+    write_timed(addr_t'(aq_kernel(q, j)), weight, okay, 3);
+    wait_cycles(2);
+    check(instr_mem[q][i] == word, "accepted commit did not reach the RAM");
+    read_timed(addr_t'(aq_instr_lo(q, i)), word[31:0], okay, 6);
+    read_timed(addr_t'(aq_instr_hi(q, i)), data_t'(word[47:32]), okay, 6);
+    stored = word;
+
+    // A lane that refuses throughout: nothing is written and reads return 0. The staging register
+    // and the kernel RAM are not the lane's, so they still take their accesses.
+    lane_refuse[q] <= 1'b1;
+    word = ~stored;
+    write_timed(addr_t'(aq_instr_lo(q, i)), word[31:0], okay, 3);
+    write_timed(addr_t'(aq_instr_hi(q, i)), data_t'(word[47:32]), slverr, 6);
+    read_timed(addr_t'(aq_instr_lo(q, i)), '0, slverr, 6);
+    read_timed(addr_t'(aq_instr_hi(q, i)), '0, slverr, 6);
+    read_timed(addr_t'(aq_kernel(q, j)), weight, okay, 6);
+    lane_refuse[q] <= 1'b0;
+    wait_cycles(2);
+    check(instr_mem[q][i] == stored, "refused commit reached the RAM");
+    read_ok(addr_t'(aq_instr_lo(q, i)), stored[31:0]);
+
+    // Only the cycle in which the commit reaches the lane counts
+    for (int at = 3; at <= 5; at++) begin
+      word = INSTR_WIDTH'({$urandom, $urandom});
+      write_ok(addr_t'(aq_instr_lo(q, i)), word[31:0]);
+      fork
+        write_expect(addr_t'(aq_instr_hi(q, i)), data_t'(word[47:32]), (at == 4) ? slverr : okay);
+        begin
+          at_write_cycle(at);
+          pulse_lane_refuse(q);
+        end
+      join
+      wait_cycles(2);
+      if (at != 4) stored = word;
+      check(instr_mem[q][i] == stored, $sformatf(
+            "refusal in write cycle %0d: RAM %012h, expected %012h", at, instr_mem[q][i], stored));
+    end
+
+    // and the cycle in which a read reaches it
+    for (int at = 2; at <= 4; at++) begin
+      data_t data;
+      logic [1:0] resp;
+      fork
+        axi_read(addr_t'(aq_instr_hi(q, i)), data, resp);
+        begin
+          at_read_cycle(at);
+          pulse_lane_refuse(q);
+        end
+      join
+      if (at == 3) begin
+        check(resp == slverr && data == '0, $sformatf(
+              "refusal in read cycle 3: %08h resp %0d", data, resp));
+      end else begin
+        check(resp == okay && data == data_t'(stored[47:32]), $sformatf(
+              "refusal in read cycle %0d: %08h resp %0d", at, data, resp));
+      end
+    end
+
+    // A refused commit beside a read of the next word: each answer belongs to its own access
+    for (int delay = 0; delay < 6; delay++) begin
+      data_t data;
+      logic [1:0] resp;
+      word = INSTR_WIDTH'({$urandom, $urandom});
+      write_ok(addr_t'(aq_instr_lo(q, i)), word[31:0]);
+      instr_mem[q][i+1] = INSTR_WIDTH'({$urandom, $urandom});
+      fork
+        write_expect(addr_t'(aq_instr_hi(q, i)), data_t'(word[47:32]), delay[0] ? slverr : okay);
+        begin
+          if (delay[0]) begin
+            at_write_cycle(4);
+            pulse_lane_refuse(q);
+          end
+        end
+        begin
+          axi_read(addr_t'(aq_instr_lo(q, i + 1)), data, resp, delay);
+          check(resp == okay && data == instr_mem[q][i+1][31:0], $sformatf(
+                "read beside a commit (delay %0d): %08h resp %0d", delay, data, resp));
+        end
+      join
+      wait_cycles(2);
+      if (!delay[0]) stored = word;
+      check(instr_mem[q][i] == stored, $sformatf("commit beside a read (delay %0d)", delay));
+    end
+
+    check(lane_refusals - refusals_before == 8, $sformatf(
+          "%0d lane refusals, expected 8", lane_refusals - refusals_before));
+    check(ram_busy_access == busy_before, "RAM request while the qubit was busy");
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+    finish_test($sformatf("lane_refusal q%0d", q), errors_at_start);
+  endtask
+
+  // Counters and DROP_COUNT preloaded near the top, alone and with events in the load's cycle
+  function automatic data_t saturated(data_t value, int unsigned events);
+    longint unsigned sum = longint'(value) + longint'(events);
+    return (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : data_t'(sum);
+  endfunction
+
+  task automatic test_counter_preload(input int q);
+    int unsigned errors_at_start = errors;
+    string names[5] = '{
+        "COUNTER_ATTEMPTS",
+        "COUNTER_HERALD_FAIL",
+        "COUNTER_LEAKAGE",
+        "COUNTER_DISCARD",
+        "DROP_COUNT"
+    };
+    data_t max = data_t'(aq_const("COUNTER_MAX"));
+    data_t loads[6] = '{max, max - 1, max - 2, max - 16, 32'h0FFF_FFFF, 32'h7FFF_FFFF};
+
+    for (int c = 0; c < 5; c++) begin
+      addr_t addr = reg_addr(names[c], (c < 4) ? q : 0);
+      foreach (loads[n]) begin
+        write_ok(addr, loads[n]);
+        read_ok(addr, loads[n]);
+
+        fork
+          write_ok(addr, loads[n]);
+          begin
+            at_write_cycle(1);
+            if (c < 4) pulse_counter_event(q, c);
+            else pulse_drop(q);
+          end
+        join
+        read_ok(addr, saturated(loads[n], 1));
+
+        if (c < 4) counter_event[q][c] <= 1'b1;
+        else begin
+          drop <= 1'b1;
+          drop_qubit <= qubit_id_t'(q);
+        end
+        wait_cycles(16);
+        if (c < 4) counter_event[q][c] <= 1'b0;
+        else drop <= 1'b0;
+        @(posedge clk);
+        read_ok(addr, saturated(loads[n], 17));
+      end
+      write_ok(addr, '0);
+    end
+    write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR"));
+    write_ok(reg_addr("INT_STATUS"), '1);
+    finish_test($sformatf("counter_preload q%0d", q), errors_at_start);
+  endtask
+
   initial begin
     check(aq_reg_build(NUM_FEEDLINES, QUBITS_PER_FEEDLINE) > 0, "empty register table");
     repeat (3) @(posedge clk);
@@ -1509,7 +1773,10 @@ module regs_tb;
     test_apply_idle(1 % NumQubits);
     test_ram_windows(NumQubits - 1);
     test_ram_windows(0);
+    test_lane_refusal(NumQubits - 1);
+    test_lane_refusal(0);
     test_counters(NumQubits / 2);
+    test_counter_preload(NumQubits / 2 + 1);
     test_drop_counter();
     test_sticky(NumQubits - 1);
     test_interrupts();

@@ -64,6 +64,7 @@ module stream_tb;
   qubit_id_t                           drop_qubit;
   logic         [                31:0] head;
   logic                                stream_error;
+  logic                                tail_error;
   logic                                busy;
   logic                                awvalid;
   logic                                awready = 1'b0;
@@ -94,6 +95,7 @@ module stream_tb;
       .drop_qubit_o   (drop_qubit),
       .head_o         (head),
       .error_o        (stream_error),
+      .tail_error_o   (tail_error),
       .busy_o         (busy),
       .m_axi_awvalid_o(awvalid),
       .m_axi_awready_i(awready),
@@ -146,7 +148,7 @@ module stream_tb;
     r.attempts     = ATTEMPT_WIDTH'(stimulus_random.below(16));
     r.leakage_seen = 1'(stimulus_random.below(2));
     r.heralded     = 1'(stimulus_random.below(2));
-    r.causes       = cause_t'(stimulus_random.below(64));
+    r.causes       = cause_t'(stimulus_random.below(128));
     r.discard      = 1'(stimulus_random.below(2));
     r.i            = iq_t'(stimulus_random.next());
     r.q            = iq_t'(stimulus_random.next());
@@ -223,8 +225,12 @@ module stream_tb;
   longint             last_arrival = 0;
   logic        [23:0] next_sequence = '0;
   longint             gaps_total = 0;
-  int unsigned        skipped                [NumQubits];
+  int unsigned        skipped                   [NumQubits];
   bit                 drops_forbidden = 1'b0;
+  // Software tail written apart from the consumer, and where a tail error is expected
+  bit                 tail_override_on = 1'b0;
+  logic        [31:0] tail_override = '0;
+  bit                 tail_error_allowed = 1'b0;
 
   function automatic beat_t read_beat(address_t address);
     beat_t value;
@@ -257,15 +263,12 @@ module stream_tb;
       word[w] = first[32*w+:32];
     end
     sequence_number = word[0][23:0];
-    if (word[0][31]) begin
-      fail("reserved bit 31 of word 0 is set");
-    end
     if (full && second[127:64] != '0) begin
       fail("reserved words of beat 1 are not 0");
     end
 
-    r.causes       = cause_t'(word[0][29:24]);
-    r.heralded     = word[0][30];
+    r.causes       = cause_t'(word[0][30:24]);
+    r.heralded     = word[0][31];
     r.shot         = word[1];
     r.timestamp    = {word[3][15:0], word[2]};
     r.qubit        = word[3][19:16];
@@ -336,7 +339,7 @@ module stream_tb;
         end
       end
     end
-    sw_tail <= consumer_tail;
+    sw_tail <= tail_override_on ? tail_override : consumer_tail;
   end
 
   // AXI4 slave memory
@@ -359,6 +362,9 @@ module stream_tb;
   int unsigned                        b_delay_high = 0;
   int                                 fail_countdown = -1;
   logic            [             1:0] fail_response = RespSlverr;
+  // Responses of the next bursts in order, and how many responses may still be sent (-1: any)
+  logic            [             1:0] response_script            [$];
+  int                                 b_allow = -1;
 
   address_beat_t                      address_queue              [$];
   logic            [AXI_DATA_WIDTH:0] data_queue                 [$];
@@ -402,6 +408,9 @@ module stream_tb;
         fail("busy is low while bursts are outstanding");
       end
       disabled_cycles = sw_enable ? 0 : disabled_cycles + 1;
+      if (tail_error && !tail_error_allowed) begin
+        fail("tail error without a misplaced tail");
+      end
 
       // Handshakes held with stable payload
       if (aw_waiting && (!awvalid || {awaddr, awlen} != aw_before)) begin
@@ -487,7 +496,9 @@ module stream_tb;
           response_data.push_back(beat[AXI_DATA_WIDTH-1:0]);
         end
         response = RespOkay;
-        if (fail_countdown == 0) begin
+        if (response_script.size() > 0) begin
+          response = response_script.pop_front();
+        end else if (fail_countdown == 0) begin
           response = fail_response;
         end
         if (fail_countdown >= 0) begin
@@ -529,9 +540,12 @@ module stream_tb;
         outstanding--;
       end
       if (!bvalid || bready) begin
-        if (response_queue.size() > 0 && response_queue[0].due <= cycle) begin
+        if (response_queue.size() > 0 && response_queue[0].due <= cycle && b_allow != 0) begin
           bvalid <= 1'b1;
           bresp  <= response_queue[0].response;
+          if (b_allow > 0) begin
+            b_allow--;
+          end
         end else begin
           bvalid <= 1'b0;
         end
@@ -896,6 +910,196 @@ module stream_tb;
     finish_phase("disable", DROPS_ANY);
   endtask
 
+  // Bursts A, B and C of eight full records each are outstanding when their responses come back
+  // in order, one at a time. The first failed response freezes head, and no later OKAY moves it.
+  // After the recovery steps every record held in the FIFO is written again from ring offset 0
+  // with its own sequence number.
+  task automatic phase_burst_errors(input string name, input logic [1:0] response_a,
+                                    input logic [1:0] response_b, input logic [1:0] response_c);
+    localparam int unsigned BurstRecords = 8;
+    localparam int unsigned BurstBytes = 256;
+    logic [1:0] responses[3];
+    logic [31:0] head_model = '0;
+    logic [23:0] first_sequence;
+    bit failed = 1'b0;
+    int unsigned acknowledged = 0;
+    int unsigned seen_before;
+    int unsigned bursts_before;
+    int unsigned beats_before;
+    int unsigned drops_before;
+    int unsigned waited;
+
+    responses = '{response_a, response_b, response_c};
+    set_axi(100, 100, 0, 0);
+    start_ring(1'b1, 40'h00_0600_0000, 12);
+    drops_forbidden = 1'b1;
+    seen_before = records_seen;
+    bursts_before = bursts_total;
+    beats_before = beats_total;
+    drops_before = drops_total;
+    first_sequence = next_sequence;
+    b_allow = 0;
+    foreach (responses[k]) response_script.push_back(responses[k]);
+
+    drive('1);
+    drive(mask_t'(16'h00FF));
+    waited = 0;
+    while (response_queue.size() < 3 && waited < 500) begin
+      drive('0);
+      waited++;
+    end
+    idle(20);
+    if (bursts_total - bursts_before != 3 || beats_total - beats_before != 6 * BurstRecords
+        || response_queue.size() != 3) begin
+      fail($sformatf(
+           "%s: %0d bursts of %0d beats in all are outstanding, not three of 16",
+           name,
+           bursts_total - bursts_before,
+           beats_total - beats_before
+           ));
+    end
+    if (head != '0 || stream_error || records_seen != seen_before) begin
+      fail($sformatf("%s: head 0x%0h before any response", name, head));
+    end
+
+    foreach (responses[k]) begin
+      b_allow = 1;
+      waited  = 0;
+      while (response_queue.size() != 2 - k && waited < 100) begin
+        drive('0);
+        waited++;
+      end
+      idle(4);
+      if (responses[k] != RespOkay) begin
+        failed = 1'b1;
+      end else if (!failed) begin
+        head_model += BurstBytes;
+        acknowledged += BurstRecords;
+      end
+      if (head != head_model) begin
+        fail($sformatf(
+             "%s: head 0x%0h after response %0d, expected 0x%0h", name, head, k, head_model));
+      end
+      if (stream_error != failed) begin
+        fail($sformatf("%s: error %0b after response %0d", name, stream_error, k));
+      end
+    end
+    b_allow = -1;
+    idle(20);
+    if (busy || awvalid) begin
+      fail($sformatf("%s: stream went on after the responses", name));
+    end
+    if (records_seen - seen_before != acknowledged) begin
+      fail($sformatf(
+           "%s: consumer read %0d records before the recovery, expected %0d",
+           name,
+           records_seen - seen_before,
+           acknowledged
+           ));
+    end
+
+    // Recovery: disable, wait for busy to fall, read up to head, tail 0, enable
+    start_ring(1'b1, 40'h00_0600_0000, 12);
+    idle(8);
+    if (stream_error) begin
+      fail($sformatf("%s: error still set after the restart", name));
+    end
+    wait_quiet(name);
+    if (records_seen - seen_before != 3 * BurstRecords) begin
+      fail($sformatf(
+           "%s: %0d of %0d records reached the ring",
+           name,
+           records_seen - seen_before,
+           3 * BurstRecords
+           ));
+    end
+    if (next_sequence != first_sequence + 24'(3 * BurstRecords)) begin
+      fail($sformatf(
+           "%s: sequence numbers end at %0d, expected %0d",
+           name,
+           next_sequence - 1'b1,
+           first_sequence + 24'(3 * BurstRecords - 1)
+           ));
+    end
+    if (head != (3 * BurstRecords - acknowledged) * 32) begin
+      fail($sformatf("%s: head 0x%0h after the recovery", name, head));
+    end
+    if (drops_total != drops_before) begin
+      fail($sformatf("%s: %0d drops", name, drops_total - drops_before));
+    end
+    finish_phase(name, DROPS_NONE);
+  endtask
+
+  // A tail that software moves past head is reported and stops new bursts until it is put
+  // back. The error stays set until the next start.
+  task automatic phase_tail_error();
+    int unsigned bursts_before;
+    set_axi(100, 100, 0, 4);
+    start_ring(1'b0, 40'h00_0700_0000, 12);
+    drops_forbidden = 1'b1;
+    random_traffic(300, 3, 4);
+    wait_quiet("tail_error");
+    if (tail_error) begin
+      fail("tail_error: set before the tail moved");
+    end
+
+    // The tail is on the port from cycle c, and the error is set from cycle c + 4
+    @(negedge clk);
+    tail_error_allowed = 1'b1;
+    tail_override = head + 32'd16;
+    tail_override_on = 1'b1;
+    @(negedge clk);
+    if (sw_tail != tail_override) begin
+      fail("tail_error: tail not on the port");
+    end
+    repeat (3) @(negedge clk);
+    if (tail_error) begin
+      fail("tail_error: set before cycle c + 4");
+    end
+    @(negedge clk);
+    if (!tail_error) begin
+      fail("tail_error: tail ahead of head is not reported in cycle c + 4");
+    end
+    bursts_before = bursts_total;
+    random_traffic(60, 3, 4);
+    idle(40);
+    if (bursts_total != bursts_before) begin
+      fail("tail_error: burst planned with the tail ahead of head");
+    end
+
+    @(negedge clk);
+    tail_override_on = 1'b0;
+    wait_quiet("tail_error");
+    if (!tail_error) begin
+      fail("tail_error: error cleared without a restart");
+    end
+    start_ring(1'b0, 40'h00_0700_0000, 12);
+    idle(8);
+    if (tail_error) begin
+      fail("tail_error: error still set after the restart");
+    end
+    tail_error_allowed = 1'b0;
+
+    // A tail more than a ring behind head is reported as well
+    random_traffic(300, 3, 4);
+    wait_quiet("tail_error");
+    @(negedge clk);
+    tail_error_allowed = 1'b1;
+    tail_override = head - run_size - 32'd16;
+    tail_override_on = 1'b1;
+    idle(8);
+    if (!tail_error) begin
+      fail("tail_error: tail more than a ring behind head is not reported");
+    end
+    @(negedge clk);
+    tail_override_on = 1'b0;
+    start_ring(1'b0, 40'h00_0700_0000, 12);
+    idle(8);
+    tail_error_allowed = 1'b0;
+    random_traffic(200, 3, 4);
+    finish_phase("tail_error", DROPS_NONE);
+  endtask
+
   // Sequence
 
   initial begin
@@ -924,6 +1128,12 @@ module stream_tb;
     phase_error(RespSlverr, 10);
     phase_error(RespDecerr, 50);
     phase_disable();
+    phase_burst_errors("burst_a_fails", RespSlverr, RespOkay, RespOkay);
+    phase_burst_errors("burst_c_fails", RespOkay, RespOkay, RespSlverr);
+    phase_burst_errors("burst_b_fails", RespOkay, RespSlverr, RespOkay);
+    phase_burst_errors("bursts_a_b_fail", RespSlverr, RespDecerr, RespOkay);
+    phase_burst_errors("bursts_b_c_fail", RespOkay, RespSlverr, RespSlverr);
+    phase_tail_error();
 
     $display("stream_tb: %0d records sent, %0d errors, %0d cycles", sent_total, errors, cycle);
     if (errors != 0) begin

@@ -97,13 +97,15 @@ module aq_regs_axi
     end
   end
 
-  // The payload registers load whenever their ready is high, so the valid input never fans out
-  // to their enables. The load in the handshake cycle is the last one before ready falls.
+  // The payload registers load whenever nothing is held, which is when ready is high, so the valid
+  // input never fans out to their enables. The load in the handshake cycle is the last one before
+  // ready falls. The enables use the hold flags because the ready registers drive the ports and
+  // must keep a light load.
   always_ff @(posedge clk_i) begin
-    if (aw_ready_q) begin
+    if (!aw_hold_q) begin
       aw_addr_q <= s_axil_awaddr_i;
     end
-    if (w_ready_q) begin
+    if (!w_hold_q) begin
       w_data_q <= s_axil_wdata_i;
       w_strb_q <= s_axil_wstrb_i;
     end
@@ -224,7 +226,7 @@ module aq_regs_axi
   end
 
   always_ff @(posedge clk_i) begin
-    if (ar_ready_q) begin
+    if (!ar_hold_q) begin
       ar_addr_q <= s_axil_araddr_i;
     end
   end

@@ -14,6 +14,8 @@ rtl/integ/aq_discriminator_channel.sv
 rtl/integ/aq_discriminator.sv
 rtl/ctrl/aq_timebase.sv
 rtl/ctrl/aq_seq_fetch.sv
+rtl/ctrl/aq_seq_decode.sv
+rtl/ctrl/aq_seq_shot.sv
 rtl/ctrl/aq_seq_lane.sv
 rtl/ctrl/aq_feedback.sv
 rtl/ctrl/aq_reset_engine.sv

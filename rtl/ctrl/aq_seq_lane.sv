@@ -70,7 +70,6 @@ module aq_seq_lane
   localparam int unsigned NumStates = 4;
   localparam int unsigned CounterWidth = $clog2(NUM_LOOP_COUNTERS);
   localparam int unsigned OffsetWidth = TIMESTAMP_WIDTH + 1;
-  localparam logic [PC_WIDTH:0] Depth = (PC_WIDTH + 1)'(DEPTH);
 
   // Operand layouts, fields from bit 0 up and reserved bits above them
   typedef struct packed {
@@ -139,90 +138,14 @@ module aq_seq_lane
   localparam int unsigned PlayBits = $bits(play_ops_t);
   localparam int unsigned MeasureBits = $bits(measure_ops_t);
   localparam int unsigned AdvanceBits = $bits(advance_ops_t);
-  localparam int unsigned NumSources = 2 ** QUBIT_ID_WIDTH;
-  localparam int unsigned TargetLsb = OPERAND_WIDTH - PC_WIDTH;
-
-  // Illegal instruction checks
-  function automatic halt_cause_e check(logic [OPCODE_WIDTH-1:0] opcode,
-                                        logic [OPERAND_WIDTH-1:0] operands);
-    window_len_t length;
-    logic [LOOP_COUNT_WIDTH-1:0] iterations;
-    logic [PC_WIDTH:0] target;
-    halt_cause_e cause;
-    length = operands[WINDOW_LEN_WIDTH-1:0];
-    iterations = operands[CounterWidth+:LOOP_COUNT_WIDTH];
-    target = {1'b0, operands[OPERAND_WIDTH-1:TargetLsb]};
-    cause = HALT_NONE;
-    case (opcode)
-      OP_WAIT: begin
-        if (operands[OPERAND_WIDTH-1:1] != '0) begin
-          cause = HALT_RESERVED;
-        end
-      end
-      OP_PLAY: begin
-        if (operands[OPERAND_WIDTH-1:PlayBits] != '0) begin
-          cause = HALT_RESERVED;
-        end
-      end
-      OP_MEASURE: begin
-        if (operands[OPERAND_WIDTH-1:MeasureBits] != '0) begin
-          cause = HALT_RESERVED;
-        end else if (length < window_len_t'(MIN_WINDOW) || length > window_len_t'(MAX_WINDOW)) begin
-          cause = HALT_WINDOW;
-        end
-      end
-      OP_BRANCH: begin
-        if (target >= Depth) begin
-          cause = HALT_TARGET;
-        end
-      end
-      OP_COUNT: begin
-        if (iterations == '0) begin
-          cause = HALT_RESERVED;
-        end else if (target >= Depth) begin
-          cause = HALT_TARGET;
-        end
-      end
-      OP_BARRIER: begin
-        if (operands != '0) begin
-          cause = HALT_RESERVED;
-        end
-      end
-      OP_ADVANCE: begin
-        if (operands[OPERAND_WIDTH-1:AdvanceBits] != '0) begin
-          cause = HALT_RESERVED;
-        end
-      end
-      default: cause = HALT_OPCODE;
-    endcase
-    return cause;
-  endfunction
-
-  // Index sums stop at MEAS_INDEX_NONE, which never matches
-  function automatic meas_index_t index_sum(meas_index_t base, meas_index_t step);
-    logic [MEAS_INDEX_WIDTH:0] sum;
-    sum = {1'b0, base} + {1'b0, step};
-    return sum[MEAS_INDEX_WIDTH] ? MEAS_INDEX_NONE : sum[MEAS_INDEX_WIDTH-1:0];
-  endfunction
-
-  // Offsets stop at 2^24, past every timestamp
-  function automatic offset_t advance(offset_t offset);
-    return offset[OffsetWidth-1] ? offset : offset + 1'b1;
-  endfunction
-
-  localparam int unsigned OffsetLow = 12;
-  typedef logic [OffsetLow-1:0] offset_low_t;
 
   lane_state_e state_q;
   lane_state_e state_d;
 
   // Time since T0
-  offset_t next_offset_q;
-  offset_t next_offset_d;
-  offset_t held_offset_q;
+  offset_t next_offset;
   logic retime;
-  logic offset_carry_q;
-  logic offset_carry_d;
+  logic retime_load;
   logic offset_flush;
   logic offset_prep_load;
 
@@ -234,6 +157,8 @@ module aq_seq_lane
   pc_t queue_pc;
   logic queue_runoff;
   logic queue_target;
+  halt_cause_e queue_fault;
+  logic queue_holds;
   stage_t queue_stage;
 
   // Prepare stage
@@ -283,22 +208,16 @@ module aq_seq_lane
   logic redirect;
 
   // Shots
-  logic held_valid_q;
-  shot_t held_shot_q;
-  logic lost_q;
-  logic strobe_seen;
-  logic strobe_hold;
-  logic strobe_lost;
+  logic lane_stopped;
+  logic lane_inactive;
+  logic lane_waiting;
   logic take;
   shot_t take_shot;
-  shot_t shot_q;
+  shot_t current_shot;
+  logic strobe_missed;
 
-  // Measure index and the measure base of every source
-  meas_index_t meas_index_q;
-  meas_index_t [NumSources-1:0] base_q;
-  meas_index_t advance_base;
-  meas_index_t advance_sum;
-  meas_index_t branch_base;
+  // Measure index and the capture index of a branch
+  meas_index_t meas_index;
   meas_index_t branch_index;
   logic count_clear;
 
@@ -308,6 +227,7 @@ module aq_seq_lane
   logic wait_stop_q;
   logic drain_armed_q;
   logic drain_done;
+  logic release_load;
   logic release_take;
   logic clear;
   logic start;
@@ -383,76 +303,79 @@ module aq_seq_lane
   );
 
   // Decode of the queued word
+  aq_seq_decode #(
+      .DEPTH       (DEPTH),
+      .PLAY_BITS   (PlayBits),
+      .MEASURE_BITS(MeasureBits),
+      .ADVANCE_BITS(AdvanceBits)
+  ) u_decode (
+      .opcode_i  (queue_instr.opcode),
+      .operands_i(queue_instr.operands),
+      .runoff_i  (queue_runoff),
+      .fault_o   (queue_fault),
+      .holds_o   (queue_holds)
+  );
+
   always_comb begin
     queue_stage.instr = queue_instr;
     queue_stage.pc = queue_pc;
-    queue_stage.fault = queue_runoff ? HALT_RUNOFF :
-        check(queue_instr.opcode, queue_instr.operands);
-    queue_stage.holds = queue_stage.fault != HALT_NONE
-        || queue_instr.opcode == OP_WAIT
-        || queue_instr.opcode == OP_BARRIER
-        || (queue_instr.opcode == OP_MEASURE && queue_instr.operands[WINDOW_LEN_WIDTH] == MEAS_RESET);
+    queue_stage.fault = queue_fault;
+    queue_stage.holds = queue_holds;
   end
 
-  // Offset of the next cycle from T0
-  // A run, strobe or release in cycle c sets T0 = c, so the next cycle is at offset 2, and a held
-  // strobe keeps its own count from the cycle it came. A jump target that is not later than its
-  // jump reloads the count as it leaves the queue, which is REFETCH_GAP - 2 cycles after the jump,
-  // so the target's own timestamp falls exactly REFETCH_GAP after the jump.
+  // T0 moves
+  // A jump target that is not later than its jump reloads the count as it leaves the queue, which
+  // is REFETCH_GAP - 2 cycles after the jump, so the target's own timestamp falls exactly
+  // REFETCH_GAP after the jump. Like the count, the loads leave out the halt and restart inputs.
   assign retime = queue_target && queue_instr.timestamp <= jump_ts_q;
-
-  //
-  // The count is built without the halt and restart inputs. Either one stops the lane, and the
-  // count is loaded again before it is next read, so its value after a clear does not matter.
-  // The upper half steps on a carry flag that is set a cycle ahead, from the loaded value or when
-  // the lower half reaches all ones but one.
   assign offset_prep_load = queue_valid && pipe_active && !offset_flush
       && (!prep_valid_q || (prep_valid_q && state_q == LANE_RUN && !offset_flush
                             && (!head_valid_q || (head_act && !head_q.holds))));
+  assign retime_load = offset_prep_load && retime;
 
-  always_comb begin
-    next_offset_d  = next_offset_q;
-    offset_carry_d = 1'b0;
-    if (!next_offset_q[OffsetWidth-1]) begin
-      offset_carry_d = next_offset_q[OffsetLow-1:0] == offset_low_t'('1 - 1);
-      next_offset_d[OffsetLow-1:0] = next_offset_q[OffsetLow-1:0] + 1'b1;
-      if (offset_carry_q) begin
-        next_offset_d[OffsetWidth-1:OffsetLow] = next_offset_q[OffsetWidth-1:OffsetLow] + 1'b1;
-      end
-    end
-    if (state_q == LANE_STROBE && !stop_request && held_valid_q) begin
-      next_offset_d  = held_offset_q;
-      offset_carry_d = held_offset_q[OffsetLow-1:0] == '1;
-    end else if ((state_q == LANE_STOPPED && run_i)
-                 || (state_q == LANE_STROBE && !stop_request && shot_strobe_i && !strobe_lose_i)
-                 || (release_i && (state_q == LANE_BARRIER
-                                   || (state_q == LANE_RELEASE && !meas_valid_q)))) begin
-      next_offset_d  = offset_t'(2);
-      offset_carry_d = 1'b0;
-    end else if (offset_prep_load && retime) begin
-      next_offset_d  = offset_t'(queue_instr.timestamp);
-      offset_carry_d = queue_instr.timestamp[OffsetLow-1:0] == '1;
-    end
-  end
+  // Shot strobes, the count since T0, the measure index and the measure bases
+  assign lane_stopped = state_q == LANE_STOPPED;
+  assign lane_inactive = state_q inside {LANE_STOPPED, LANE_HALTED};
+  assign lane_waiting = state_q == LANE_STROBE;
 
-  `AQ_ASSERT(a_offset_carry, offset_carry_q == (next_offset_q[OffsetLow-1:0] == '1), clk_i, rst_ni)
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_offset_q  <= '0;
-      offset_carry_q <= 1'b0;
-      held_offset_q  <= '0;
-    end else begin
-      next_offset_q  <= next_offset_d;
-      offset_carry_q <= offset_carry_d;
-      held_offset_q  <= strobe_hold ? offset_t'(3) : advance(held_offset_q);
-    end
-  end
+  aq_seq_shot u_shot (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .shot_strobe_i   (shot_strobe_i),
+      .shot_number_i   (shot_number_i),
+      .strobe_held_o   (strobe_held_o),
+      .strobe_lose_i   (strobe_lose_i),
+      .stopped_i       (lane_stopped),
+      .inactive_i      (lane_inactive),
+      .waiting_i       (lane_waiting),
+      .run_i           (run_i),
+      .start_i         (start),
+      .restart_i       (restart_i),
+      .clear_i         (clear),
+      .stop_request_i  (stop_request),
+      .stop_now_i      (stop_now),
+      .released_i      (release_load),
+      .retime_i        (retime_load),
+      .retime_ts_i     (queue_instr.timestamp),
+      .measure_i       (act_measure),
+      .advance_i       (act_advance),
+      .advance_source_i(head_advance.source),
+      .advance_count_i (head_advance.count),
+      .branch_source_i (head_branch.source),
+      .branch_index_i  (head_branch.index),
+      .take_o          (take),
+      .take_shot_o     (take_shot),
+      .shot_o          (current_shot),
+      .lost_o          (strobe_missed),
+      .offset_o        (next_offset),
+      .meas_index_o    (meas_index),
+      .capture_index_o (branch_index)
+  );
 
   // Prepare stage
   assign prep_load = queue_valid && pipe_active && !pipe_flush && (!prep_valid_q || head_load);
-  assign prep_due = prep_q.fault == HALT_RUNOFF || next_offset_q >= offset_t'(prep_q.instr.timestamp);
-  assign prep_late = next_offset_q > offset_t'(prep_q.instr.timestamp);
+  assign prep_due = prep_q.fault == HALT_RUNOFF || next_offset >= offset_t'(prep_q.instr.timestamp);
+  assign prep_late = next_offset > offset_t'(prep_q.instr.timestamp);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,8 +400,8 @@ module aq_seq_lane
   // so a due flag computed here stays right for the cycle it is used in.
   assign head_load = prep_valid_q && state_q == LANE_RUN && !pipe_flush
       && (!head_valid_q || (head_act && !head_q.holds));
-  assign head_due = head_q.fault == HALT_RUNOFF || next_offset_q >= offset_t'(head_q.instr.timestamp);
-  assign head_late = next_offset_q > offset_t'(head_q.instr.timestamp);
+  assign head_due = head_q.fault == HALT_RUNOFF || next_offset >= offset_t'(head_q.instr.timestamp);
+  assign head_late = next_offset > offset_t'(head_q.instr.timestamp);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -530,36 +453,18 @@ module aq_seq_lane
   assign act_count = head_legal && head_q.instr.opcode == OP_COUNT;
   assign act_advance = head_legal && head_q.instr.opcode == OP_ADVANCE;
 
-  // Loop counters, measure index and measure bases
-  // The base select and the add read only the head register, so the capture index settles in the
-  // act cycle like the other request fields. An ADVANCE in cycle A is seen by a BRANCH in A + 1.
+  // Loop counters
   assign count_clear = clear || start || take;
   assign loop_next = loops_q[head_count.counter] + 1'b1;
   assign loop_again = loop_next < head_count.iterations;
-  assign advance_base = base_q[head_advance.source];
-  assign advance_sum = index_sum(advance_base, head_advance.count);
-  assign branch_base = base_q[head_branch.source];
-  assign branch_index = index_sum(branch_base, meas_index_t'(head_branch.index));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loops_q <= '0;
-      meas_index_q <= '0;
-      base_q <= '0;
     end else if (count_clear) begin
       loops_q <= '0;
-      meas_index_q <= '0;
-      base_q <= '0;
-    end else begin
-      if (act_count) begin
-        loops_q[head_count.counter] <= loop_again ? loop_next : '0;
-      end
-      if (act_measure && meas_index_q != MEAS_INDEX_NONE) begin
-        meas_index_q <= meas_index_q + 1'b1;
-      end
-      if (act_advance) begin
-        base_q[head_advance.source] <= advance_sum;
-      end
+    end else if (act_count) begin
+      loops_q[head_count.counter] <= loop_again ? loop_next : '0;
     end
   end
 
@@ -593,50 +498,10 @@ module aq_seq_lane
     end
   end
 
-  // Strobes
-  // A strobe is lost while any member of the group holds one, including the cycle the holder
-  // takes it, so all members lose the same strobes and stay on the same shot. Our own held flag
-  // is part of the group's, and we test it here as well.
-  assign strobe_seen = shot_strobe_i && !(state_q inside {LANE_STOPPED, LANE_HALTED});
-  assign strobe_lost = strobe_seen && (strobe_lose_i || held_valid_q);
-  assign take = state_q == LANE_STROBE && !stop_request && !clear
-      && (held_valid_q || (shot_strobe_i && !strobe_lose_i));
-  assign take_shot = held_valid_q ? held_shot_q : shot_number_i;
-  assign strobe_hold = strobe_seen && !strobe_lost && !take;
-  assign strobe_held_o = held_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_valid_q <= 1'b0;
-      lost_q <= 1'b0;
-    end else if (clear || stop_now || state_q == LANE_STOPPED) begin
-      held_valid_q <= 1'b0;
-      lost_q <= 1'b0;
-    end else begin
-      held_valid_q <= strobe_hold || (held_valid_q && !take);
-      lost_q <= strobe_lost || (lost_q && !take);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (strobe_hold) begin
-      held_shot_q <= shot_number_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shot_q <= '0;
-    end else if (restart_i || start) begin
-      shot_q <= '0;
-    end else if (take) begin
-      shot_q <= take_shot;
-    end
-  end
-
   // Waits and stops
-  assign release_take = release_i && !clear
+  assign release_load = release_i
       && (state_q == LANE_BARRIER || (state_q == LANE_RELEASE && !meas_valid_q));
+  assign release_take = release_load && !clear;
   assign drain_done = state_q == LANE_DRAIN && drain_armed_q
       && !engine_busy_i && !drive_busy_i && !meas_valid_q;
 
@@ -749,7 +614,7 @@ module aq_seq_lane
       cause_q.late <= !clear
           && ((head_legal && head_late_q && head_q.instr.opcode != OP_WAIT)
               || (meas_valid_q && meas_first_q && !meas_ready_i)
-              || (take && lost_q));
+              || (take && strobe_missed));
       cause_q.timeout <= !clear && jump_resolve && jump_branch_q && !branch_hit;
       cause_q.adc <= !clear && jump_resolve && jump_branch_q && branch_hit
           && capture_rsp_i.adc_fault;
@@ -769,10 +634,10 @@ module aq_seq_lane
       play_q <= '{pulse: head_play.pulse, phase_reset: head_play.phase_reset};
     end
     if (act_measure) begin
-      meas_q <= '{length: head_measure.length, mode: head_measure.mode, index: meas_index_q};
+      meas_q <= '{length: head_measure.length, mode: head_measure.mode, index: meas_index};
     end
     if (act_branch) begin
-      capture_q <= '{source: head_branch.source, shot: shot_q, index: branch_index};
+      capture_q <= '{source: head_branch.source, shot: current_shot, index: branch_index};
     end
   end
 
@@ -789,7 +654,7 @@ module aq_seq_lane
   assign cause_o = cause_q;
 
   assign shot_start_o = take;
-  assign shot_o = take ? take_shot : shot_q;
+  assign shot_o = take ? take_shot : current_shot;
   assign shot_end_o = state_q == LANE_SHOT_END;
 
   // At the barrier of a conditional reset the engine arrives for the member, once the reset is done
@@ -810,19 +675,8 @@ module aq_seq_lane
              rst_ni)
   `AQ_ASSERT(host_refused_run, host_req_i && run_i |=> host_error_o, clk_i, rst_ni)
   `AQ_ASSERT(host_error_answers, host_error_o |-> $past(host_req_i), clk_i, rst_ni)
-  `AQ_ASSERT(held_loses_group, held_valid_q |-> strobe_lose_i, clk_i, rst_ni)
-  `AQ_ASSERT(lost_not_taken, strobe_lose_i && shot_strobe_i |-> !take || held_valid_q, clk_i,
-             rst_ni)
-  `AQ_ASSERT(lost_not_held, strobe_lose_i && shot_strobe_i && !held_valid_q |=> !held_valid_q,
-             clk_i, rst_ni)
-  `AQ_ASSERT(index_stops, meas_index_q == MEAS_INDEX_NONE && !count_clear |=> $stable(meas_index_q),
-             clk_i, rst_ni)
   `AQ_ASSERT(none_never_hits,
              capture_valid_o && capture_o.index == MEAS_INDEX_NONE |=> !branch_hit, clk_i, rst_ni)
-
-  for (genvar b = 0; b < NumSources; b++) begin : g_base_check
-    `AQ_ASSERT(base_grows, !count_clear |=> base_q[b] >= $past(base_q[b]), clk_i, rst_ni)
-  end
 
   `AQ_ASSERT(meas_held, meas_valid_o && !meas_ready_i && !clear |=> meas_valid_o && $stable(meas_o),
              clk_i, rst_ni)
@@ -847,14 +701,10 @@ module aq_seq_lane
 
   `AQ_COVER(acted_late, cause_o.late, clk_i, rst_ni)
   `AQ_COVER(branch_timeout, cause_o.timeout, clk_i, rst_ni)
-  `AQ_COVER(strobe_dropped, strobe_lost, clk_i, rst_ni)
-  `AQ_COVER(held_strobe_taken, take && held_valid_q, clk_i, rst_ni)
   `AQ_COVER(jump_moves_t0, prep_load && retime, clk_i, rst_ni)
   `AQ_COVER(jump_keeps_t0, prep_load && queue_target && !retime, clk_i, rst_ni)
   `AQ_COVER(ran_off, head_fault && head_q.fault == HALT_RUNOFF, clk_i, rst_ni)
   `AQ_COVER(meas_refused, meas_valid_o && !meas_ready_i, clk_i, rst_ni)
-  `AQ_COVER(group_strobe_lost, strobe_seen && strobe_lose_i && !held_valid_q, clk_i, rst_ni)
   `AQ_COVER(host_refused, host_req_i && !host_grant, clk_i, rst_ni)
-  `AQ_COVER(base_saturated, act_advance && advance_sum == MEAS_INDEX_NONE, clk_i, rst_ni)
 
 endmodule

@@ -5,6 +5,7 @@ import argparse
 import json
 import math
 import pathlib
+import re
 import sys
 from dataclasses import dataclass, field
 from typing import Optional
@@ -20,7 +21,18 @@ DDC_DEPTH = 4
 INTEG_DEPTH = 5
 DISC_DEPTH = 5
 KERNEL_DEPTH = model.KERNEL_DEPTH
-TAG_BITS = 9
+PACKAGE = (pathlib.Path(__file__).resolve().parents[3] / "rtl" / "pkg" / "aq_pkg.sv").read_text()
+
+
+def package_width(name):
+    return int(re.search(rf"localparam int unsigned {name} = (\d+);", PACKAGE).group(1))
+
+
+# Measurement tag: herald, shot bits and measure index; the window tag adds four flags and the
+# kernel index above it
+TAG_BITS = 1 + package_width("SHOT_TAG_WIDTH") + package_width("MEAS_INDEX_WIDTH")
+INDEX_BITS = package_width("KERNEL_ADDR_WIDTH")
+IN_WINDOW_BIT = TAG_BITS + INDEX_BITS + 3
 RESTART_GAP = 8
 READBACKS = 8
 
@@ -30,8 +42,9 @@ def to_unsigned(value, bits):
 
 
 def pack_tag(in_window, first, last, fault, index, meas):
-    return ((int(in_window) << 22) | (int(first) << 21) | (int(last) << 20) | (int(fault) << 19)
-            | ((int(index) & 0x3FF) << 9) | (int(meas) & 0x1FF))
+    return ((int(in_window) << IN_WINDOW_BIT) | (int(first) << (IN_WINDOW_BIT - 1))
+            | (int(last) << (IN_WINDOW_BIT - 2)) | (int(fault) << (IN_WINDOW_BIT - 3))
+            | ((int(index) & ((1 << INDEX_BITS) - 1)) << TAG_BITS) | (int(meas) & ((1 << TAG_BITS) - 1)))
 
 
 def pack_sample(i18, q18):
@@ -93,10 +106,10 @@ class Bench:
         if flush is None:
             flush = np.zeros(count, np.int64)
         # Tags outside a window carry random fields with in_window low
-        junk = rng.integers(0, 1 << 22, (count, NUM_QUBITS))
-        ktag = junk if ktag is None else np.where(ktag >> 22 & 1, ktag, ktag | junk)
-        junk = rng.integers(0, 1 << 22, (count, NUM_QUBITS))
-        tag = junk if tag is None else np.where(tag >> 22 & 1, tag, tag | junk)
+        junk = rng.integers(0, 1 << IN_WINDOW_BIT, (count, NUM_QUBITS))
+        ktag = junk if ktag is None else np.where(ktag >> IN_WINDOW_BIT & 1, ktag, ktag | junk)
+        junk = rng.integers(0, 1 << IN_WINDOW_BIT, (count, NUM_QUBITS))
+        tag = junk if tag is None else np.where(tag >> IN_WINDOW_BIT & 1, tag, tag | junk)
         random_samples = rng.integers(0, 1 << 36, (count, NUM_QUBITS), dtype=np.int64)
         sample = random_samples if sample is None else np.where(sample < 0, random_samples, sample)
         for row in range(count):

@@ -21,7 +21,7 @@ HEADER_PATH = ROOT / "sw" / "aq_regs.h"
 PACKAGE_PATH = ROOT / "rtl" / "pkg" / "aq_pkg.sv"
 
 STATES = {"ground": 0, "excited": 1, "leakage": 2, "ambiguous": 3}
-CAUSE_BITS = ("adc", "timeout", "state", "drive", "late", "halt")
+CAUSE_BITS = ("adc", "timeout", "state", "drive", "late", "halt", "exhausted")
 
 
 class ModelError(Exception):
@@ -205,7 +205,16 @@ def check_windows(windows):
 
 # Programs
 
-OPCODES = {"wait": 0, "play": 1, "measure": 2, "branch": 3, "count": 4, "barrier": 5, "stop": 0}
+OPCODES = {"wait": 0, "play": 1, "measure": 2, "branch": 3, "count": 4, "barrier": 5, "stop": 0,
+           "advance": 6}
+OPCODE_NAMES = {0: "wait", 1: "play", 2: "measure", 3: "branch", 4: "count", 5: "barrier",
+                6: "advance"}
+INSTR_DEPTH = 512
+MEASURE_SOURCES = 16
+INDEX_NONE = 255
+RECORD_FIFO_DEPTH = 64
+STAGING_DEPTH = 2
+RESERVED_OPERANDS = {0: 0x1FFFFE, 1: 0x1FFE00, 2: 0x1FF000, 3: 0, 4: 0, 5: 0x1FFFFF, 6: 0x1FF000}
 
 
 @dataclass
@@ -223,7 +232,9 @@ class Instruction:
     counter: int = 0
     iterations: int = 0
     stop: int = 0
+    count: int = 0
     word: int | None = None
+    halt_cause: int = 0
 
     def encode(self):
         if self.word is not None:
@@ -238,9 +249,47 @@ class Instruction:
             operands = self.source | (self.index << 4) | (self.states << 8) | (self.target << 12)
         elif self.op == "count":
             operands = self.counter | (self.iterations << 2) | (self.target << 12)
+        elif self.op == "advance":
+            operands = (self.source & 0xF) | ((self.count & 0xFF) << 4)
         else:
             operands = 0
         return (OPCODES[self.op] << 45) | ((self.ts & 0xFFFFFF) << 21) | operands
+
+
+def decode(word):
+    """An instruction word as the lane acts it, with the halt cause of an illegal one."""
+    opcode = (word >> 45) & 0x7
+    ts = (word >> 21) & 0xFFFFFF
+    operands = word & 0x1FFFFF
+    instruction = Instruction(op=OPCODE_NAMES.get(opcode, "illegal"), ts=ts, word=word)
+    target = (operands >> 12) & 0x1FF
+    if opcode == 0:
+        instruction.stop = operands & 1
+    elif opcode == 1:
+        instruction.pulse, instruction.phase_reset = operands & 0xFF, (operands >> 8) & 1
+    elif opcode == 2:
+        instruction.length, instruction.reset = operands & 0x7FF, (operands >> 11) & 1
+    elif opcode == 3:
+        instruction.source, instruction.index = operands & 0xF, (operands >> 4) & 0xF
+        instruction.states, instruction.target = (operands >> 8) & 0xF, target
+    elif opcode == 4:
+        instruction.counter, instruction.iterations = operands & 0x3, (operands >> 2) & 0x3FF
+        instruction.target = target
+    elif opcode == 6:
+        instruction.source, instruction.count = operands & 0xF, (operands >> 4) & 0xFF
+
+    # Checks in the order of the specification, the first that fails gives the cause
+    if opcode == 7:
+        instruction.halt_cause = HDR.HALT_OPCODE
+    elif operands & RESERVED_OPERANDS[opcode] or (opcode == 4 and instruction.iterations == 0):
+        instruction.halt_cause = HDR.HALT_RESERVED
+    elif opcode == 2 and not 4 <= instruction.length <= 1024:
+        instruction.halt_cause = HDR.HALT_WINDOW
+    elif opcode in (3, 4) and target >= INSTR_DEPTH:
+        instruction.halt_cause = HDR.HALT_TARGET
+    if instruction.halt_cause:
+        instruction.op = "illegal"
+    return instruction
 
 
 def state_set(value):
@@ -251,11 +300,20 @@ def state_set(value):
 
 
 def parse_instruction(entry):
-    """[ts, op, operands...] from the case file."""
+    """[ts, op, operands...] from the case file, as the lane decodes its word."""
+    return decode(parse_fields(entry).encode())
+
+
+def parse_fields(entry):
     ts, op, *args = entry
     if op == "illegal":
-        opcode = int(args[0]) if args else 6
-        return Instruction(op="illegal", ts=ts, word=(opcode << 45) | ((ts & 0xFFFFFF) << 21))
+        opcode = int(args[0]) if args else 7
+        return decode((opcode << 45) | ((ts & 0xFFFFFF) << 21))
+    if op == "raw":
+        # [ts, raw, opcode, operands]: any word, legal or not
+        return decode((int(args[0]) << 45) | ((ts & 0xFFFFFF) << 21) | (int(args[1]) & 0x1FFFFF))
+    if op == "advance":
+        return Instruction(op="advance", ts=ts, source=int(args[0]), count=int(args[1]))
     if op == "wait":
         return Instruction(op="wait", ts=ts)
     if op == "stop":
@@ -280,7 +338,20 @@ def parse_instruction(entry):
 # Block model, stepped cycle by cycle
 
 KIND_MEASURE, KIND_RESET, KIND_SHOT_ERROR, KIND_HALT = range(4)
-CAUSE = {name: HDR.get(f"AQ_CAUSE_{name.upper()}_MASK") for name in CAUSE_BITS}
+# Record causes follow cause_t, bit 0 upward. The sticky ERROR bits are placed by the header.
+CAUSE = {name: 1 << bit for bit, name in enumerate(CAUSE_BITS)}
+SHOT_ERRORS = CAUSE["adc"] | CAUSE["timeout"] | CAUSE["drive"] | CAUSE["late"]
+
+
+def sticky_bits(causes):
+    bits = 0
+    for name, mask in CAUSE.items():
+        if causes & mask:
+            macro = f"AQ_CAUSE_{name.upper()}_MASK"
+            if macro not in HDR.macros:
+                raise ModelError(f"the register header has no sticky bit {macro}")
+            bits |= HDR.get(macro)
+    return bits
 
 
 @dataclass
@@ -299,6 +370,7 @@ class Record:
     discard: int = 0
     window: Window | None = None
     delivered: bool = True
+    must_drop: bool = False
     cut: bool = False
 
     @property
@@ -334,6 +406,8 @@ class Engine:
         self.shot = 0
         self.arrive_from = None
         self.halted_at = None
+        self.epoch = 0
+        self.epoch_log = []
         self.window_count = 0
         self.counters = {"attempts": 0, "herald_fail": 0, "leakage": 0, "discard": 0}
 
@@ -345,8 +419,23 @@ class Engine:
     def flushed(self, cycle):
         return self.halted_at is not None and cycle >= self.halted_at
 
-    def later(self, cycle, priority, action):
-        self.model.at(cycle, priority, lambda: None if self.flushed(cycle) else action())
+    # Work scheduled before a flush never happens, even after a restart. A record strobed in the
+    # flush cycle itself was registered before the flush and reaches the stream.
+    def later(self, cycle, priority, action, record=False):
+        epoch = self.epoch
+
+        def guarded():
+            changes = self.epoch_log[epoch:]
+            if record:
+                if all(c == cycle for c in changes) and not self.flushed(cycle - 1):
+                    action()
+            elif not changes and not self.flushed(cycle):
+                action()
+        self.model.at(cycle, priority, guarded)
+
+    def new_epoch(self, cycle):
+        self.epoch += 1
+        self.epoch_log.append(cycle)
 
     def halt(self, cycle):
         """Group halt in `cycle`: everything in flight goes, and a halt record follows."""
@@ -357,14 +446,35 @@ class Engine:
         model.triggers = [t for t in model.triggers
                           if t.qubit != self.qubit or t.port <= cycle]
         model.feedback.pop(self.qubit, None)
-        causes = (self.accumulated(cycle + 1) & ~self.reported) | CAUSE["halt"]
         self.halted_at = cycle
-        self.causes.append((cycle + 1, CAUSE["halt"]))
-        self.reported |= causes
+        self.new_epoch(cycle)
         self.busy_spans = [(start, min(end, cycle)) for start, end in self.busy_spans]
-        model.at(cycle + 1, 1, lambda: self.emit(Record(
-            cycle=cycle + 1, kind=KIND_HALT, qubit=self.qubit, shot=self.shot,
-            timestamp=model.now_of(cycle), causes=causes, discard=1)))
+        self.inflight = [(start, min(end, cycle)) for start, end in self.inflight]
+        self.reset_span = None
+        self.last_end = min(self.last_end, cycle)
+        shot = self.shot
+
+        # The causes are taken once the records of the halt cycle are out
+        def record():
+            causes = (self.accumulated(cycle + 1) & ~self.reported) | CAUSE["halt"]
+            self.causes.append((cycle + 1, CAUSE["halt"]))
+            self.reported |= causes
+            model.at(cycle + 1, 1, lambda: self.emit(Record(
+                cycle=cycle + 1, kind=KIND_HALT, qubit=self.qubit, shot=shot,
+                timestamp=model.now_of(cycle), causes=causes, discard=1)))
+        model.at(cycle, 8, record)
+
+    def restart(self, cycle):
+        """Back to the start state from cycle + 1, ready again in the cycle after the restart."""
+        def clear():
+            self.halted_at = None
+            self.new_epoch(cycle)
+            self.shot_begin = cycle + 2
+            self.reported = 0
+            self.shot = 0
+            self.arrive_from = None
+            self.reset_span = None
+        self.model.at(cycle, 9, clear)
 
     def accumulated(self, before):
         value = 0
@@ -372,9 +482,6 @@ class Engine:
             if self.shot_begin <= cycle < before:
                 value |= bit
         return value
-
-    def causes_since(self, start, before):
-        return any(start < cycle < before for cycle, _ in self.causes if cycle >= self.shot_begin)
 
     def shot_start(self, cycle, number):
         self.shot_begin = cycle
@@ -408,20 +515,25 @@ class Engine:
         self.last_end = window.last
         return window
 
+    def count(self, name):
+        self.counters[name] = min(self.counters[name] + 1, 0xFFFFFFFF)
+
     def emit(self, record):
         if record.discard:
-            self.counters["discard"] += 1
+            self.count("discard")
         self.model.records.append(record)
 
     def result_arrives(self, window, shot, index):
         cycle = window.last + PKG["RESULT_LATENCY"]
         if not window.herald:
-            self.model.feedback[self.qubit] = (window.decided, shot & 0xF, index, cycle)
+            self.model.feedback[self.qubit] = {"state": window.decided, "shot": shot & 0xFFFFFFFF,
+                                               "index": index, "adc": window.adc_fault,
+                                               "cycle": cycle}
         if window.adc_fault:
             self.add_cause(cycle, "adc")
         if window.decided >= STATES["leakage"]:
             self.add_cause(cycle, "state")
-            self.counters["leakage"] += 1
+            self.count("leakage")
         return cycle
 
     def accept(self, cycle, length, reset, index, shot):
@@ -434,7 +546,8 @@ class Engine:
             def finish():
                 self.result_arrives(window, shot, index)
                 self.later(arrival + 1, 1, lambda: self.measure_record(arrival + 1, window,
-                                                                       shot, timestamp))
+                                                                       shot, timestamp),
+                           record=True)
             self.later(arrival, 0, finish)
             self.busy_spans.append((cycle, arrival + 1))
         else:
@@ -463,12 +576,21 @@ class Engine:
         gave_up = False
         drive_faults = []
 
-        def shot_error_since(start, before):
-            faults = any(start < c < before for c in drive_faults)
-            return faults or self.causes_since(start, before)
+        # Shot errors (adc, timeout, drive, late) found from the acceptance on end the retries at the
+        # next result the reset waits for, that result's own cycle included
+        errors = [c for c, bit in self.causes if bit & SHOT_ERRORS and c >= accepted]
+        errors += [t.port + 1 for t in model.triggers
+                   if t.qubit == self.qubit and not t.conditional and t.port + 1 >= accepted
+                   and (t.qubit, t.port) in model.ready_low]
+        errors += [w.last + PKG["RESULT_LATENCY"] for w in model.windows
+                   if w.qubit == self.qubit and w is not first_window and not w.herald and w.adc_fault
+                   and w.last + PKG["RESULT_LATENCY"] >= accepted]
+
+        def shot_error_by(cycle):
+            return any(accepted <= c <= cycle for c in errors + drive_faults)
 
         result = first_window
-        if result.adc_fault or result.decided >= STATES["leakage"]:
+        if result.adc_fault or result.decided >= STATES["leakage"] or shot_error_by(arrival):
             gave_up = True
         else:
             rounds = 0
@@ -476,9 +598,9 @@ class Engine:
                 pulse = setup.pi_pulse if result.decided == STATES["excited"] else setup.identity_pulse
                 port = end + latency
                 attempts += 1
-                self.counters["attempts"] += 1
+                self.later(port - 2, 0, lambda: self.count("attempts"))
                 if not model.trigger(self.qubit, port, pulse, 0, conditional=1,
-                                     drawn=result.decided if rounds == 0 else -1):
+                                     drawn=result.decided):
                     drive_faults.append(port + 1)
                     self.later(port + 1, 0, lambda p=port: self.add_cause(p + 1, "drive"))
                 rounds += 1
@@ -487,7 +609,6 @@ class Engine:
                 heralded = 1
                 herald_first = end + latency + gap + 1
                 herald = self.open_window(herald_first, setup.herald_length, shot, herald=True)
-                previous_end = end
                 end = herald.last
                 arrival = end + PKG["RESULT_LATENCY"]
                 self.later(arrival, 0, lambda w=herald: self.result_arrives(w, shot, index))
@@ -495,21 +616,25 @@ class Engine:
                 if herald.decided >= STATES["leakage"]:
                     leakage_seen = 1
                 if herald.decided != STATES["ground"] or herald.adc_fault:
-                    self.counters["herald_fail"] += 1
+                    self.later(arrival + 1, 0, lambda: self.count("herald_fail"))
                 if herald.adc_fault or herald.decided >= STATES["leakage"]:
                     gave_up = True
                     break
-                if shot_error_since(previous_end, arrival):
+                if shot_error_by(arrival):
                     gave_up = True
                     break
                 if herald.decided == STATES["ground"]:
                     break
                 if rounds >= setup.retry_limit + 1:
                     gave_up = True
+                    self.later(arrival, 0, lambda c=arrival: self.add_cause(c, "exhausted"))
                     break
                 result = herald
 
         member = end + PKG["RESULT_LATENCY"] + PKG["ENGINE_LATENCY"]
+        rounds_cycles = latency + gap + setup.herald_length if setup.herald_enable else 0
+        model.resets.append((self.qubit, shot, first_window.last, end, setup.retry_limit,
+                             rounds_cycles))
         record_cycle = end + latency + 2
         self.reset_span = (accepted, record_cycle)
         self.busy_spans.append((accepted, record_cycle))
@@ -524,7 +649,7 @@ class Engine:
                              herald_state=herald_state, attempts=attempts,
                              leakage_seen=leakage_seen, heralded=heralded, causes=causes,
                              discard=int(gave_up or causes != 0), window=first_window))
-        self.later(record_cycle, 1, record)
+        self.later(record_cycle, 1, record, record=True)
 
     def arrive(self, cycle):
         self.arrive_from = cycle
@@ -537,7 +662,10 @@ class Engine:
                 self.emit(Record(cycle=cycle + 1, kind=KIND_SHOT_ERROR, qubit=self.qubit,
                                  shot=self.shot, timestamp=self.model.now_of(cycle),
                                  causes=causes, discard=1))
-        self.model.at(cycle + 1, 1, record)
+            # Nothing is carried past the end of a shot, since a run after a stop has no shot start
+            self.shot_begin = cycle + 1
+            self.reported = 0
+        self.later(cycle + 1, 1, record, record=True)
 
 
 STOPPED, RUNNING, DRAINING, WAITING, BARRIER, RESET_WAIT, HALT_REQUESTED, HALTED = range(8)
@@ -553,13 +681,16 @@ class Lane:
         self.t0 = 0
         self.earliest = 0
         self.measures = 0
+        self.bases = [0] * MEASURE_SOURCES
         self.counters = [0] * PKG["NUM_LOOP_COUNTERS"]
         self.shot = 0
+        self.last_pc = 0
         self.held = None
         self.lost = False
         self.pending = None
         self.wait_act = None
         self.wait_stops = False
+        self.stop_requested = False
         self.waiting_from = None
         self.arrive_from = None
 
@@ -589,10 +720,21 @@ class Lane:
         self.earliest = cycle + 5
         self.held = None
         self.lost = False
+        self.stop_requested = False
         self.shot = 0
+        self.last_pc = 0
         self.measures = 0
+        self.bases = [0] * MEASURE_SOURCES
         self.counters = [0] * len(self.counters)
         self.engine.shot_start(cycle, 0)
+
+    def stop(self, cycle):
+        # A waiting lane stops at once and takes no strobe of this cycle
+        if self.state == WAITING:
+            self.state = STOPPED
+            self.held = None
+        elif self.running:
+            self.stop_requested = True
 
     # Strobes
     def begin_cycle(self, now):
@@ -601,15 +743,16 @@ class Lane:
             self.held = None
             self.take(now, arrival, number)
 
-    def strobe(self, cycle, number):
+    def strobe(self, cycle, number, lose):
+        """`lose`: some member of the group held a strobe at the start of this cycle."""
         if not self.running:
             return
-        if self.state == WAITING and cycle >= self.waiting_from:
-            self.take(cycle, cycle, number)
-        elif self.held is None:
-            self.held = (cycle, number)
-        else:
+        if lose:
             self.lost = True
+        elif self.state == WAITING and cycle >= self.waiting_from:
+            self.take(cycle, cycle, number)
+        else:
+            self.held = (cycle, number)
 
     def take(self, cycle, arrival, number):
         self.state = RUNNING
@@ -617,6 +760,7 @@ class Lane:
         self.earliest = cycle + PKG["STROBE_GAP"]
         self.shot = number
         self.measures = 0
+        self.bases = [0] * MEASURE_SOURCES
         self.counters = [0] * len(self.counters)
         self.engine.shot_start(cycle, number)
         if self.lost:
@@ -627,6 +771,18 @@ class Lane:
         self.state = HALTED
         self.pending = None
         self.held = None
+
+    def restart(self):
+        self.state = STOPPED
+        self.pending = None
+        self.held = None
+        self.lost = False
+        self.pc = 0
+        self.last_pc = 0
+        self.measures = 0
+        self.bases = [0] * MEASURE_SOURCES
+        self.counters = [0] * len(self.counters)
+        self.arrive_from = None
 
     def release(self, cycle):
         if self.state == BARRIER or (self.state == RESET_WAIT and self.pending is None):
@@ -663,8 +819,13 @@ class Lane:
 
         if self.state != RUNNING:
             return
-        if self.pc >= len(self.program):
-            raise ModelError(f"lane {self.qubit} ran past its program")
+        if self.pc >= INSTR_DEPTH:
+            # Run-off: no timestamp, never late
+            if now >= self.earliest:
+                self.request_halt(now, INSTR_DEPTH - 1, HDR.HALT_RUNOFF)
+            return
+        if self.pc >= len(self.program) or self.program[self.pc] is None:
+            raise ModelError(f"lane {self.qubit} reached PC {self.pc}, which the case does not write")
         instruction = self.program[self.pc]
         if instruction.op == "measure" and self.pending is not None:
             return
@@ -678,31 +839,41 @@ class Lane:
             self.late(now + 1)
         op = instruction.op
         self.earliest = now + 1
+        self.last_pc = self.pc
         self.pc += 1
         if op == "wait":
             self.state = DRAINING
             self.wait_act = now
-            self.wait_stops = bool(instruction.stop)
+            self.wait_stops = bool(instruction.stop) or self.stop_requested
         elif op == "play":
             self.model.trigger(self.qubit, now + PKG["PLAY_LATENCY"], instruction.pulse,
                                instruction.phase_reset, conditional=0)
         elif op == "measure":
-            index = min(self.measures, 15)
-            self.measures = min(self.measures + 1, 15)
+            index = min(self.measures, INDEX_NONE)
+            self.measures = min(self.measures + 1, INDEX_NONE)
             self.pending = {"present": now + 1, "length": instruction.length,
                             "reset": instruction.reset, "index": index}
             if instruction.reset:
                 self.state = RESET_WAIT
         elif op == "branch":
+            index = min(self.bases[instruction.source] + instruction.index, INDEX_NONE)
             entry = self.model.feedback.get(instruction.source)
-            hit = (entry is not None and entry[1] == (self.shot & 0xF)
-                   and entry[2] == instruction.index)
-            if hit and (instruction.states >> entry[0]) & 1:
+            hit = (entry is not None and entry["shot"] == (self.shot & 0xFFFFFFFF)
+                   and entry["index"] == index and index != INDEX_NONE)
+            self.model.branches.append((self.qubit, self.shot, now, index, hit))
+            if hit and entry["adc"]:
+                self.engine.add_cause(now + 3, "adc")
+            if hit and entry["state"] >= STATES["leakage"]:
+                self.engine.add_cause(now + 3, "state")
+            if hit and (instruction.states >> entry["state"]) & 1:
                 self.jump(now, instruction)
             else:
                 self.earliest = now + 3
                 if not hit:
                     self.engine.add_cause(now + 3, "timeout")
+        elif op == "advance":
+            self.bases[instruction.source] = min(self.bases[instruction.source] + instruction.count,
+                                                 INDEX_NONE)
         elif op == "count":
             counter = instruction.counter
             if self.counters[counter] + 1 < instruction.iterations:
@@ -714,13 +885,21 @@ class Lane:
             self.state = BARRIER
             self.arrive_from = now + 1
         elif op == "illegal":
-            # Halt request in now + 1, group halt in the cycle after
-            self.state = HALT_REQUESTED
-            halt = now + 2
-            self.model.at(halt, 0, lambda: self.model.group_of(self.qubit).halt(
-                halt, self.qubit, self.pc - 1, HDR.HALT_OPCODE))
+            self.request_halt(now, self.last_pc, instruction.halt_cause)
+
+    def request_halt(self, now, pc, cause):
+        # Halt request in now + 1, group halt in the cycle after
+        self.state = HALT_REQUESTED
+        self.last_pc = pc
+        halt = now + 2
+        group = self.model.group_of(self.qubit)
+        group.halt_due = halt
+        self.model.at(halt, -1, lambda: group.halt(halt, self.qubit, pc, cause))
 
     def jump(self, now, instruction):
+        if instruction.target >= len(self.program) or self.program[instruction.target] is None:
+            raise ModelError(f"lane {self.qubit} jumps to PC {instruction.target}, which the case"
+                             " does not write")
         target = self.program[instruction.target]
         gap = PKG["REFETCH_GAP"]
         if target.ts <= instruction.ts:
@@ -730,39 +909,98 @@ class Lane:
 
 
 class Group:
-    def __init__(self, model, members):
+    def __init__(self, model, members, watchdog=0):
         self.model = model
         self.members = members
         self.quiet_until = -1
+        self.watchdog = watchdog
+        self.waited_from = None
+        self.halted_at = None
+        self.status = None
+        self.halt_due = None
+        self.flushed_at = None
+
+    def holds_strobe(self):
+        return any(self.model.lanes[q].held is not None for q in self.members)
 
     def evaluate(self, now):
+        if self.halted_at is not None:
+            return
+        self.watch(now)
         if now <= self.quiet_until:
             return
-        arrived = True
-        waiting = False
-        for q in self.members:
-            lane = self.model.lanes[q]
-            engine = self.model.engines[q]
-            engine_arrived = engine.arrive_from is not None and now >= engine.arrive_from
-            lane_arrived = lane.arrived(now)
-            arrived &= lane_arrived or engine_arrived
-            waiting |= engine_arrived or (lane.running and lane.state == BARRIER and lane_arrived)
-        if arrived and waiting:
+        states = [self.member_state(now, q) for q in self.members]
+        if all(a for a, _ in states) and any(w for _, w in states):
             release = now + PKG["BARRIER_LATENCY"]
             self.quiet_until = now + 2
             self.model.at(release, 2, lambda: self.release(release))
 
     def release(self, cycle):
+        if self.halted_at is not None:
+            return
         for q in self.members:
             self.model.lanes[q].release(cycle)
             self.model.engines[q].arrive_from = None
 
+    def member_state(self, now, q):
+        lane = self.model.lanes[q]
+        engine = self.model.engines[q]
+        engine_arrived = engine.arrive_from is not None and now >= engine.arrive_from
+        lane_arrived = lane.arrived(now)
+        waits = engine_arrived or (lane.running and lane.state == BARRIER and lane_arrived)
+        return lane_arrived or engine_arrived, waits
+
+    def watch(self, now):
+        """Barrier watchdog: waited in every cycle from a to a + L - 1 halts in a + L + 1."""
+        states = [self.member_state(now, q) for q in self.members]
+        if not (any(w for _, w in states) and not all(a for a, _ in states)):
+            self.waited_from = None
+            return
+        if self.waited_from is None:
+            self.waited_from = now
+        if self.watchdog and now - self.waited_from + 1 == self.watchdog:
+            lane = min(q for q, (a, _) in zip(self.members, states) if not a)
+            pc = self.model.lanes[lane].last_pc
+            self.halt_due = now + 2
+            self.model.at(now + 2, -1, lambda: self.halt(now + 2, lane, pc, HDR.HALT_WATCHDOG))
+
     def halt(self, cycle, lane, pc, cause):
+        # A request made in the flush cycle of a restart came from before the flush
+        if self.flushed_at is not None and cycle == self.flushed_at + 1:
+            return
+        if self.halted_at is not None:
+            # Requests of one cycle: the lowest-numbered member is recorded
+            if cycle == self.halted_at and lane < self.status[0]:
+                self.status = (lane, pc, cause)
+                self.model.halts[-1] = (cycle, lane, pc, cause)
+            return
+        self.halted_at = cycle
+        self.status = (lane, pc, cause)
         self.quiet_until = 1 << 60
         self.model.halts.append((cycle, lane, pc, cause))
         for q in self.members:
             self.model.lanes[q].halt()
             self.model.engines[q].halt(cycle)
+
+    def restart(self, cycle):
+        """A running group is flushed like a halt first, with halt records, then restarted."""
+        # A halt request or watchdog trip in the command's cycle wins
+        if self.halt_due == cycle:
+            return
+        running = any(self.model.lanes[q].running for q in self.members)
+        if self.halted_at is None and running:
+            self.flushed_at = cycle
+            self.model.restart_flushes.append((cycle, tuple(self.members)))
+            for q in self.members:
+                self.model.lanes[q].halt()
+                self.model.engines[q].halt(cycle)
+        self.halted_at = None
+        self.status = None
+        self.quiet_until = -1
+        self.waited_from = None
+        for q in self.members:
+            self.model.lanes[q].restart()
+            self.model.engines[q].restart(cycle)
 
 
 # Qubit configuration
@@ -788,7 +1026,10 @@ def qubit_setups(case):
         for low, high in cfg.get("probes", []):
             points.append((points[STATES[low]] + points[STATES[high]]) / 2)
         points = tuple(points)
-        lengths = [int(e[2]) for e in per_qubit(case.get("programs"), q, []) if e[1] == "measure"]
+        entries = per_qubit(case.get("programs"), q, [])
+        if isinstance(entries, dict):
+            entries = list(entries.values())
+        lengths = [int(e[2]) for e in entries if e[1] == "measure" and 4 <= int(e[2]) <= 1024]
         if cfg.get("herald"):
             lengths.append(int(cfg.get("herald_length", 16)))
         kernel_words = int(cfg.get("kernel_words", max(lengths, default=4)))
@@ -883,6 +1124,9 @@ class Model:
         self.drive_spans = {q: [] for q in range(self.count)}
         self.shot_ends = []
         self.halts = []
+        self.restart_flushes = []
+        self.resets = []
+        self.branches = []
         self.strobes = {}
         self.commands = {}
         self.overrides = {}
@@ -900,12 +1144,20 @@ class Model:
         self.programs = []
         for q in range(self.count):
             entries = per_qubit(programs, q, [[0, "wait"], [0, "stop"]])
-            self.programs.append([parse_instruction(entry) for entry in entries])
+            if isinstance(entries, dict):
+                # Sparse program by PC, the words between are never written
+                words = [None] * (max(int(pc) for pc in entries) + 1)
+                for pc, entry in entries.items():
+                    words[int(pc)] = parse_instruction(entry)
+                self.programs.append(words)
+            else:
+                self.programs.append([parse_instruction(entry) for entry in entries])
         self.lanes = [Lane(self, q, self.programs[q]) for q in range(self.count)]
         members = {}
         for q, setup in enumerate(self.qubits):
             members.setdefault(setup.group, []).append(q)
-        self.groups = {g: Group(self, m) for g, m in members.items()}
+        watchdogs = case.get("watchdog", {})
+        self.groups = {g: Group(self, m, int(watchdogs.get(g, 0))) for g, m in members.items()}
 
     def setup_for(self, qubit, shot):
         change = self.changes.get(qubit)
@@ -963,19 +1215,26 @@ class Model:
 
     def run(self, start, end):
         for now in range(start, end):
+            # Held flags are registers, so a strobe taken from hold in this cycle still counts
+            losing = {g for g, group in self.groups.items() if group.holds_strobe()}
+
+            # A flush in this cycle goes first, so that a result arriving now is not handed on
+            for kind, target in self.commands.get(now, []):
+                if kind == "restart":
+                    self.groups[target].restart(now)
+                else:
+                    for q in target:
+                        getattr(self.lanes[q], kind)(now)
             while self.events and self.events[0][0] <= now:
                 cycle, _, _, action = self.heapq.heappop(self.events)
                 if cycle < now:
                     raise ModelError(f"event for cycle {cycle} ran late at {now}")
                 action()
-            for kind, qubits in self.commands.get(now, []):
-                for q in qubits:
-                    getattr(self.lanes[q], kind)(now)
             for lane in self.lanes:
                 lane.begin_cycle(now)
             if now in self.strobes:
-                for lane in self.lanes:
-                    lane.strobe(now, self.strobes[now])
+                for q, lane in enumerate(self.lanes):
+                    lane.strobe(now, self.strobes[now], self.qubits[q].group in losing)
             for lane in self.lanes:
                 lane.step(now)
             for group in self.groups.values():
@@ -983,6 +1242,10 @@ class Model:
 
 
 # Host script
+
+# Bus time kept free before a timed access, for a consumer access already under way
+TIMED_MARGIN = 24
+
 
 class HostScript:
     """Register traffic of the host, by name, resolved through the header on both sides."""
@@ -1062,6 +1325,8 @@ def kernel_writes(script, setup):
 
 def program_writes(script, qubit, program):
     for pc, instruction in enumerate(program):
+        if instruction is None:
+            continue
         word = instruction.encode()
         script.write("INSTR_LO", word & 0xFFFFFFFF, qubit, pc)
         script.write("INSTR_HI", (word >> 32) & HDR.INSTR_HI_MASK, qubit, pc)
@@ -1101,6 +1366,10 @@ def write_stimulus(path, length, count, trig_cycles, ready):
 
 def load_case(path):
     case = yaml.safe_load(pathlib.Path(path).read_text())
+    # A build of feedlines x qubits per feedline, such as 1x4
+    if "build" in case:
+        feedlines, per_feedline = (int(v) for v in str(case["build"]).split("x"))
+        case["feedlines"], case["qubits_per_feedline"] = feedlines, per_feedline
     case.setdefault("feedlines", 2)
     case.setdefault("qubits_per_feedline", 8)
     case.setdefault("seed", 1)
@@ -1158,7 +1427,32 @@ def host_actions(model, case, script, strobe_cycles):
             return word & 0xFFFFFFFF if value == "instr_lo" else (word >> 32) & HDR.INSTR_HI_MASK
         return int(value)
 
+    # Writes whose cycle matters go out with the consumer off the bus
+    timed_cycles = []
+
+    def exact(cycle, line, command=None):
+        actions.append((cycle, len(actions), [line], "exact"))
+        timed_cycles.append(cycle)
+        if command:
+            # Command pulse in cycle 3 of the write, at the group's members a cycle later
+            model.commands.setdefault(cycle + 4, []).append(command)
+
+    commands = {"run": HDR.GROUP_CMD_RUN_MASK, "stop": HDR.GROUP_CMD_STOP_MASK,
+                "restart": HDR.GROUP_CMD_RESTART_MASK}
+    for shot, offset, group, name in case.get("group_commands", []):
+        group = int(group)
+        target = group if name == "restart" else model.groups[group].members
+        exact(strobe_cycles[int(shot)] + int(offset),
+              f"wr GROUP_CMD {group} 0 {commands[name]:08x} 0", (name, target))
+
+    # A soft shot written in p pulses in p + 3, and the strobe follows a cycle later
+    if case.get("shots", {}).get("source") == "software":
+        for cycle in strobe_cycles:
+            exact(cycle - 4, f"wr REG_TB_CMD 0 0 {HDR.TB_CMD_SOFT_SHOT_MASK:08x} 0")
+
     for shot, offset, op, *args in case.get("host", []):
+        timed = op.endswith("@")
+        op = op.rstrip("@")
         if op == "wr":
             name, index, element, value, resp = args
             value = resolve(value, index, element)
@@ -1171,7 +1465,23 @@ def host_actions(model, case, script, strobe_cycles):
             line = f"irq {int(args[0])}"
         else:
             raise ModelError(f"unknown host action {op}")
-        place(shot, offset, [line])
+        if timed:
+            # Offered on the bus in exactly this cycle
+            exact(strobe_cycles[int(shot)] + int(offset), line)
+        else:
+            place(shot, offset, [line])
+
+    # New instruction words written while a lane is stopped or halted, for its next run
+    for shot, offset, qubit, pc, entry in case.get("patches", []):
+        instruction = parse_instruction(entry)
+        word = instruction.encode()
+        place(shot, offset, [f"wr INSTR_LO {int(qubit)} {int(pc)} {word & 0xFFFFFFFF:08x} 0",
+                             f"wr INSTR_HI {int(qubit)} {int(pc)} "
+                             f"{(word >> 32) & HDR.INSTR_HI_MASK:08x} 0"])
+
+        def patch(program=model.programs[int(qubit)], pc=int(pc), instruction=instruction):
+            program[pc] = instruction
+        model.at(strobe_cycles[int(shot)] + int(offset), 0, patch)
 
     # A new configuration written around a strobe and applied while the qubit is busy
     change = case.get("reconfigure")
@@ -1208,14 +1518,37 @@ def host_actions(model, case, script, strobe_cycles):
                           f"rd REG_STREAM_STATUS 0 0 00000000 {error:08x} 0",
                           "consume 1"])
 
+    # The consumer keeps off the bus from a while before each timed access to just after it
+    if not case.get("stream", {}).get("pause"):
+        spans = []
+        for cycle in sorted(timed_cycles):
+            if spans and cycle - 120 <= spans[-1][1]:
+                spans[-1][1] = cycle + 1
+            else:
+                spans.append([cycle - 120, cycle + 1])
+        for start, end in spans:
+            actions.append((start, len(actions), ["consume 0"], "consume"))
+            actions.append((end, len(actions), ["consume 1"], "consume"))
+
     # Accesses planned closer together than the bus can serve follow one another
-    for cycle, _, lines in sorted(actions):
+    loose_end = 0
+    for cycle, _, lines, *flags in sorted(actions, key=lambda a: a[:2]):
+        if flags == ["consume"]:
+            if cycle >= script.cost:
+                script.lines.append(f"at {cycle}")
+            script.lines.extend(lines)
+            continue
+        if flags and max(script.cost, loose_end + TIMED_MARGIN) > cycle:
+            raise ModelError(f"the write planned for cycle {cycle} cannot go out on time")
         if cycle >= script.cost:
             script.at(cycle)
         for line in lines:
             script.command(line)
-            # The consumer shares the bus, so allow two accesses of time for each
-            script.cost += 2 * HostScript.WRITE_COST
+            # The consumer shares the bus, so allow two accesses of time for each, but it is
+            # off the bus around a timed access
+            script.cost += HostScript.WRITE_COST * (1 if flags else 2)
+        if not flags:
+            loose_end = script.cost
 
 
 def simulate(case, overrides, origin=0, script=None):
@@ -1233,14 +1566,21 @@ def simulate(case, overrides, origin=0, script=None):
         script.at(origin)
     script.cost = max(script.cost, origin)
     setup_script(model, case, script)
+    for group, limit in case.get("watchdog", {}).items():
+        script.write("GROUP_WATCHDOG", int(limit), int(group))
+    for q, values in case.get("preload", {}).items():
+        for name, value in values.items():
+            script.write("COUNTER_" + name.upper(), int(value), int(q))
+            model.engines[int(q)].counters[name] = int(value) & 0xFFFFFFFF
     shots = case.get("shots", {"offsets": [0]})
     periodic = shots.get("source") == "periodic"
+    software = shots.get("source") == "software"
     if periodic:
         script.write("REG_TB_SOURCE", HDR.TB_SOURCE_PERIODIC)
         script.write("REG_TB_PERIOD", int(shots["period"]))
         script.write("REG_TB_REPEAT", int(shots["count"]))
     else:
-        script.write("REG_TB_SOURCE", HDR.TB_SOURCE_EXTERNAL)
+        script.write("REG_TB_SOURCE", HDR.TB_SOURCE_SOFTWARE if software else HDR.TB_SOURCE_EXTERNAL)
         script.write("REG_TB_CMD", HDR.TB_CMD_START_MASK)
 
     # With the bus otherwise quiet, a write offered in cycle p is taken in p, its command pulses in
@@ -1274,8 +1614,8 @@ def simulate(case, overrides, origin=0, script=None):
     model.invalid = [(int(f), strobe_cycles[s] + int(o)) for f, s, o in trace.get("invalid", [])]
     model.ready_low = {(int(q), strobe_cycles[s] + int(o))
                        for q, s, o in case.get("drive", {}).get("low", [])}
-    model.trig_cycles = set() if periodic else {cycle - PKG["TRIG_CAPTURE_LATENCY"]
-                                                for cycle in strobe_cycles}
+    model.trig_cycles = set() if periodic or software else {
+        cycle - PKG["TRIG_CAPTURE_LATENCY"] for cycle in strobe_cycles}
     model.script = script
 
     horizon = strobe_cycles[-1] + int(case.get("shot_cycles", 2000))
@@ -1310,9 +1650,49 @@ def simulate_checked(case, origin=0, script=None):
         if w.adc_fault != predicted:
             problems.append(f"qubit {w.qubit} window at {w.first}: ADC fault {w.adc_fault},"
                             f" predicted {predicted}")
+    problems += check_expectations(case, model)
     if problems:
         raise ModelError("case does not hold together:\n  " + "\n  ".join(problems))
     return model
+
+
+KIND_NAMES = {"measure": KIND_MEASURE, "reset": KIND_RESET, "shot_error": KIND_SHOT_ERROR,
+              "halt": KIND_HALT}
+
+
+def check_expectations(case, model):
+    """What the case says it shows, checked on the model's own results before any simulation."""
+    problems = []
+    for want in case.get("expect", []):
+        found = [r for r in model.records
+                 if r.qubit == int(want["qubit"])
+                 and ("shot" not in want or r.shot == int(want["shot"]))
+                 and ("kind" not in want or r.kind == KIND_NAMES[want["kind"]])]
+        if "count" in want and len(found) != int(want["count"]):
+            problems.append(f"expected {want['count']} records for {want}, the model has {len(found)}")
+        if not found and want.get("count", 1):
+            problems.append(f"no record for {want}")
+        for r in found:
+            if "causes" in want:
+                causes = sum(CAUSE[name] for name in want["causes"])
+                if r.causes != causes:
+                    problems.append(f"{want}: record at {r.cycle} has causes {r.causes:#x}")
+            for name in ("discard", "attempts", "herald_state", "heralded", "leakage_seen",
+                         "state"):
+                if name in want and getattr(r, name) != want[name]:
+                    problems.append(f"{want}: record at {r.cycle} has {name} {getattr(r, name)}")
+    for want in case.get("expect_branches", []):
+        qubit = int(want["qubit"])
+        for name, value in (("hits", True), ("misses", False)):
+            shots = sorted({shot for q, shot, _, _, hit in model.branches if q == qubit and hit == value})
+            if name in want and shots != sorted(int(s) for s in want[name]):
+                problems.append(f"branches of lane {qubit}: {name} in shots {shots}, the case says"
+                                f" {want[name]}")
+        shots = {shot for q, shot, _, _, _ in model.branches if q == qubit}
+        for shot in want.get("shots", []):
+            if int(shot) not in shots:
+                problems.append(f"lane {qubit} never branches in shot {shot}")
+    return problems
 
 
 def generate(case_path, out_dir):
@@ -1365,7 +1745,8 @@ def generate(case_path, out_dir):
             firsts = {(t.qubit, t.port - PKG["FEEDBACK_LATENCY"]) for t in phase.triggers
                       if t.conditional and t.drawn >= 0 and t.port < phase.cut}
             for w in phase.windows:
-                if w.reset_first and (w.qubit, w.last) in firsts and phase.qubits[w.qubit].feedline == f:
+                if ((w.reset_first or w.herald) and (w.qubit, w.last) in firsts
+                        and phase.qubits[w.qubit].feedline == f):
                     marks[w.last] = marks.get(w.last, 0) | (1 << w.qubit)
         write_adc(out / f"adc{f}.mem", sig.FeedlineTrace(raw=raw, overrange=overrange, valid=valid,
                                                         rotation=0, signal=None, decay=[],
@@ -1375,7 +1756,7 @@ def generate(case_path, out_dir):
         firsts = {(t.qubit, t.port - PKG["FEEDBACK_LATENCY"]) for t in phase.triggers
                   if t.conditional and t.drawn >= 0 and t.port < phase.cut}
         for w in sorted(phase.windows, key=lambda w: (w.last, w.qubit)):
-            if w.reset_first and (w.qubit, w.last) in firsts:
+            if (w.reset_first or w.herald) and (w.qubit, w.last) in firsts:
                 outcomes.append(f"{w.qubit} {w.drawn} {w.setup.pi_pulse} {w.setup.identity_pulse}")
     (out / "outcomes.txt").write_text("".join(line + "\n" for line in outcomes))
 
@@ -1395,6 +1776,7 @@ def generate(case_path, out_dir):
             value |= int(high) << q
         ready[cycle] = value
     write_stimulus(out / "stim.mem", length, count, trig_cycles, ready)
+    write_groups(out / "groups.txt", phases, case)
     (out / "drive.txt").write_text("".join(
         f"{t.port} {t.qubit} {t.pulse} {t.phase_reset} {t.conditional}\n"
         for t in sorted(triggers, key=lambda t: (t.port, t.qubit))))
@@ -1409,6 +1791,17 @@ def generate(case_path, out_dir):
         ordered = sorted(model.records, key=lambda r: (r.cycle, r.qubit))
         for rank, r in enumerate(ordered):
             r.delivered = rank < room - int(stream.get("margin", 16)) or r.cycle > resume
+
+        # Past the ring, the FIFO and every staging queue, a qubit whose queue has taken two
+        # records since then drops the rest for sure, as long as the consumer stays paused
+        if stream.get("sure_drops"):
+            full = room + RECORD_FIFO_DEPTH + STAGING_DEPTH * model.count + int(stream.get("margin", 16))
+            since = {}
+            for rank, r in enumerate(ordered):
+                if rank < full or r.cycle >= resume:
+                    continue
+                since[r.qubit] = since.get(r.qubit, 0) + 1
+                r.must_drop = since[r.qubit] > STAGING_DEPTH
 
     # Records: a run cut by reset delivers a prefix of its own
     for phase in phases[:-1]:
@@ -1456,9 +1849,34 @@ def finish_script(model, case, script, length):
         bits = 0
         for _, bit in engine.causes:
             bits |= bit
+        bits = sticky_bits(bits)
         seen |= bits
         script.read("QSTATUS_ERROR", bits, mask, index=q)
     script.read("REG_ERROR_CAUSE", seen, mask)
+
+
+def write_groups(path, phases, case):
+    """Each group reset of the case: members, first window end, last window end, the bound
+    ((limit + 1) rounds plus 32 cycles) and the play that every member issues after the release."""
+    check = case.get("group_check")
+    lines = []
+    for phase in phases if check else []:
+        events = {}
+        for qubit, shot, first, last, limit, rounds in phase.resets:
+            group = phase.qubits[qubit].group
+            events.setdefault((group, shot), []).append((qubit, first, last, limit, rounds))
+        for (group, shot), members in sorted(events.items(), key=lambda e: min(m[1] for m in e[1])):
+            if len(members) != len(phase.groups[group].members):
+                continue
+            if "groups" in check and group not in check["groups"]:
+                continue
+            mask = sum(1 << q for q, *_ in members)
+            # Latest first window end, largest limit, longest round
+            bound = (max(m[1] for m in members) + (max(m[3] for m in members) + 1)
+                     * max(m[4] for m in members) + 32)
+            lines.append(f"{mask:x} {min(m[1] for m in members)} {max(m[2] for m in members)} "
+                         f"{bound} {int(check['pulse'])} {int(check['ts'])}")
+    path.write_text("".join(line + "\n" for line in lines))
 
 
 def write_records(path, records, full):
@@ -1471,7 +1889,7 @@ def write_records(path, records, full):
         double_state, margin = (w.double_state, min(w.margin, 1e9)) if w else (r.state, 1e9)
         lines.append(f"{r.qubit} {r.kind} {r.shot} {r.timestamp} {r.state} {r.herald_state} "
                      f"{r.attempts} {r.leakage_seen} {r.heralded} {r.causes} {r.discard} "
-                     f"{i} {q} {i_double:.4f} {q_double:.4f} {2 if r.cut else int(not r.delivered)} "
+                     f"{i} {q} {i_double:.4f} {q_double:.4f} {2 if r.cut else 3 if r.must_drop else int(not r.delivered)} "
                      f"{double_state} {margin:.3f}")
     path.write_text("".join(line + "\n" for line in lines))
 

@@ -20,6 +20,7 @@
     longint q;
     real i_double;
     real q_double;
+    // 0 must come, 1 may drop, 2 cut by a reset, 3 must drop at a full ring
     int droppable;
     int double_state;
     real margin;
@@ -151,9 +152,12 @@
                      number, qubit, kind, shot, timestamp));
       return;
     end
+    if (expected[qubit][position].droppable == 3)
+      fail($sformatf("record %0d of qubit %0d (type %0d, shot %0d, timestamp %0d) came to a full ring",
+                     number, qubit, kind, shot, timestamp));
     repeat (position) begin
       want = expected[qubit].pop_front();
-      if (want.droppable == 1) begin
+      if (want.droppable == 1 || want.droppable == 3) begin
         skipped++;
         if (want.discard != 0)
           $display("consumer: discard record of qubit %0d (shot %0d, timestamp %0d) dropped", qubit,
@@ -173,9 +177,8 @@
     compare("attempts", qubit, number, longint'(beat0[125:122]), longint'(want.attempts));
     compare("leakage seen", qubit, number, longint'(beat0[126]), longint'(want.leakage_seen));
     compare("discard", qubit, number, longint'(beat0[127]), longint'(want.discard));
-    compare("causes", qubit, number, longint'(beat0[29:24]), longint'(want.causes));
-    compare("heralded", qubit, number, longint'(beat0[30]), longint'(want.heralded));
-    compare("reserved bit 31", qubit, number, longint'(beat0[31]), longint'(0));
+    compare("causes", qubit, number, longint'(beat0[30:24]), longint'(want.causes));
+    compare("heralded", qubit, number, longint'(beat0[31]), longint'(want.heralded));
     if (full_mode) begin
       i = longint'($signed(beat1[31:0]));
       q = longint'($signed(beat1[63:32]));
@@ -241,7 +244,7 @@
     int trailing = 0;
     for (int qubit = 0; qubit < NumQubits; qubit++) begin
       for (int n = 0; n < expected[qubit].size(); n++) begin
-        if (expected[qubit][n].droppable == 1) begin
+        if (expected[qubit][n].droppable == 1 || expected[qubit][n].droppable == 3) begin
           trailing++;
         end else if (expected[qubit][n].droppable == 0) begin
           missing++;

@@ -1,10 +1,11 @@
 // Directed testbench of aq_qcu, driven by a case directory from the reference model
 
-module tb_qcu;
+module tb_qcu #(
+    parameter int unsigned NumFeedlines = 2,
+    parameter int unsigned QubitsPerFeedline = 8
+);
   import aq_pkg::*;
 
-  localparam int unsigned NumFeedlines = 2;
-  localparam int unsigned QubitsPerFeedline = 8;
   localparam int unsigned NumQubits = NumFeedlines * QubitsPerFeedline;
   localparam int unsigned TraceDepth = 1 << 17;
 
@@ -44,6 +45,7 @@ module tb_qcu;
   logic [NumFeedlines-1:0] adc_valid;
   logic [NumFeedlines-1:0][SAMPLES_PER_WORD-1:0] adc_overrange;
   logic [NumFeedlines-1:0][NumQubits-1:0] window_end;
+  logic [NumQubits-1:0] window_end_any;
   logic trig;
   logic [NumQubits-1:0] drive_valid;
   logic [NumQubits-1:0][PULSE_ID_WIDTH-1:0] drive_pulse;
@@ -131,6 +133,10 @@ module tb_qcu;
       .irq_o(irq)
   );
 
+  // Traces load once the case folder is known, one block per feedline
+  bit traces_requested = 0;
+  logic [NumFeedlines-1:0] traces_loaded = '0;
+
   for (genvar f = 0; f < NumFeedlines; f++) begin : g_adc
     tb_adc_phy #(
         .Feedline(f),
@@ -144,6 +150,17 @@ module tb_qcu;
         .overrange_o(adc_overrange[f]),
         .window_end_o(window_end[f])
     );
+
+    initial begin
+      wait (traces_requested);
+      u_adc.load(case_dir);
+      traces_loaded[f] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    window_end_any = '0;
+    for (int f = 0; f < NumFeedlines; f++) window_end_any |= window_end[f];
   end
 
   tb_drive #(
@@ -166,7 +183,7 @@ module tb_qcu;
   ) u_qubit (
       .clk_i(clk),
       .cycle_i(cycle),
-      .window_end_i(window_end[0] | window_end[1]),
+      .window_end_i(window_end_any),
       .valid_i(drive_valid),
       .pulse_i(drive_pulse),
       .checked_o(qubit_checked)
@@ -294,8 +311,8 @@ module tb_qcu;
       $dumpvars(0, tb_qcu);
     end
     load_settings();
-    g_adc[0].u_adc.load(case_dir);
-    g_adc[1].u_adc.load(case_dir);
+    traces_requested = 1;
+    wait (&traces_loaded);
     u_drive.load(case_dir);
     u_qubit.load(case_dir);
     u_host.run_script(case_dir);

@@ -1,4 +1,4 @@
-// Qubits: each conditional trigger must carry the pulse of the drawn outcome
+// Qubits: each conditional trigger must carry the pulse of the drawn outcome, at the fixed latency
 
 module tb_qubit
   import aq_pkg::*;
@@ -25,6 +25,22 @@ module tb_qubit
   int latency_min = 1 << 30;
   int latency_max = -1;
 
+  // Group resets: members, first and last window ends, bound, and the play after the release
+  typedef struct {
+    logic [NumQubits-1:0] members;
+    longint first_end;
+    longint last_end;
+    longint bound;
+    int pulse;
+    int ts;
+    logic [NumQubits-1:0] seen;
+    longint act[NumQubits];
+  } group_reset_t;
+
+  group_reset_t group_resets[$];
+  int groups_checked = 0;
+  longint worst_margin = 1 << 40;
+
   assign checked_o = checked;
 
   // Each conditional window: drawn outcome, then the pi and identity pulse IDs of its shot
@@ -44,6 +60,20 @@ module tb_qubit
       identity_pulse[qubit].push_back(identity);
     end
     $fclose(fd);
+
+    path = {case_dir, "/groups.txt"};
+    fd = $fopen(path, "r");
+    if (fd != 0) begin
+      group_reset_t entry;
+      logic [63:0] mask;
+      while ($fscanf(fd, "%h %d %d %d %d %d\n", mask, entry.first_end, entry.last_end, entry.bound,
+                     entry.pulse, entry.ts) == 6) begin
+        entry.members = mask[NumQubits-1:0];
+        entry.seen = '0;
+        group_resets.push_back(entry);
+      end
+      $fclose(fd);
+    end
   endtask
 
   function automatic void report();
@@ -57,9 +87,66 @@ module tb_qubit
     if (checked != 0)
       $display("qubit: %0d conditional triggers, feedback latency at the ports %0d..%0d cycles",
                checked, latency_min, latency_max);
+    if (group_resets.size() != 0) begin
+      errors++;
+      $display("ERROR: %0d group resets never released all their members", group_resets.size());
+    end
+    if (groups_checked != 0)
+      $display("qubit: %0d group resets, worst margin to the completion bound %0d cycles",
+               groups_checked, worst_margin);
   endfunction
 
-  // The ADC model marks the port cycle of the last word of every first reset window
+  // A group is released as a whole once every member is done. The play after the release shows
+  // at the port when each member was released: all in one cycle, after the last member's last
+  // result, and within the bound
+  always @(posedge clk_i) begin
+    for (int q = 0; q < NumQubits; q++) begin
+      if (valid_i[q] === 1'b1) begin
+        for (int n = 0; n < group_resets.size(); n++) begin
+          if (group_resets[n].members[q] && !group_resets[n].seen[q] &&
+              int'(pulse_i[q]) == group_resets[n].pulse && cycle_i > group_resets[n].first_end) begin
+            group_resets[n].seen[q] = 1'b1;
+            group_resets[n].act[q] = cycle_i - longint'(PLAY_LATENCY);
+            if (cycle_i <= group_resets[n].last_end + longint'(RESULT_LATENCY)) begin
+              errors++;
+              $display("ERROR: qubit %0d plays at cycle %0d before its group's last result (window end %0d)",
+                       q, cycle_i, group_resets[n].last_end);
+            end
+            break;
+          end
+        end
+      end
+    end
+    for (int n = group_resets.size() - 1; n >= 0; n--) begin
+      if (group_resets[n].seen == group_resets[n].members) begin
+        longint release_cycle;
+        longint margin;
+        release_cycle = -1;
+        for (int q = 0; q < NumQubits; q++) begin
+          if (group_resets[n].members[q]) begin
+            if (release_cycle >= 0 && group_resets[n].act[q] - group_resets[n].ts != release_cycle) begin
+              errors++;
+              $display("ERROR: group of qubits %h released in cycles %0d and %0d", group_resets[n].members,
+                       release_cycle, group_resets[n].act[q] - group_resets[n].ts);
+            end
+            release_cycle = group_resets[n].act[q] - group_resets[n].ts;
+          end
+        end
+        margin = group_resets[n].bound - release_cycle;
+        if (margin < worst_margin) worst_margin = margin;
+        if (margin < 0) begin
+          errors++;
+          $display("ERROR: group of qubits %h released in cycle %0d, %0d cycles past its bound",
+                   group_resets[n].members, release_cycle, -margin);
+        end
+        groups_checked++;
+        group_resets.delete(n);
+      end
+    end
+  end
+
+  // The ADC model marks the port cycle of the last word of every reset window that a trigger
+  // follows, first or herald
   always @(posedge clk_i) begin
     for (int q = 0; q < NumQubits; q++) begin
       if (window_end_i[q]) window_end[q].push_back(cycle_i);

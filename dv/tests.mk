@@ -3,6 +3,7 @@
 TESTS_DIR := $(BUILD)/tests
 VL_DIR := $(BUILD)/vl
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
+RTL_SOURCES := $(RTL_SIM) $(RTL_SYN) $(wildcard rtl/*/*.sv rtl/include/*)
 
 # NCO spur level and bit-exact LO
 TEST_nco_TOP := nco_tb
@@ -48,7 +49,14 @@ TEST_regs_GEN =
 TEST_regs_ARGS =
 TEST_regs_CHECK =
 
-UNIT_TESTS := nco accuracy feedback lane stream regs
+# Reset engine, group controller and drive channels
+TEST_engine_TOP := engine_tb
+TEST_engine_FILES := -f dv/unit/engine/engine_tb.f
+TEST_engine_GEN =
+TEST_engine_ARGS =
+TEST_engine_CHECK =
+
+UNIT_TESTS := nco accuracy feedback lane stream regs engine
 
 # test_rules(name): generate, then run and check in both simulators
 define test_rules
@@ -65,7 +73,7 @@ test-$(1)-sim: gen-$(1)
 	  > $(TESTS_DIR)/$(1)/sim/run.log 2>&1 || { tail -40 $(TESTS_DIR)/$(1)/sim/run.log; exit 1; }
 	$$(call TEST_$(1)_CHECK,$(TESTS_DIR)/$(1)/gen,$(TESTS_DIR)/$(1)/sim)
 
-$(VL_DIR)/$(1)/$$(TEST_$(1)_TOP):
+$(VL_DIR)/$(1)/$$(TEST_$(1)_TOP): $(RTL_SOURCES) $(wildcard dv/unit/$(1)/*)
 	rm -rf $(VL_DIR)/$(1) && mkdir -p $(VL_DIR)/$(1)
 	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) -f $(RTL_SIM) $$(TEST_$(1)_FILES) \
 	  --top-module $$(TEST_$(1)_TOP) --Mdir $(VL_DIR)/$(1) -o $$(TEST_$(1)_TOP) \
@@ -85,10 +93,20 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call test_rules,$(t))))
 
 test: $(addprefix test-,$(UNIT_TESTS))
 
-# Top level: one model run writes every case, one Verilator build runs them all
+# Top level: one model run writes every case, one Verilator build per shipped build runs them all.
+# A case runs on the 2 x 8 build unless its file names another one (build: 1x4)
 TOP_CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.yaml)))
 TOP_CASE_DIR := $(TESTS_DIR)/top/cases
 TOP_FILES := -f $(RTL_SIM) -f dv/tb/tb.f dv/tb/tb_dpi.c
+case_build = $(or $(shell sed -n 's/^build: *\([0-9]*x[0-9]*\).*/\1/p' $(1)),2x8)
+$(foreach c,$(TOP_CASES),$(eval TOP_BUILD_$(c) := $(call case_build,dv/tests/cases/$(c).yaml)))
+
+# Testbench parameters of a build, for Verilator and for the simulator
+top_params = -GNumFeedlines=$(call feedlines,$(1)) -GQubitsPerFeedline=$(call qubits,$(1))
+top_sim_params = $(call sim_param,NumFeedlines,$(call feedlines,$(1))) \
+  $(call sim_param,QubitsPerFeedline,$(call qubits,$(1)))
+top_binary = $(VL_DIR)/top-$(1)/tb_qcu
+TOP_SOURCES := $(RTL_SIM) $(RTL_SYN) $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/include/*) $(wildcard dv/tb/*)
 
 .PHONY: gen-top test-top $(addprefix test-top-,$(TOP_CASES))
 
@@ -97,29 +115,35 @@ gen-top:
 	$(PYTHON) dv/model/aq_tlm.py $(addprefix dv/tests/cases/,$(addsuffix .yaml,$(TOP_CASES))) \
 	  --out $(TOP_CASE_DIR) > $(TESTS_DIR)/top/gen.log
 
-$(VL_DIR)/top/tb_qcu:
-	rm -rf $(VL_DIR)/top && mkdir -p $(VL_DIR)/top
-	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) $(TOP_FILES) --top-module tb_qcu --Mdir $(VL_DIR)/top \
-	  -o tb_qcu > $(VL_DIR)/top/build.log 2>&1 || { tail -40 $(VL_DIR)/top/build.log; exit 1; }
+# top_binary_rules(build)
+define top_binary_rules
+$(call top_binary,$(1)): $(TOP_SOURCES)
+	rm -rf $(VL_DIR)/top-$(1) && mkdir -p $(VL_DIR)/top-$(1)
+	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) $(TOP_FILES) --top-module tb_qcu $(call top_params,$(1)) \
+	  --Mdir $(VL_DIR)/top-$(1) -o tb_qcu > $(VL_DIR)/top-$(1)/build.log 2>&1 \
+	  || { tail -40 $(VL_DIR)/top-$(1)/build.log; exit 1; }
+endef
 
-# top_rules(case)
+$(foreach b,$(BUILDS),$(eval $(call top_binary_rules,$(b))))
+
+# top_rules(case, case folder, prerequisite that writes it, build)
 define top_rules
 .PHONY: test-top-$(1)-sim test-top-$(1)-vl
 
-test-top-$(1)-sim: gen-top
+test-top-$(1)-sim: $(3)
 	mkdir -p $(TESTS_DIR)/top/sim
-	$$(call sim_run,tb_qcu,$(SEED),$(TOP_FILES),+case=$(TOP_CASE_DIR)/$(1)) \
+	$$(call sim_run,tb_qcu,$(SEED),$(TOP_FILES) $(call top_sim_params,$(4)),+case=$(2)/$(1)) \
 	  > $(TESTS_DIR)/top/sim/$(1).log 2>&1 || { tail -40 $(TESTS_DIR)/top/sim/$(1).log; exit 1; }
 
-test-top-$(1)-vl: gen-top $(VL_DIR)/top/tb_qcu
+test-top-$(1)-vl: $(3) $(call top_binary,$(4))
 	mkdir -p $(TESTS_DIR)/top/vl
-	$(VL_DIR)/top/tb_qcu $(VERILATOR_RUN_FLAGS) +case=$(TOP_CASE_DIR)/$(1) \
+	$(call top_binary,$(4)) $(VERILATOR_RUN_FLAGS) +case=$(2)/$(1) \
 	  > $(TESTS_DIR)/top/vl/$(1).log 2>&1 || { tail -40 $(TESTS_DIR)/top/vl/$(1).log; exit 1; }
 
 test-top-$(1): test-top-$(1)-sim test-top-$(1)-vl
 endef
 
-$(foreach c,$(TOP_CASES),$(eval $(call top_rules,$(c))))
+$(foreach c,$(TOP_CASES),$(eval $(call top_rules,$(c),$(TOP_CASE_DIR),gen-top,$(TOP_BUILD_$(c)))))
 
 # Cases listed as known issues in the README run apart and do not fail the suite
 TOP_KNOWN_FAILING := accuracy_range
@@ -128,10 +152,57 @@ TOP_PASSING := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_CASES))
 .PHONY: test-known
 test-top: $(addprefix test-top-,$(TOP_PASSING))
 
-test-known: gen-top $(VL_DIR)/top/tb_qcu
+test-known: gen-top $(foreach b,$(BUILDS),$(call top_binary,$(b)))
 	@for c in $(TOP_KNOWN_FAILING); do \
 	  if $(MAKE) -s test-top-$$c >/dev/null 2>&1; then echo "known issue $$c: passes now"; \
 	  else echo "known issue $$c: fails (see $(TESTS_DIR)/top/sim/$$c.log)"; fi; \
 	done
 
 test: test-top
+
+# Random cases: the generator writes a case per seed, the model its expectations, and the case
+# runs on the build it names. SEEDS="..." picks other seeds. Seeds that fail are known issues of
+# the README and run apart
+RANDOM_SEEDS := 3 4 8 9 11 28
+RANDOM_KNOWN_FAILING :=
+SEEDS ?= $(RANDOM_SEEDS)
+RANDOM_DIR := $(TESTS_DIR)/random
+
+# random_rules(seed)
+define random_rules
+.PHONY: gen-random-$(1) test-random-$(1) test-random-$(1)-sim test-random-$(1)-vl
+
+gen-random-$(1):
+	rm -rf $(RANDOM_DIR)/cases/random_$(1) && mkdir -p $(RANDOM_DIR)/cases
+	$(PYTHON) dv/model/aq_random.py --seed $(1) --out $(RANDOM_DIR)/random_$(1).yaml
+	$(PYTHON) dv/model/aq_tlm.py $(RANDOM_DIR)/random_$(1).yaml --out $(RANDOM_DIR)/cases \
+	  > $(RANDOM_DIR)/random_$(1).log
+
+test-random-$(1)-sim: gen-random-$(1)
+	mkdir -p $(RANDOM_DIR)/sim
+	build=$$$$(sed -n 's/^build: *//p' $(RANDOM_DIR)/random_$(1).yaml); \
+	$$(call sim_run,tb_qcu,$(SEED),$(TOP_FILES) $$(call sim_param,NumFeedlines,$$$${build%x*}) \
+	  $$(call sim_param,QubitsPerFeedline,$$$${build#*x}),+case=$(RANDOM_DIR)/cases/random_$(1)) \
+	  > $(RANDOM_DIR)/sim/random_$(1).log 2>&1 || { tail -40 $(RANDOM_DIR)/sim/random_$(1).log; exit 1; }
+
+test-random-$(1)-vl: gen-random-$(1) $(foreach b,$(BUILDS),$(call top_binary,$(b)))
+	mkdir -p $(RANDOM_DIR)/vl
+	build=$$$$(sed -n 's/^build: *//p' $(RANDOM_DIR)/random_$(1).yaml); \
+	$(VL_DIR)/top-$$$$build/tb_qcu $(VERILATOR_RUN_FLAGS) +case=$(RANDOM_DIR)/cases/random_$(1) \
+	  > $(RANDOM_DIR)/vl/random_$(1).log 2>&1 || { tail -40 $(RANDOM_DIR)/vl/random_$(1).log; exit 1; }
+
+test-random-$(1): test-random-$(1)-sim test-random-$(1)-vl
+endef
+
+$(foreach s,$(sort $(SEEDS) $(RANDOM_KNOWN_FAILING)),$(eval $(call random_rules,$(s))))
+
+.PHONY: test-random test-random-known
+test-random: $(addprefix test-random-,$(SEEDS))
+
+test-random-known: $(foreach b,$(BUILDS),$(call top_binary,$(b)))
+	@for s in $(RANDOM_KNOWN_FAILING); do \
+	  if $(MAKE) -s test-random-$$s >/dev/null 2>&1; then echo "known issue random seed $$s: passes now"; \
+	  else echo "known issue random seed $$s: fails (see $(RANDOM_DIR)/sim/random_$$s.log)"; fi; \
+	done
+
+test: test-random

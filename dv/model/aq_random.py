@@ -1,0 +1,459 @@
+#!/usr/bin/env python3
+"""Random top-level case of aq_qcu from a seed, written for the reference model."""
+
+from __future__ import annotations
+
+import argparse
+import pathlib
+import random
+import sys
+
+import yaml
+
+# Timing constants of the interface specification, in cycles
+MEAS_LEAD = 6
+RESULT_LATENCY = 19
+FEEDBACK_LATENCY = 23
+ENGINE_LATENCY = 2
+PLAY_LATENCY = 3
+REFETCH_GAP = 6
+STROBE_GAP = 2
+RELEASE_GAP = 2
+BARRIER_LATENCY = 2
+BRANCH_FALL_GAP = 3
+
+# A measure acting at A has its result at the feedback network in A + length + RESULT_ARRIVAL
+RESULT_ARRIVAL = MEAS_LEAD - 1 + RESULT_LATENCY
+
+STATES = ("ground", "excited", "leakage", "ambiguous")
+
+# Measure indices stay below the value at which a lane stops counting
+MAX_MEASURES = 14
+
+# Margin between the last lane waiting for a strobe and the next strobe
+STROBE_MARGIN = 40
+
+
+class Qubit:
+    """Fixed settings of one qubit for the whole case."""
+
+    def __init__(self, rng, index):
+        self.index = index
+        self.herald = rng.random() < 0.4
+        self.retry_limit = rng.randint(0, 3)
+        self.pulse_slot = rng.randint(0, 12)
+        self.settle = rng.randint(0, 8)
+        self.herald_length = rng.choice((8, 12, 16, 24))
+        # Results stay below about 20,000, since I and Q near full scale meet the LO's own error,
+        # which the accuracy cases cover
+        self.shift = rng.randint(18, 20)
+        self.group = index
+
+    def reset_span(self, length):
+        """Longest time from a reset measure's act cycle to its member's arrival."""
+        last = MEAS_LEAD - 1 + length
+        if self.herald:
+            round_length = FEEDBACK_LATENCY + max(1, self.pulse_slot + self.settle) + self.herald_length
+            last += (self.retry_limit + 1) * round_length
+        return last + RESULT_LATENCY + ENGINE_LATENCY
+
+    def settings(self):
+        fields = {"group": self.group, "shift": self.shift}
+        if self.herald:
+            fields.update(herald=True, retry_limit=self.retry_limit, pulse_slot=self.pulse_slot,
+                          settle=self.settle, herald_length=self.herald_length)
+        return fields
+
+
+class LaneWriter:
+    """Program of one lane, written one shot and one segment at a time.
+
+    Timestamps count from the lane's T0, which the shot strobe, every barrier release and every
+    jump back in a COUNT loop move. `earliest` is the first timestamp at which the next
+    instruction can act on time, and `shift` collects the moves of T0 by loops within the
+    current segment, so that `start + shift + ts` estimates an act cycle after the strobe."""
+
+    def __init__(self, rng, qubit):
+        self.rng = rng
+        self.qubit = qubit
+        self.words = []
+        self.shot_measures = 0
+        self.shot_advance = {}
+
+    # Shots and segments
+
+    def begin_shot(self):
+        self.shot_measures = 0
+        self.shot_advance = {}
+        self.anchored = True
+        self.anchors = []
+        self.plays = []
+        self.busy_until = 0
+        self.begin_segment(0, STROBE_GAP)
+
+    def begin_segment(self, start, gap):
+        self.start = start
+        self.shift = 0
+        self.earliest = gap
+        self.measure_free = 0
+
+    def now(self, ts):
+        return self.start + self.shift + ts
+
+    def emit(self, ts, *entry):
+        self.words.append([ts, *entry])
+
+    def stamp(self, slack=6):
+        return self.earliest + self.rng.randint(0, slack)
+
+    # Instructions
+
+    def play(self, late=False):
+        if late and self.earliest > 0:
+            ts = max(0, self.earliest - self.rng.randint(1, 4))
+            act = self.earliest
+        else:
+            ts = self.stamp()
+            act = ts
+        pulse = self.rng.randint(0, 255)
+        if self.rng.random() < 0.2:
+            self.emit(ts, "play", pulse, "phase")
+        else:
+            self.emit(ts, "play", pulse)
+        self.earliest = act + 1
+        if self.anchored and not late:
+            self.plays.append(self.now(ts) + PLAY_LATENCY)
+        self.busy_until = max(self.busy_until, self.now(act) + PLAY_LATENCY + 1)
+
+    def measure_length(self):
+        return self.rng.choice((8, 12, 16, 20, 24, 32, 48, 64))
+
+    def measure(self, early=False):
+        """Plain measure, or with `early` one that acts before the previous window is done, so
+        its request waits for meas_ready and the shot is late."""
+        length = self.measure_length()
+        if early and self.measure_free > self.earliest:
+            ts = self.rng.randint(self.earliest, self.measure_free - 1)
+            start = self.measure_free
+        else:
+            ts = max(self.stamp(), self.measure_free)
+            start = ts
+        self.emit(ts, "measure", length)
+        if self.anchored and start == ts:
+            self.anchors.append((self.qubit.index, self.shot_measures, ts, length))
+        self.shot_measures += 1
+        self.earliest = ts + 1
+        self.measure_free = start + length + 4
+        self.busy_until = max(self.busy_until, self.now(start) + length + RESULT_ARRIVAL + 8)
+        return ts, length
+
+    def branch(self, sources):
+        """Branch on a measure of another lane, on time, one cycle early, or well after."""
+        if not self.anchored or not sources:
+            return False
+        source, index, measure_ts, length = self.rng.choice(sources)
+        arrival = measure_ts + length + RESULT_ARRIVAL
+        choice = self.rng.random()
+        if choice < 0.2:
+            ts = arrival - 1
+        elif choice < 0.45:
+            ts = arrival
+        else:
+            ts = arrival + self.rng.randint(1, 60)
+        if ts < self.earliest:
+            return False
+        # Now and then the base of the source moves first, often to 255 or beyond, where every
+        # branch on the source misses
+        base = self.shot_advance.get(source, 0)
+        if ts > self.earliest and self.rng.random() < 0.15:
+            count = self.rng.choice((1, 2, self.rng.randint(200, 255)))
+            self.emit(self.earliest, "advance", source, count)
+            base = min(255, base + count)
+            self.shot_advance[source] = base
+        field = index - base
+        if not 0 <= field <= 15:
+            field = self.rng.randint(0, 15)
+        states = self.rng.randint(1, 15)
+        skipped = self.rng.randint(1, 2)
+        target = len(self.words) + 1 + skipped
+        self.emit(ts, "branch", source, field, states, target)
+        # Plays that a taken branch skips, then the target on time either way
+        self.earliest = ts + BRANCH_FALL_GAP
+        for _ in range(skipped):
+            ts_skip = self.stamp(3)
+            self.emit(ts_skip, "play", self.rng.randint(0, 255))
+            self.earliest = ts_skip + 1
+        self.earliest = max(self.earliest, ts + REFETCH_GAP)
+        self.busy_until = max(self.busy_until, self.now(self.earliest) + PLAY_LATENCY + 2)
+        self.play()
+        return True
+
+    def loop(self):
+        """COUNT loop of plays and at most one measure, run 1 to 5 times."""
+        if self.shot_measures + 5 > MAX_MEASURES:
+            return
+        iterations = self.rng.randint(1, 5)
+        counter = self.rng.randint(0, 3)
+        target = len(self.words)
+        self.anchored = False
+        measures = 0
+        length = 0
+        for _ in range(self.rng.randint(1, 3)):
+            if measures == 0 and self.rng.random() < 0.4:
+                _, length = self.measure()
+                measures += 1
+                self.shot_measures -= 1
+            else:
+                self.play()
+        # T0 moves so that the target acts REFETCH_GAP after the COUNT, so a measure in the
+        # body repeats once a period and must leave its window time
+        first = self.words[target][0]
+        ts = self.stamp(4)
+        if measures:
+            ts = max(ts, first + length + 4 - REFETCH_GAP)
+        self.emit(ts, "count", counter, iterations, target)
+        period = ts - first + REFETCH_GAP
+        self.shot_measures += measures * iterations
+        self.shift += (iterations - 1) * period
+        self.earliest = ts + 1
+
+    def own_loop(self):
+        """Measure, branch on that very measure, advance the base and count back, so every pass
+        branches on its own result."""
+        if self.shot_measures + 5 > MAX_MEASURES:
+            return
+        iterations = self.rng.randint(2, 5)
+        counter = self.rng.randint(0, 3)
+        qubit = self.qubit.index
+        field = self.shot_measures - self.shot_advance.get(qubit, 0)
+        if self.rng.random() < 0.5 and field > 0:
+            ts = self.stamp()
+            self.emit(ts, "advance", qubit, field)
+            self.shot_advance[qubit] = self.shot_advance.get(qubit, 0) + field
+            self.earliest = ts + 1
+            field = 0
+        if not 0 <= field <= 15:
+            return
+        self.anchored = False
+        target = len(self.words)
+        first, length = self.measure()
+        self.shot_measures -= 1
+        branch_ts = first + length + RESULT_ARRIVAL + self.rng.choice((0, 0, 1, 4, -1))
+        branch_ts = max(branch_ts, self.earliest)
+        states = self.rng.randint(1, 15)
+        skip_target = len(self.words) + 2
+        self.emit(branch_ts, "branch", qubit, field, states, skip_target)
+        self.earliest = branch_ts + BRANCH_FALL_GAP
+        self.play()
+        self.earliest = max(self.earliest, branch_ts + REFETCH_GAP)
+        ts = self.stamp(3)
+        self.emit(ts, "advance", qubit, 1)
+        self.earliest = ts + 1
+        ts = self.stamp(3)
+        self.emit(ts, "count", counter, iterations, target)
+        period = ts - first + REFETCH_GAP
+        self.shot_measures += iterations
+        self.shot_advance[qubit] = min(255, self.shot_advance.get(qubit, 0) + iterations)
+        self.shift += (iterations - 1) * period
+        self.earliest = ts + 1
+        self.busy_until = max(self.busy_until, self.now(ts) + PLAY_LATENCY + 2)
+
+    def block(self, sources):
+        """A few random instructions within one segment."""
+        for _ in range(self.rng.randint(1, 5)):
+            pick = self.rng.random()
+            if pick < 0.35:
+                self.play(late=self.rng.random() < 0.08)
+            elif pick < 0.6:
+                if self.shot_measures < MAX_MEASURES:
+                    self.measure(early=self.rng.random() < 0.08)
+            elif pick < 0.75:
+                self.branch(sources)
+            elif pick < 0.87:
+                self.loop()
+            else:
+                self.own_loop()
+
+    def sync(self, reset):
+        """Barrier or conditional reset measure. Returns the cycle after the strobe from which the
+        member has arrived, at the latest."""
+        if reset and self.shot_measures < MAX_MEASURES:
+            self.anchored = False
+            length = self.measure_length()
+            ts = max(self.stamp(), self.measure_free)
+            self.emit(ts, "measure", length, "reset")
+            self.shot_measures += 1
+            arrival = self.now(ts) + self.qubit.reset_span(length)
+            self.busy_until = max(self.busy_until, arrival + 8)
+            return arrival
+        # The barrier waits for the last window so the next segment measures freely
+        self.anchored = False
+        ts = max(self.stamp(), self.measure_free)
+        self.emit(ts, "barrier")
+        return self.now(ts) + 1
+
+    def end_shot(self, stop):
+        ts = self.stamp(10)
+        self.emit(ts, "stop" if stop else "wait")
+        end = max(self.now(ts), self.busy_until) + 8
+        return end
+
+
+def partition_groups(rng, count):
+    """Random groups of two to four qubits, the rest alone."""
+    groups = [q for q in range(count)]
+    order = list(range(count))
+    rng.shuffle(order)
+    position = 0
+    while position < count - 1 and rng.random() < 0.7:
+        size = rng.randint(2, min(4, count - position))
+        members = order[position:position + size]
+        for q in members:
+            groups[q] = min(members)
+        position += size
+    return groups
+
+
+def generate(seed, build=None):
+    rng = random.Random(seed)
+    build = build or ("1x4" if seed % 2 else "2x8")
+    feedlines, per_feedline = (int(v) for v in build.split("x"))
+    count = feedlines * per_feedline
+
+    qubits = [Qubit(rng, q) for q in range(count)]
+    for q, group in enumerate(partition_groups(rng, count)):
+        qubits[q].group = group
+    groups = {}
+    for qubit in qubits:
+        groups.setdefault(qubit.group, []).append(qubit.index)
+
+    lanes = [LaneWriter(rng, qubits[q]) for q in range(count)]
+    shot_count = rng.randint(2, 4)
+    durations = []
+    drive_low = []
+    for shot in range(shot_count):
+        for lane in lanes:
+            if shot == 0:
+                lane.emit(0, "wait")
+            lane.begin_shot()
+        ends = {}
+        # Lanes are written in random order, and a lane branches on measures of lanes written
+        # before it whose T0 is still the strobe
+        for group, members in sorted(groups.items(), key=lambda _: rng.random()):
+            syncs = rng.choice((0, 0, 1, 1, 2)) if len(members) > 1 else rng.choice((0, 0, 1))
+            start = 0
+            for segment in range(syncs + 1):
+                arrivals = []
+                for q in rng.sample(members, len(members)):
+                    lane = lanes[q]
+                    if segment > 0:
+                        lane.begin_segment(start, RELEASE_GAP)
+                    sources = [a for other in lanes if other is not lane
+                               and getattr(other, "written", -1) == shot for a in other.anchors]
+                    lane.block(sources if segment == 0 else [])
+                    if segment < syncs:
+                        arrivals.append(lane.sync(reset=rng.random() < 0.4))
+                    lane.written = shot
+                if segment < syncs:
+                    start = max(arrivals) + BARRIER_LATENCY + 2
+            for q in members:
+                ends[q] = lanes[q].end_shot(stop=shot == shot_count - 1)
+        durations.append(max(ends.values()) + STROBE_MARGIN)
+        for lane in lanes:
+            for port in lane.plays:
+                if rng.random() < 0.1:
+                    drive_low.append([lane.qubit.index, shot, port])
+        for _ in range(rng.randint(0, 3)):
+            drive_low.append([rng.randrange(count), shot, rng.randint(10, durations[-1])])
+
+    offsets = [0]
+    for duration in durations[:-1]:
+        offsets.append(offsets[-1] + duration)
+
+    # Now and then a strobe comes while lanes still run, and they hold it. Every shot after it
+    # starts no later than planned, so only that one strobe moves
+    if shot_count > 1 and rng.random() < 0.3:
+        shot = rng.randrange(1, shot_count)
+        offsets[shot] -= rng.randint(1, durations[shot - 1] // 3)
+
+    case = {"build": build, "seed": seed}
+    case["stream"] = {"mode": rng.choice(("full", "states")), "size_log2": rng.choice((12, 13))}
+    case["memory"] = {"awready_percent": rng.randint(30, 100), "wready_percent": rng.randint(30, 100),
+                      "bdelay_max": rng.randint(0, 12)}
+    lengths = {}
+    for lane in lanes:
+        for entry in lane.words:
+            if entry[1] == "measure":
+                lengths[lane.qubit.index] = max(lengths.get(lane.qubit.index, 4), entry[2])
+    case["qubits"] = {}
+    for qubit in qubits:
+        fields = qubit.settings()
+        longest = max(lengths.get(qubit.index, 4), qubit.herald_length if qubit.herald else 4)
+        fields["kernel_words"] = longest
+        case["qubits"][qubit.index] = fields
+    case["programs"] = {lane.qubit.index: lane.words for lane in lanes}
+    case["shots"] = {"offsets": offsets}
+    case["shot_cycles"] = durations[-1] + 400
+    case["trace"] = {"noise": round(rng.uniform(1.0, 3.5), 2)}
+    overrange = []
+    for shot in range(shot_count):
+        if rng.random() < 0.3:
+            overrange.append([rng.randrange(feedlines), shot, rng.randint(20, durations[shot]),
+                              rng.randrange(4)])
+    if overrange:
+        case["trace"]["overrange"] = overrange
+    case["draw"] = {}
+    for qubit in qubits:
+        # Ambiguous needs a fourth point on the tone, which the model draws only for probes
+        weights = [rng.uniform(0.2, 1.0), rng.uniform(0.2, 1.0), rng.uniform(0.0, 0.2)]
+        total = sum(weights)
+        case["draw"][qubit.index] = {name: round(w / total, 3) for name, w in zip(STATES, weights)}
+    case["drive"] = {"ready_percent": rng.randint(40, 100), "low": drive_low}
+    if rng.random() < 0.4:
+        shot = rng.randrange(shot_count)
+        case["reset"] = {"shot": shot, "offset": rng.randint(10, max(11, durations[shot] - 20)),
+                         "hold": rng.randint(2, 8)}
+
+    # A group restarted in the middle of its traffic, or stopped at the end of a shot, stays
+    # stopped and lets the strobes that follow pass
+    commands = []
+    for name, chance in (("restart", 0.3), ("stop", 0.2)):
+        if rng.random() < chance:
+            shot = rng.randrange(shot_count)
+            commands.append([shot, rng.randint(5, durations[shot] - 5), rng.choice(sorted(groups)),
+                             name])
+    # The model places group commands in the run that a global reset cuts, so a case has one or
+    # the other
+    if commands and "reset" not in case:
+        case["group_commands"] = commands
+        # The model's trace ends with the last activity, which a stopped group can bring forward
+        first = min(shot for shot, *_ in commands)
+        kept = [entry for entry in overrange if entry[1] < first]
+        if kept:
+            case["trace"]["overrange"] = kept
+        else:
+            case["trace"].pop("overrange", None)
+    return case
+
+
+def write_case(case, path):
+    lines = [f"# Random case of seed {case['seed']}, from aq_random.py"]
+    text = yaml.safe_dump(case, default_flow_style=None, sort_keys=False, width=100)
+    pathlib.Path(path).write_text("\n".join(lines) + "\n" + text)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--build", choices=("2x8", "1x4"),
+                        help="build to write for, by default 1x4 for odd seeds and 2x8 for even")
+    parser.add_argument("--out", required=True, help="case file to write")
+    args = parser.parse_args(argv)
+    path = pathlib.Path(args.out)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    write_case(generate(args.seed, args.build), path)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -106,7 +106,7 @@ top_params = -GNumFeedlines=$(call feedlines,$(1)) -GQubitsPerFeedline=$(call qu
 top_sim_params = $(call sim_param,NumFeedlines,$(call feedlines,$(1))) \
   $(call sim_param,QubitsPerFeedline,$(call qubits,$(1)))
 top_binary = $(VL_DIR)/top-$(1)/tb_qcu
-TOP_SOURCES := $(RTL_SIM) $(RTL_SYN) $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/include/*) $(wildcard dv/tb/*)
+TOP_SOURCES := $(RTL_SIM) $(RTL_SYN) $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/include/*) $(wildcard dv/tb/* dv/props/*)
 
 .PHONY: gen-top test-top $(addprefix test-top-,$(TOP_CASES))
 

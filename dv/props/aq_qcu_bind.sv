@@ -1,0 +1,33 @@
+// Binds the property checks into every aq_qcu
+
+bind aq_qcu aq_qcu_props #(
+    .NUM_QUBITS(NumQubits)
+) u_props (
+    .clk_i            (clk_i),
+    .rst_n            (rst_n),
+    .qubit_cfg        (qubit_cfg),
+    .adc_tag          (adc_tag),
+    .trig_valid       (trig_valid),
+    .drive_valid_o    (drive_valid_o),
+    .member_halt      (member_halt),
+    .member_release   (member_release),
+    .lane_arrive      (lane_arrive),
+    .engine_arrive    (engine_arrive),
+    .lane_running     (lane_running),
+    .capture_rsp_valid(capture_rsp_valid),
+    .capture_rsp      (capture_rsp),
+    .lane_cause       (lane_cause),
+    .record_valid     (record_valid),
+    .record           (record),
+    .meas_valid       (meas_valid),
+    .meas             (meas),
+    .meas_ready       (meas_ready),
+    .win_req          (win_req),
+    .win_req_data     (win_req_data),
+    .m_axi_wvalid_o   (m_axi_wvalid_o),
+    .m_axi_wready_i   (m_axi_wready_i),
+    .wdata_sequence   (m_axi_wdata_o[aq_pkg::SEQ_WIDTH-1:0]),
+    .stream_drop      (u_result_stream.u_stage.drop_o),
+    .stream_start     (u_result_stream.u_writer.restart_o),
+    .stream_full_mode (u_result_stream.u_writer.full_mode_q)
+);

@@ -1,0 +1,260 @@
+// Concurrent checks of the five key properties, bound into aq_qcu for the top-level tests
+
+`include "aq_assert.svh"
+
+module aq_qcu_props
+  import aq_pkg::*;
+#(
+    parameter int unsigned NUM_QUBITS = 16
+) (
+    input logic                          clk_i,
+    input logic                          rst_n,
+    input qubit_cfg_t   [NUM_QUBITS-1:0] qubit_cfg,
+    input window_tag_t  [NUM_QUBITS-1:0] adc_tag,
+    input logic         [NUM_QUBITS-1:0] trig_valid,
+    input logic         [NUM_QUBITS-1:0] drive_valid_o,
+    input logic         [NUM_QUBITS-1:0] member_halt,
+    input logic         [NUM_QUBITS-1:0] member_release,
+    input logic         [NUM_QUBITS-1:0] lane_arrive,
+    input logic         [NUM_QUBITS-1:0] engine_arrive,
+    input logic         [NUM_QUBITS-1:0] lane_running,
+    input logic         [NUM_QUBITS-1:0] capture_rsp_valid,
+    input capture_rsp_t [NUM_QUBITS-1:0] capture_rsp,
+    input cause_t       [NUM_QUBITS-1:0] lane_cause,
+    input logic         [NUM_QUBITS-1:0] record_valid,
+    input record_desc_t [NUM_QUBITS-1:0] record,
+    input logic         [NUM_QUBITS-1:0] meas_valid,
+    input meas_req_t    [NUM_QUBITS-1:0] meas,
+    input logic         [NUM_QUBITS-1:0] meas_ready,
+    input logic         [NUM_QUBITS-1:0] win_req,
+    input window_req_t  [NUM_QUBITS-1:0] win_req_data,
+    input logic                          m_axi_wvalid_o,
+    input logic                          m_axi_wready_i,
+    input logic         [ SEQ_WIDTH-1:0] wdata_sequence,
+    input logic         [NUM_QUBITS-1:0] stream_drop,
+    input logic                          stream_start,
+    input logic                          stream_full_mode
+);
+
+`ifdef AQ_ASSERTIONS_ON
+
+  // The window tag leaves the converter interface ADC_IF_DEPTH after the port cycle of its word
+  localparam int unsigned TriggerAfterTag = FEEDBACK_LATENCY - DRIVE_DEPTH - ADC_IF_DEPTH;
+
+  logic [NUM_QUBITS-1:0] last_word;
+  logic [NUM_QUBITS-1:0] arrived;
+
+  // Histories are kept in registers rather than by $past of combinational terms, which Verilator
+  // samples after the clock edge
+  logic [TriggerAfterTag-1:0][NUM_QUBITS-1:0] last_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      last_word_q <= '0;
+    end else begin
+      last_word_q <= {last_word_q[TriggerAfterTag-2:0], last_word};
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_qubit
+    assign last_word[q] = adc_tag[q].in_window && adc_tag[q].last;
+    assign arrived[q]   = lane_arrive[q] || engine_arrive[q] || !lane_running[q];
+  end
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_check
+
+    // Property 5: a trigger request comes FEEDBACK_LATENCY - DRIVE_DEPTH after the last word of the
+    // deciding window, and reaches the port DRIVE_DEPTH later unless the qubit is flushed
+    `AQ_ASSERT(a_trigger_after_window, trig_valid[q] |-> last_word_q[TriggerAfterTag-1][q], clk_i,
+               rst_n)
+    `AQ_ASSERT(a_trigger_at_port,
+               trig_valid[q] && !member_halt[q] ##1 !member_halt[q] |=> drive_valid_o[q], clk_i,
+               rst_n)
+
+    // Property 2: a release only when every member of the group arrived BARRIER_LATENCY before
+    logic group_arrived;
+
+    always_comb begin
+      group_arrived = 1'b1;
+      for (int m = 0; m < NUM_QUBITS; m++) begin
+        if (qubit_cfg[m].group == qubit_cfg[q].group && !arrived[m]) begin
+          group_arrived = 1'b0;
+        end
+      end
+    end
+
+    logic [BARRIER_LATENCY-1:0] group_arrived_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        group_arrived_q <= '0;
+      end else begin
+        group_arrived_q <= {group_arrived_q[BARRIER_LATENCY-2:0], group_arrived};
+      end
+    end
+
+    `AQ_ASSERT(a_release_after_group, member_release[q] |-> group_arrived_q[BARRIER_LATENCY-1],
+               clk_i, rst_n)
+
+    // Property 1: a conditional reset's member arrives within (limit + 1) rounds of its first window
+    // end plus RESULT_LATENCY + ENGINE_LATENCY, which keeps the group inside its bound
+    logic [      SLOT_WIDTH+1:0] slot;
+    logic [                31:0] round_length;
+    logic [                31:0] allowed;
+    logic                        accepted_reset_q;
+    logic                        reset_pending_q;
+    logic                        reset_open_q;
+    logic [                31:0] reset_age_q;
+    logic [WINDOW_LEN_WIDTH+2:0] to_end_q;
+
+    assign slot = (SLOT_WIDTH + 2)'(qubit_cfg[q].pulse_slot) + (SLOT_WIDTH + 2)'(qubit_cfg[q].settle);
+    assign round_length = 32'(FEEDBACK_LATENCY) + ((slot == '0) ? 32'd1 : 32'(slot))
+        + 32'(qubit_cfg[q].herald_length);
+    assign allowed = (qubit_cfg[q].herald_enable ? (32'(qubit_cfg[q].retry_limit) + 32'd1) : 32'd0)
+        * round_length + 32'(RESULT_LATENCY + ENGINE_LATENCY);
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        accepted_reset_q <= 1'b0;
+        reset_pending_q <= 1'b0;
+        reset_open_q <= 1'b0;
+        reset_age_q <= '0;
+        to_end_q <= '0;
+      end else if (member_halt[q]) begin
+        accepted_reset_q <= 1'b0;
+        reset_pending_q <= 1'b0;
+        reset_open_q <= 1'b0;
+      end else begin
+        // the window request follows the acceptance by one cycle
+        accepted_reset_q <= meas_valid[q] && meas_ready[q] && meas[q].mode == MEAS_RESET;
+        if (win_req[q] && !win_req_data[q].tag.herald && accepted_reset_q) begin
+          reset_pending_q <= 1'b1;
+          to_end_q <= ($bits(
+              to_end_q
+          ))'(WINDOW_LEAD) + ($bits(
+              to_end_q
+          ))'(win_req_data[q].length) - ($bits(
+              to_end_q
+          ))'(1);
+        end else if (reset_pending_q) begin
+          to_end_q <= to_end_q - 1'b1;
+          if (to_end_q == ($bits(to_end_q))'(1)) begin
+            reset_pending_q <= 1'b0;
+            reset_open_q <= 1'b1;
+            reset_age_q <= '0;
+          end
+        end else if (reset_open_q) begin
+          reset_age_q <= reset_age_q + 32'd1;
+          if (engine_arrive[q]) begin
+            reset_open_q <= 1'b0;
+          end
+        end
+      end
+    end
+
+    `AQ_ASSERT(a_member_in_bound,
+               reset_open_q && !engine_arrive[q] |-> reset_age_q + 32'd1 < allowed, clk_i, rst_n)
+
+    // Property 3: discard follows the causes on every record kind, and an exhausted reset marks the
+    // rest of its shot
+    logic  exhausted_shot_q;
+    shot_t exhausted_number_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        exhausted_shot_q   <= 1'b0;
+        exhausted_number_q <= '0;
+      end else if (record_valid[q] && record[q].causes.exhausted) begin
+        exhausted_shot_q   <= 1'b1;
+        exhausted_number_q <= record[q].shot;
+      end else if (member_halt[q] || (record_valid[q] && record[q].shot != exhausted_number_q)) begin
+        exhausted_shot_q <= 1'b0;
+      end
+    end
+
+    `AQ_ASSERT(a_discard_measure,
+               record_valid[q] && record[q].kind == REC_MEASURE |-> record[q].discard
+               == (record[q].causes != '0),
+               clk_i, rst_n)
+    `AQ_ASSERT(a_discard_causes, record_valid[q] && record[q].causes != '0 |-> record[q].discard,
+               clk_i, rst_n)
+    `AQ_ASSERT(a_discard_other,
+               record_valid[q] && (record[q].kind == REC_SHOT_ERROR || record[q].kind == REC_HALT)
+               |-> record[q].discard,
+               clk_i, rst_n)
+    // A branch that hits a faulty result of any qubit marks its own shot
+    logic hit_adc;
+    logic hit_state;
+
+    assign hit_adc = capture_rsp_valid[q] && capture_rsp[q].hit && capture_rsp[q].adc_fault;
+    assign hit_state = capture_rsp_valid[q] && capture_rsp[q].hit
+        && (capture_rsp[q].state == STATE_LEAKAGE || capture_rsp[q].state == STATE_AMBIGUOUS);
+
+    `AQ_ASSERT(a_branch_adc, hit_adc && !member_halt[q] |=> lane_cause[q].adc, clk_i, rst_n)
+    `AQ_ASSERT(a_branch_state, hit_state && !member_halt[q] |=> lane_cause[q].state, clk_i, rst_n)
+    logic hit_adc_q;
+    logic hit_state_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        hit_adc_q   <= 1'b0;
+        hit_state_q <= 1'b0;
+      end else begin
+        hit_adc_q   <= hit_adc;
+        hit_state_q <= hit_state;
+      end
+    end
+
+    `AQ_ASSERT(a_branch_adc_cause, lane_cause[q].adc |-> hit_adc_q, clk_i, rst_n)
+    `AQ_ASSERT(a_branch_state_cause, lane_cause[q].state |-> hit_state_q, clk_i, rst_n)
+    // Shot error and halt records carry only the causes not yet reported, and always discard
+    `AQ_ASSERT(a_exhausted_kept,
+               record_valid[q] && exhausted_shot_q && record[q].shot == exhausted_number_q
+               && (record[q].kind == REC_MEASURE || record[q].kind == REC_RESET)
+               |-> record[q].causes.exhausted && record[q].discard,
+               clk_i, rst_n)
+  end
+
+  // Property 4: in the write data of one run, each record's number follows the one before it by one
+  // plus at most the drops counted so far
+  logic [SEQ_WIDTH-1:0] drops_q;
+  logic [SEQ_WIDTH-1:0] last_seq_q;
+  logic                 chain_q;
+  logic                 second_half_q;
+  logic                 record_beat;
+  logic [SEQ_WIDTH-1:0] beat_seq;
+  logic [SEQ_WIDTH-1:0] delta;
+
+  assign record_beat = m_axi_wvalid_o && m_axi_wready_i && !(stream_full_mode && second_half_q);
+  assign beat_seq = wdata_sequence;
+  assign delta = beat_seq - last_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_q <= '0;
+      last_seq_q <= '0;
+      chain_q <= 1'b0;
+      second_half_q <= 1'b0;
+    end else begin
+      drops_q <= drops_q + SEQ_WIDTH'($countones(stream_drop));
+      if (stream_start) begin
+        chain_q <= 1'b0;
+        second_half_q <= 1'b0;
+      end else begin
+        if (m_axi_wvalid_o && m_axi_wready_i && stream_full_mode) begin
+          second_half_q <= !second_half_q;
+        end
+        if (record_beat) begin
+          chain_q <= 1'b1;
+          last_seq_q <= beat_seq;
+        end
+      end
+    end
+  end
+
+  `AQ_ASSERT(a_sequence_step, record_beat && chain_q |-> delta != '0 && delta <= drops_q + 1'b1,
+             clk_i, rst_n)
+
+`endif
+
+endmodule

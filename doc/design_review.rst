@@ -5,6 +5,8 @@ The plan of the block was read against its requirements by reviewers who had no 
 concrete cases through the plan and reported only faults they could show with a failing case. The table
 keeps each fault, its severity, the fix that went into the plan and the test or run that covers it. A
 test named as not yet covered does not exist yet, and the fault stays open for verification until it does.
+Findings 1 to 11 come from the review of the first plan and findings 12 to 17 from a second review of the
+plan against the requirements, made after the first release.
 
 .. list-table::
    :header-rows: 1
@@ -29,21 +31,21 @@ test named as not yet covered does not exist yet, and the fault stays open for v
      - high
      - Stop and WAIT wait for every operation in flight, a halt flushes the group's qubits, and host RAM
        access and an immediate configuration copy need an idle qubit, otherwise SLVERR.
-     - Top case ``ram_window_access`` (SLVERR during a window, accepted after stop, contents read back) and the register unit test (``make test-regs``). The same access just after a halt is not yet covered.
+     - Top case ``ram_window_access`` (SLVERR during a window and while a lane waits for a strobe, accepted after stop, contents read back), ``illegal_causes`` (the instruction window of a halted lane answers right after the halt), ``ram_strobe_race`` (accesses in the strobe cycle and the two cycles after it) and the register and lane unit tests (``make test-regs``, ``make test-lane``).
    * - 3
      - A restart four cycles after a window end cleared gating and integrator but not the tags in the
        down-converter, which closed a three-sample window whose result met another lane's deadline.
      - high
      - A halt clears every in-window and valid tag of the group's qubits from window gating to the
        broadcast.
-     - Top case ``group_halt`` drops the windows in flight of a halted group with no record and no trigger. A restart in every cycle from window end to result due, with another group branching on the qubit, is not yet covered.
+     - Top case ``group_halt`` drops the windows in flight of a halted group with no record and no trigger. Top case ``restart_sweep`` restarts the group in every cycle from a herald window's first sample to its result due, which spans a plain window's end to its result due while a lane of another group branches on that qubit (timeout, no record, no trigger).
    * - 4
      - With the ring full, a staged record and a lane's unreported drive fault were erased by a restart
        after another lane's illegal instruction, with no count and no gap.
      - high
      - Staged descriptors and FIFO records are never cleared, and each lane of a halted group emits a
        halt record with its unreported causes.
-     - Top case ``group_halt`` checks a halt record from every member. An illegal instruction with a full ring and pending causes, accounted for by ring, drop counter and halt records, is not yet covered.
+     - Top case ``group_halt`` checks a halt record from every member. Top case ``ring_drop_kinds`` halts a group on an illegal instruction with a late cause pending while the ring, FIFO and queues are full, and accounts for every record by the ring, the drop counter and the sequence gaps.
    * - 5
      - A play at ts 400 and a WAIT at ts 401. The channel's not-ready fault in the port cycle marked the
        next shot, and after a stop it reached no record.
@@ -90,4 +92,54 @@ test named as not yet covered does not exist yet, and the fault stays open for v
      - medium
      - RESULT_LATENCY + ENGINE_LATENCY + BARRIER_LATENCY <= 32 is checked in aq_pkg, with
        BARRIER_LATENCY at most 2.
-     - Elaboration check in ``aq_qcu`` (``make lint``, ``make elab``). The group-completion proof is not yet written.
+     - Elaboration check in ``aq_qcu`` (``make lint``, ``make elab``), the group-completion proof (``make formal``, bounded, see the verification notes of the interface specification) and top case ``group_sizes``, which prints the worst margin to the bound.
+   * - 12
+     - A shot runs a conditional reset whose qubit stays excited through every herald, then a plain
+       measure. The reset's record had discard set, but exhausted retries were no cause, so the final
+       measure's record, which holds the experiment's data, said the shot was good.
+     - high
+     - Exhausted retries are a cause of their own. Like every cause it stays until the shot ends, so
+       every later record of the shot carries it and has discard set.
+     - Top case ``exhausted_then_measure``, top case ``herald_sweep`` (exhaustion at limit 0 and at each limit), the engine unit test (``make test-engine``) and the discard proof (``make formal``).
+   * - 13
+     - A loop measures qubit 0 and branches on (qubit 0, index 0). In the second iteration the measure
+       has index 1, so the branch timed out and marked every shot with looped feedback. Reading the
+       index as fixed would instead have let a late result take the first iteration's measure.
+     - high
+     - The measure index is 8 bits and never wraps (it stops at 255, which never matches). Each lane
+       keeps a measure base per source, moved by the ADVANCE instruction, and a branch names the base
+       plus its index.
+     - Top cases ``loop_own_measure`` (a branch on its own measure in every iteration, and a late result in the second iteration that must miss), ``index_limit`` and ``advance_example``, and the lane and feedback unit tests (``make test-lane``, ``make test-feedback``).
+   * - 14
+     - Lanes A and B of one group meet at a barrier every shot. A double trigger came while B was still
+       busy, so A took strobe 1 and held strobe 2 while B held 1 and lost 2. From then on the two lanes
+       were a shot apart and every barrier paired different shots.
+     - high
+     - Strobes are held or lost for the whole group. A strobe that meets a held strobe anywhere in the
+       group is lost to every member, and each marks its next shot late.
+     - Top case ``group_double_trigger`` (both members lose the second strobe, mark their next shot and stay on the same shot) and the lane unit test (``make test-lane``).
+   * - 15
+     - Lane 1 branches on qubit 0's result, which was corrupted by an ADC overrange (or read leakage).
+       The result came on time with the right tag, so the branch acted on it, and lane 1's record showed
+       no cause although its qubit was driven on a known bad measurement.
+     - high
+     - The feedback table keeps the ADC fault flag with the result. A branch that hits a result with an
+       ADC fault, leakage or ambiguous state marks its own lane's shot with that cause.
+     - Top case ``branch_on_fault`` (ADC overrange, leakage and ambiguous sources) and the lane unit test (``make test-lane``).
+   * - 16
+     - Results carried only four bits of the shot number. A lane that stopped after measuring in shot 3
+       left its entry in the table, and another lane branching on it every shot matched it again at
+       shot 19, 35 and so on, long after it was stale.
+     - high
+     - The table keeps the source lane's whole 32-bit shot number with each result, and a branch
+       compares all of it.
+     - Top case ``shot_alias`` (a branch every shot on a stopped lane's result, past shot 259) and the feedback and lane unit tests, with shots that share their low bits.
+   * - 17
+     - Bursts A, B and C were outstanding. A returned SLVERR, then B and C returned OKAY. Moving head
+       for each OKAY exposed A's stale slots, and freezing head after the records had left the FIFO
+       lost 24 records without a count.
+     - medium
+     - Records stay in the FIFO until their burst's OKAY, head stays before the failed burst and later
+       OKAYs do not move it, and after recovery the kept records are written again from offset 0 with
+       their sequence numbers. The design already worked this way.
+     - Result stream unit test (``make test-stream``): an error response on each of three outstanding bursts, and on two of them, with head, status, drops and the sequence numbers checked after recovery. Sequence-number proof (``make formal``, bounded).

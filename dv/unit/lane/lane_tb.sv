@@ -1256,6 +1256,17 @@ module lane_tb;
     expect_level(LV_TB_DONE, c + 140002, 1);
     end_test(c + 140010);
 
+    // A period whose low half is exactly 2^15
+    begin_test("timebase_half_period");
+    tb_cfg = '{source: SHOT_PERIODIC, period: 32'h8000, repetitions: 32'd2};
+    c = cycle + 4;
+    plan_tb_start[c] = 1'b1;
+    expect_event(EV_TB_STROBE, c + 1, 0);
+    expect_event(EV_TB_STROBE, c + 32769, 1);
+    expect_level(LV_TB_RUNNING, c + 32769, 1);
+    expect_level(LV_TB_DONE, c + 32770, 1);
+    end_test(c + 32780);
+
     begin_test("timebase_many_shots");
     tb_cfg = '{source: SHOT_SOFTWARE, period: 32'd0, repetitions: 32'd65538};
     c = cycle + 4;

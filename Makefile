@@ -55,6 +55,7 @@ synth:
 	TMPDIR=/tmp $(call synth_run,tools/synth.tcl,$(BUILD)/syn) | tee $(BUILD)/syn/synth.log
 
 include dv/tests.mk
+include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -126,7 +126,6 @@ STATEMENT = re.compile(r"^\s*(end\s+)?(else\s+)?(if|for|assign|return)\b|(<=|[^=
 GENERATE = re.compile(r"\bgenvar\b|begin\s*:\s*g_\w*\s*$")
 RESET_TEST = re.compile(r"^\s*(end\s+)?(else\s+)?if\s*\(\s*!\s*rst_n\w*\s*\)")
 UNUSED = re.compile(r"^\s*assign\s+unused\w*\s*=")
-CONTINUATION = re.compile(r"^\s*(&&|\|\||[&|^+\-?:*]|==|!=)")
 
 TOKEN = re.compile(
     r"\s+|(?P<num>\d*'[sS]?[bBoOdDhH]\s*[0-9a-fA-F_xXzZ?]+|'[01xXzZ]|\d+(?:\.\d+)?)"

@@ -21,7 +21,7 @@ SYNTH ?= gatesyn
 synth_run = $(SYNTH) $(1) $(2) $(3)
 
 # Tools that the checks need
-TOOLS_NEEDED := poppy gatesyn
+TOOLS_NEEDED := poppy gatesyn eqcheck
 .PHONY: tools-check
 tools-check:
 	@for tool in $(TOOLS_NEEDED); do \

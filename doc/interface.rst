@@ -102,3 +102,5 @@ when the design elaborates.
 .. include:: spec/records.rst
 
 .. include:: spec/registers.rst
+
+.. include:: spec/verification.rst

@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 47
+cover: mode cover
+cover: depth 60
+
+[engines]
+prove: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -I @INCLUDE@ -f files.f --top fv_discard
+prep -flatten -top fv_discard
+memory_map
+opt -full
+
+[files]
+files.f

@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 62
+cover: mode cover
+cover: depth 70
+
+[engines]
+prove: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -I @INCLUDE@ -f files.f --top fv_feedback_latency
+prep -flatten -top fv_feedback_latency
+memory_map
+opt -full
+
+[files]
+files.f

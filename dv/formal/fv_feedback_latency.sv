@@ -1,0 +1,405 @@
+// Conditional trigger latency, reset engine with feedback network and drive channel
+
+module fv_feedback_latency
+  import aq_pkg::*;
+(
+    input logic                             clk_i,
+    // lane side
+    input logic                             meas_valid_i,
+    input logic      [                 2:0] meas_length_i,
+    input logic                             meas_reset_i,
+    input logic      [MEAS_INDEX_WIDTH-1:0] meas_index_i,
+    input logic                             shot_start_i,
+    input logic                             shot_end_i,
+    input logic      [                 3:0] shot_i,
+    input logic                             lane_late_i,
+    input logic                             lane_timeout_i,
+    input logic                             halt_i,
+    input logic                             restart_i,
+    input logic                             release_i,
+    // abstract signal path
+    input qstate_e                          result_state_i,
+    input logic                             result_adc_i,
+    input logic                             result_lost_i,
+    // drive port
+    input logic                             drive_ready_i,
+    // configuration, constant over the run
+    input logic      [                 1:0] pulse_slot_i,
+    input logic      [                 1:0] settle_i,
+    input logic      [                 1:0] herald_extra_i,
+    input logic      [                 1:0] retry_limit_i,
+    input logic                             herald_enable_i,
+    input pulse_id_t                        pi_pulse_i,
+    input pulse_id_t                        identity_pulse_i
+);
+
+  // Result at the feedback input this many cycles after the window's last word
+  localparam int unsigned PathDelay = RESULT_LATENCY - FEEDBACK_DEPTH;
+  // Window request to the last word is WINDOW_LEAD + length - 1
+  localparam int unsigned MaxLength = 5;
+  localparam int unsigned ScheduleDepth = WINDOW_LEAD + MaxLength - 1 + PathDelay;
+  // Feedback input to the drive port
+  localparam int unsigned PortDelay = FEEDBACK_LATENCY - PathDelay;
+
+  logic rst_ni = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    rst_ni <= 1'b1;
+  end
+
+  // The engine reads the low 12 bits of the cycle count only
+  logic [11:0] now_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 12'd1;
+    end
+  end
+
+  // Configuration
+  qubit_cfg_t cfg;
+
+  always_comb begin
+    cfg = '0;
+    cfg.pulse_slot = SLOT_WIDTH'(pulse_slot_i);
+    cfg.settle = SLOT_WIDTH'(settle_i);
+    cfg.herald_length = window_len_t'(MIN_WINDOW) + window_len_t'(herald_extra_i);
+    cfg.retry_limit = RETRY_WIDTH'(retry_limit_i);
+    cfg.herald_enable = herald_enable_i;
+    cfg.pi_pulse = pi_pulse_i;
+    cfg.identity_pulse = identity_pulse_i;
+  end
+
+  qubit_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i) begin
+    cfg_q <= cfg;
+  end
+
+  // Units under proof
+  meas_req_t      meas;
+  logic           meas_ready;
+  logic           busy;
+  cause_t         lane_cause;
+  logic           win_req;
+  window_req_t    win_req_data;
+  logic           own_valid;
+  result_t        own_result;
+  logic           trig_valid;
+  drive_req_t     trig;
+  logic           drive_fault;
+  logic           arrive;
+  logic           record_valid;
+  record_desc_t   record;
+  counter_event_t counter;
+  cause_t         cause_event;
+  logic           feed_valid;
+  result_t        feed_result;
+  logic           drive_valid;
+  pulse_id_t      drive_pulse;
+  logic           drive_phase_reset;
+  logic           drive_busy;
+  logic           capture_rsp_valid;
+  capture_rsp_t   capture_rsp;
+  logic           window_busy;
+
+  always_comb begin
+    meas = '0;
+    meas.length = window_len_t'(MIN_WINDOW) + window_len_t'(meas_length_i);
+    meas.mode = meas_reset_i ? MEAS_RESET : MEAS_PLAIN;
+    meas.index = meas_index_i;
+    lane_cause = '0;
+    lane_cause.late = lane_late_i;
+    lane_cause.timeout = lane_timeout_i;
+  end
+
+  aq_reset_engine #(
+      .QUBIT(0)
+  ) u_engine (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_i         (time_t'(now_q)),
+      .cfg_i         (cfg),
+      .meas_valid_i  (meas_valid_i),
+      .meas_i        (meas),
+      .meas_ready_o  (meas_ready),
+      .busy_o        (busy),
+      .shot_start_i  (shot_start_i),
+      .shot_i        (shot_t'(shot_i)),
+      .shot_end_i    (shot_end_i),
+      .lane_cause_i  (lane_cause),
+      .win_req_o     (win_req),
+      .win_req_data_o(win_req_data),
+      .window_busy_i (window_busy),
+      .own_valid_i   (own_valid),
+      .own_result_i  (own_result),
+      .trig_valid_o  (trig_valid),
+      .trig_o        (trig),
+      .drive_fault_i (drive_fault),
+      .arrive_o      (arrive),
+      .release_i     (release_i),
+      .halt_i        (halt_i),
+      .restart_i     (restart_i),
+      .record_valid_o(record_valid),
+      .record_o      (record),
+      .counter_o     (counter),
+      .cause_event_o (cause_event)
+  );
+
+  aq_feedback #(
+      .NUM_QUBITS(1)
+  ) u_feedback (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .result_valid_i     (feed_valid),
+      .result_i           (feed_result),
+      .flush_i            (halt_i),
+      .shot_i             (shot_t'(shot_i)),
+      .own_valid_o        (own_valid),
+      .own_result_o       (own_result),
+      .capture_valid_i    (1'b0),
+      .capture_i          ('0),
+      .capture_rsp_valid_o(capture_rsp_valid),
+      .capture_rsp_o      (capture_rsp)
+  );
+
+  aq_drive_if #(
+      .NUM_QUBITS(1)
+  ) u_drive (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .play_valid_i       (1'b0),
+      .play_i             ('0),
+      .trig_valid_i       (trig_valid),
+      .trig_i             (trig),
+      .flush_i            (halt_i),
+      .drive_valid_o      (drive_valid),
+      .drive_pulse_o      (drive_pulse),
+      .drive_phase_reset_o(drive_phase_reset),
+      .drive_ready_i      (drive_ready_i),
+      .fault_o            (drive_fault),
+      .busy_o             (drive_busy)
+  );
+
+  // Lane and host behaviour
+  logic      meas_wait_q;
+  meas_req_t meas_q;
+  logic      halted_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      meas_wait_q <= 1'b0;
+      halted_q <= 1'b0;
+    end else begin
+      meas_wait_q <= meas_valid_i && !meas_ready && !halt_i;
+      if (halt_i) begin
+        halted_q <= 1'b1;
+      end else if (restart_i) begin
+        halted_q <= 1'b0;
+      end
+    end
+    meas_q <= meas;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (cfg == cfg_q);
+      assume (pi_pulse_i != identity_pulse_i);
+      // shortest windows and slots, so a herald round's trigger lies within the proof's depth
+      assume (pulse_slot_i == '0 && settle_i == '0 && herald_extra_i == '0);
+      assume (retry_limit_i <= 2'd1);
+      assume (meas_length_i == '0);
+      if (meas_wait_q) begin
+        assume (meas_valid_i && meas == meas_q);
+      end
+      assume (!(shot_start_i || shot_end_i) || (!busy && !meas_valid_i));
+      assume (!restart_i || halted_q);
+      assume (!halted_q || !meas_valid_i);
+    end else begin
+      assume (!meas_valid_i && !halt_i && !restart_i);
+    end
+  end
+
+  // Windows at the converter port and their results at the feedback input
+  typedef enum logic [1:0] {
+    KIND_PLAIN  = 2'd0,
+    KIND_RESET  = 2'd1,
+    KIND_HERALD = 2'd2
+  } kind_e;
+
+  typedef struct packed {
+    logic valid;
+    kind_e kind;
+    meas_tag_t tag;
+  } scheduled_t;
+
+  scheduled_t [        ScheduleDepth-1:0] schedule_q;
+  logic                                   accepted_reset_q;
+  kind_e                                  issue_kind;
+  logic       [$clog2(ScheduleDepth)-1:0] insert_at;
+  scheduled_t                             due;
+  logic       [        ScheduleDepth-1:0] busy_line_q;
+
+  assign issue_kind = win_req_data.tag.herald ? KIND_HERALD
+                    : accepted_reset_q ? KIND_RESET : KIND_PLAIN;
+  assign insert_at = $bits(
+      insert_at
+  )'(WINDOW_LEAD) + $bits(
+      insert_at
+  )'(win_req_data.length) - $bits(
+      insert_at
+  )'(1) + $bits(
+      insert_at
+  )'(PathDelay) - $bits(
+      insert_at
+  )'(1);
+  assign due = schedule_q[0];
+  assign window_busy = |busy_line_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || halt_i) begin
+      schedule_q  <= '0;
+      busy_line_q <= '0;
+    end else begin
+      for (int d = 0; d < ScheduleDepth; d++) begin
+        schedule_q[d] <= (d + 1 < ScheduleDepth) ? schedule_q[d+1] : '0;
+      end
+      busy_line_q <= {1'b0, busy_line_q[ScheduleDepth-1:1]};
+      if (win_req) begin
+        schedule_q[insert_at].valid <= 1'b1;
+        schedule_q[insert_at].kind <= issue_kind;
+        schedule_q[insert_at].tag <= win_req_data.tag;
+        busy_line_q <= '1;
+      end
+    end
+    if (!rst_ni) begin
+      accepted_reset_q <= 1'b0;
+    end else if (meas_valid_i && meas_ready) begin
+      accepted_reset_q <= meas.mode == MEAS_RESET;
+    end
+  end
+
+  always_comb begin
+    feed_valid = due.valid && !result_lost_i;
+    feed_result = '0;
+    feed_result.state = result_state_i;
+    feed_result.adc_fault = result_adc_i;
+    feed_result.tag = due.tag;
+  end
+
+  // Decision model at the result's arrival at the engine
+  logic usable;
+  logic deciding;
+
+  assign usable = feed_valid && !result_adc_i
+      && (result_state_i == STATE_GROUND || result_state_i == STATE_EXCITED);
+  assign deciding = due.valid && due.kind != KIND_PLAIN;
+
+  // A reset is clean while no shot error has been seen since its acceptance
+  logic                      reset_on_q;
+  logic                      clean_q;
+  logic [               2:0] rounds_q;
+  logic                      error_now;
+  logic                      expect_fire;
+  logic [FEEDBACK_DEPTH-1:0] result_fault_q;
+
+  // a lost or faulty result is a shot error at its arrival, FEEDBACK_DEPTH after the input
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || halt_i) begin
+      result_fault_q <= '0;
+    end else begin
+      result_fault_q <= {
+        due.valid && (result_lost_i || result_adc_i), result_fault_q[FEEDBACK_DEPTH-1:1]
+      };
+    end
+  end
+
+  assign error_now = lane_late_i || lane_timeout_i || drive_fault || result_fault_q[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || halt_i || restart_i) begin
+      reset_on_q <= 1'b0;
+      clean_q <= 1'b0;
+      rounds_q <= '0;
+    end else if (meas_valid_i && meas_ready && meas.mode == MEAS_RESET) begin
+      reset_on_q <= 1'b1;
+      clean_q <= !error_now;
+      rounds_q <= '0;
+    end else begin
+      if (error_now) begin
+        clean_q <= 1'b0;
+      end
+      if (deciding && expect_fire) begin
+        rounds_q <= rounds_q + 3'd1;
+      end
+      if (deciding && !expect_fire) begin
+        clean_q <= 1'b0;
+      end
+    end
+  end
+
+  // Results decide in their arrival cycle, FEEDBACK_DEPTH after the feedback input. The model decides
+  // at the feedback input and checks the port PortDelay later, so errors in the arrival cycles are
+  // excluded by the clean flag below.
+  assign expect_fire = usable && (due.kind == KIND_RESET
+      || (result_state_i == STATE_EXCITED && 32'(rounds_q) <= 32'(retry_limit_i)));
+
+  typedef struct packed {
+    logic valid;
+    logic usable;
+    logic excited;
+    logic expect_fire;
+  } pending_t;
+
+  pending_t [PortDelay-1:0] pending_q;
+  logic     [PortDelay-1:0] dirty_q;
+  pending_t                 at_port;
+
+  assign at_port = pending_q[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      dirty_q   <= '0;
+    end else begin
+      for (int d = 0; d + 1 < PortDelay; d++) begin
+        // a flush removes every trigger that is not yet in its port cycle
+        pending_q[d] <= halt_i ? '0 : pending_q[d+1];
+        dirty_q[d]   <= dirty_q[d+1] || error_now || halt_i || restart_i;
+      end
+      pending_q[PortDelay-1].valid <= deciding && !halt_i;
+      pending_q[PortDelay-1].usable <= usable;
+      pending_q[PortDelay-1].excited <= result_state_i == STATE_EXCITED;
+      pending_q[PortDelay-1].expect_fire <= expect_fire && clean_q && !error_now;
+      dirty_q[PortDelay-1] <= error_now || halt_i || restart_i;
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_ni) begin
+      // a trigger at the port comes exactly FEEDBACK_LATENCY after a usable deciding window
+      if (drive_valid) begin
+        a_trigger_timing : assert (at_port.valid && at_port.usable);
+        a_trigger_branch :
+        assert (drive_pulse == (at_port.excited ? pi_pulse_i : identity_pulse_i));
+        a_trigger_phase : assert (!drive_phase_reset);
+      end
+      // every clean round that decides to pulse reaches the port at that cycle
+      if (at_port.valid && at_port.expect_fire && !dirty_q[0]) begin
+        a_trigger_sent : assert (drive_valid);
+      end
+    end
+  end
+
+  // Reach: the trigger of a herald round, and a first round with the identity pulse
+  always_comb begin
+    if (rst_ni) begin
+      c_retry : cover (drive_valid && rounds_q == 3'd2 && drive_pulse == pi_pulse_i);
+      c_identity : cover (drive_valid && drive_pulse == identity_pulse_i);
+    end
+  end
+
+endmodule

@@ -1,0 +1,365 @@
+// One group member for the proofs: reset engine, a lane stub and the signal path as result timing
+//
+// The lane stub presents measures at free times and holds each until it is accepted. Every window
+// ends WINDOW_LEAD + length - 1 cycles after its request (E0) and its result reaches the engine in
+// E0 + RESULT_LATENCY, with a free state, ADC fault or loss. A model of the reset decision follows
+// the specification, so the harness knows the first window's E0, the final decision of the reset and
+// the causes of the shot without looking at the engine's state.
+
+module fv_member
+  import aq_pkg::*;
+#(
+    parameter int unsigned QUBIT = 0,
+    // only one measure, a conditional reset, per run
+    parameter bit SINGLE_RESET = 1'b1
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  time_t              now_i,
+    // free choices
+    input  logic               running_i,
+    input  logic               meas_valid_i,
+    input  logic               meas_long_i,
+    input  logic               meas_reset_i,
+    input  logic               shot_start_i,
+    input  logic               shot_end_i,
+    input  cause_t             lane_cause_i,
+    input  qstate_e            result_state_i,
+    input  logic               result_adc_i,
+    input  logic               result_lost_i,
+    input  logic               drive_fault_i,
+    input  logic               pulse_slot_i,
+    input  logic               settle_i,
+    input  logic               herald_long_i,
+    input  logic               retry_limit_i,
+    input  logic               herald_enable_i,
+    // group
+    input  logic               release_i,
+    input  logic               halt_i,
+    input  logic               restart_i,
+    output logic               arrive_o,
+    output logic               lane_arrive_o,
+    // engine outputs
+    output logic               record_valid_o,
+    output record_desc_t       record_o,
+    output logic               trig_valid_o,
+    output cause_t             cause_event_o,
+    output logic               busy_o,
+    // model
+    output logic               first_ended_o,
+    output logic         [7:0] age_o,
+    output logic               decided_o,
+    output logic               gave_up_o,
+    output logic               exhausted_o,
+    output logic         [5:0] round_o,
+    output logic         [2:0] limit_o,
+    output cause_t             causes_o,
+    output logic               halted_o
+);
+
+  localparam int unsigned MaxLength = MIN_WINDOW + 1;
+  localparam int unsigned ScheduleDepth = WINDOW_LEAD + MaxLength - 1 + RESULT_LATENCY;
+  localparam int unsigned IndexWidth = $clog2(ScheduleDepth);
+
+  // Configuration
+  qubit_cfg_t cfg;
+  qubit_cfg_t cfg_q;
+
+  always_comb begin
+    cfg = '0;
+    cfg.pulse_slot = SLOT_WIDTH'(pulse_slot_i);
+    cfg.settle = SLOT_WIDTH'(settle_i);
+    cfg.herald_length = window_len_t'(MIN_WINDOW) + window_len_t'(herald_long_i);
+    cfg.retry_limit = RETRY_WIDTH'(retry_limit_i);
+    cfg.herald_enable = herald_enable_i;
+    cfg.pi_pulse = pulse_id_t'(1);
+    cfg.identity_pulse = pulse_id_t'(2);
+    cfg.group = '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    cfg_q <= cfg;
+  end
+
+  // Engine
+  meas_req_t      meas;
+  logic           meas_ready;
+  logic           win_req;
+  window_req_t    win_req_data;
+  logic           own_valid;
+  result_t        own_result;
+  drive_req_t     trig;
+  counter_event_t counter;
+  logic           meas_valid;
+
+  always_comb begin
+    meas = '0;
+    meas.length = window_len_t'(MIN_WINDOW) + window_len_t'(meas_long_i);
+    meas.mode = meas_reset_i ? MEAS_RESET : MEAS_PLAIN;
+    meas.index = '0;
+  end
+
+  assign meas_valid = meas_valid_i;
+
+  aq_reset_engine #(
+      .QUBIT(QUBIT)
+  ) u_engine (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_i         (now_i),
+      .cfg_i         (cfg),
+      .meas_valid_i  (meas_valid),
+      .meas_i        (meas),
+      .meas_ready_o  (meas_ready),
+      .busy_o        (busy_o),
+      .shot_start_i  (shot_start_i),
+      .shot_i        ('0),
+      .shot_end_i    (shot_end_i),
+      .lane_cause_i  (lane_cause_i),
+      .win_req_o     (win_req),
+      .win_req_data_o(win_req_data),
+      .window_busy_i (1'b0),
+      .own_valid_i   (own_valid),
+      .own_result_i  (own_result),
+      .trig_valid_o  (trig_valid_o),
+      .trig_o        (trig),
+      .drive_fault_i (drive_fault_i),
+      .arrive_o      (arrive_o),
+      .release_i     (release_i),
+      .halt_i        (halt_i),
+      .restart_i     (restart_i),
+      .record_valid_o(record_valid_o),
+      .record_o      (record_o),
+      .counter_o     (counter),
+      .cause_event_o (cause_event_o)
+  );
+
+  // Lane stub: stopped lanes measure nothing, and a running one waits at the reset's implicit barrier
+  logic      accepted_q;
+  logic      waiting_q;
+  meas_req_t meas_q;
+  logic      halted_q;
+  logic      accept;
+
+  assign accept = meas_valid && meas_ready;
+  assign lane_arrive_o = !running_i || halted_q;
+  assign halted_o = halted_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      accepted_q <= 1'b0;
+      waiting_q  <= 1'b0;
+      halted_q   <= 1'b0;
+    end else begin
+      if (accept) begin
+        accepted_q <= 1'b1;
+      end
+      waiting_q <= meas_valid && !meas_ready && !halt_i;
+      if (halt_i) begin
+        halted_q <= 1'b1;
+      end else if (restart_i) begin
+        halted_q <= 1'b0;
+      end
+    end
+    meas_q <= meas;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (cfg == cfg_q);
+      if (waiting_q) begin
+        assume (meas_valid && meas == meas_q);
+      end
+      assume (!meas_valid || (running_i && !halted_q));
+      assume (!(shot_start_i || shot_end_i) || (!busy_o && !meas_valid && running_i));
+      assume ((lane_cause_i & ~cause_t
+'{late: 1'b1, timeout: 1'b1, adc: 1'b1, state: 1'b1, default: 1'b0}
+      ) == '0);
+      if (SINGLE_RESET) begin
+        assume (!meas_valid || (meas_reset_i && !accepted_q));
+        assume (!shot_start_i && !shot_end_i);
+      end
+    end else begin
+      assume (!meas_valid);
+    end
+  end
+
+  // Windows and their results
+  typedef enum logic [1:0] {
+    KIND_PLAIN  = 2'd0,
+    KIND_RESET  = 2'd1,
+    KIND_HERALD = 2'd2
+  } kind_e;
+
+  typedef struct packed {
+    logic valid;
+    kind_e kind;
+    meas_tag_t tag;
+  } scheduled_t;
+
+  scheduled_t [ScheduleDepth-1:0] schedule_q;
+  logic                           accepted_reset_q;
+  kind_e                          issue_kind;
+  logic       [   IndexWidth-1:0] insert_at;
+  scheduled_t                     due;
+
+  assign issue_kind = win_req_data.tag.herald ? KIND_HERALD
+                    : accepted_reset_q ? KIND_RESET : KIND_PLAIN;
+  assign insert_at = IndexWidth'(WINDOW_LEAD) + IndexWidth'(win_req_data.length)
+      + IndexWidth'(RESULT_LATENCY) - IndexWidth'(2);
+  assign due = schedule_q[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || halt_i || restart_i) begin
+      schedule_q <= '0;
+    end else begin
+      for (int d = 0; d < ScheduleDepth; d++) begin
+        schedule_q[d] <= (d + 1 < ScheduleDepth) ? schedule_q[d+1] : '0;
+      end
+      if (win_req) begin
+        schedule_q[insert_at].valid <= 1'b1;
+        schedule_q[insert_at].kind  <= issue_kind;
+        schedule_q[insert_at].tag   <= win_req_data.tag;
+      end
+    end
+    if (!rst_ni) begin
+      accepted_reset_q <= 1'b0;
+    end else if (accept) begin
+      accepted_reset_q <= meas.mode == MEAS_RESET;
+    end
+  end
+
+  always_comb begin
+    own_valid = due.valid && !result_lost_i;
+    own_result = '0;
+    own_result.state = result_state_i;
+    own_result.adc_fault = result_adc_i;
+    own_result.tag = due.tag;
+  end
+
+  // Reset decision model
+  logic       delivered;
+  logic       usable;
+  logic       excited;
+  logic       deciding;
+  logic       shot_error;
+  logic       reset_on_q;
+  logic       error_q;
+  logic       error_seen;
+  logic [5:0] rounds_q;
+  logic       fire;
+  logic       success;
+  logic       final_decision;
+  logic       exhausted;
+
+  assign delivered = due.valid && !result_lost_i;
+  assign usable = delivered && !result_adc_i
+      && (result_state_i == STATE_GROUND || result_state_i == STATE_EXCITED);
+  assign excited = result_state_i == STATE_EXCITED;
+  assign deciding = due.valid && due.kind != KIND_PLAIN && !halt_i && !restart_i && !halted_q;
+  assign shot_error = !halted_q && (lane_cause_i.late || lane_cause_i.timeout || lane_cause_i.adc
+      || drive_fault_i || (due.valid && !halt_i && !restart_i && (result_lost_i || result_adc_i)));
+  assign error_seen = error_q || shot_error;
+  assign fire = deciding && usable && !error_seen
+      && (due.kind == KIND_RESET || (excited && 32'(rounds_q) <= 32'(retry_limit_i)));
+  assign success = deciding && (due.kind == KIND_RESET ? fire && !herald_enable_i
+                                                       : usable && !excited && !error_seen);
+  assign final_decision = deciding && !(fire && herald_enable_i);
+  assign exhausted = deciding && due.kind == KIND_HERALD && usable && excited && !error_seen
+      && 32'(rounds_q) > 32'(retry_limit_i);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || halt_i || restart_i) begin
+      reset_on_q <= 1'b0;
+      error_q <= 1'b0;
+      rounds_q <= '0;
+    end else if (accept && meas.mode == MEAS_RESET) begin
+      reset_on_q <= 1'b1;
+      error_q <= shot_error;
+      rounds_q <= '0;
+    end else begin
+      if (reset_on_q && shot_error) begin
+        error_q <= 1'b1;
+      end
+      if (fire) begin
+        rounds_q <= rounds_q + 6'd1;
+      end
+      if (final_decision) begin
+        reset_on_q <= 1'b0;
+      end
+    end
+  end
+
+  // Age since the end of the reset's first window (E0), final decision and outcome
+  logic       first_pending_q;
+  logic [3:0] to_end_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || halt_i || restart_i) begin
+      first_pending_q <= 1'b0;
+      to_end_q <= '0;
+      first_ended_o <= 1'b0;
+      age_o <= '0;
+      decided_o <= 1'b0;
+      gave_up_o <= 1'b0;
+      exhausted_o <= 1'b0;
+    end else begin
+      if (first_pending_q) begin
+        to_end_q <= to_end_q - 4'd1;
+        if (to_end_q == 4'd1) begin
+          first_pending_q <= 1'b0;
+          first_ended_o <= 1'b1;
+          age_o <= '0;
+        end
+      end else if (first_ended_o && age_o != 8'hff) begin
+        age_o <= age_o + 8'd1;
+      end
+      if (win_req && issue_kind == KIND_RESET) begin
+        // the window ends WINDOW_LEAD + length - 1 cycles after its request
+        first_pending_q <= 1'b1;
+        to_end_q <= 4'(WINDOW_LEAD) + 4'(win_req_data.length) - 4'd1;
+        first_ended_o <= 1'b0;
+        decided_o <= 1'b0;
+        gave_up_o <= 1'b0;
+        exhausted_o <= 1'b0;
+      end
+      if (final_decision) begin
+        decided_o   <= 1'b1;
+        gave_up_o   <= !success;
+        exhausted_o <= exhausted;
+      end
+    end
+  end
+
+  assign round_o = rounds_q;
+  assign limit_o = RETRY_WIDTH'(retry_limit_i);
+
+  // Causes of the shot, from every source the specification names
+  cause_t events;
+
+  always_comb begin
+    events = '0;
+    if (!halted_q && !halt_i && !restart_i) begin
+      events.late = lane_cause_i.late;
+      events.timeout = lane_cause_i.timeout || (due.valid && result_lost_i);
+      events.adc = lane_cause_i.adc || (delivered && result_adc_i);
+      events.state = lane_cause_i.state
+          || (delivered && !(result_state_i == STATE_GROUND || excited));
+      events.drive = drive_fault_i;
+      events.exhausted = exhausted;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || halt_i || restart_i) begin
+      causes_o <= '0;
+    end else if (shot_start_i && !halted_q) begin
+      causes_o <= events;
+    end else if (shot_end_i && !halted_q) begin
+      causes_o <= '0;
+    end else begin
+      causes_o <= causes_o | events;
+    end
+  end
+
+endmodule

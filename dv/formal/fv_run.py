@@ -1,0 +1,252 @@
+#!/usr/bin/env python3
+"""Run the formal proofs of dv/formal and their deliberate test bugs, and print the result table."""
+
+import argparse
+import json
+import os
+import pathlib
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+PKG = "rtl/pkg/aq_pkg.sv"
+STREAM = [
+    "rtl/lib/aq_ram_1r1w.sv",
+    "rtl/models/fakeregfile_64x64.sv",
+    "rtl/stream/aq_stream_arbiter.sv",
+    "rtl/stream/aq_stream_stage.sv",
+    "rtl/stream/aq_stream_drops.sv",
+    "rtl/stream/aq_stream_format.sv",
+    "rtl/stream/aq_stream_fifo.sv",
+    "rtl/stream/aq_stream_writer.sv",
+    "rtl/stream/aq_result_stream.sv",
+]
+
+# Each proof: harness files, sby file and task, and one deliberate test bug in a copy of the RTL.
+# A bug replaces one exact piece of text that must occur once in its file.
+PROPERTIES = {
+    "group_bound": {
+        "title": "1 group completion bound",
+        "cover_title": "1 and 2 group",
+        "sby": "group.sby",
+        "task": "bound",
+        "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_group_ctrl.sv",
+                  "dv/formal/fv_member.sv", "dv/formal/fv_group.sv"],
+        "bug": {
+            "file": "rtl/ctrl/aq_reset_engine.sv",
+            "what": "herald rounds allowed up to limit + 1 instead of limit",
+            "old": "assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit);",
+            "new": "assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit) + 1'b1;",
+        },
+    },
+    "group_release": {
+        "title": "2 release after the whole group",
+        "sby": "group.sby",
+        "task": "release",
+        "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_group_ctrl.sv",
+                  "dv/formal/fv_member.sv", "dv/formal/fv_group.sv"],
+        "bug": {
+            "file": "rtl/ctrl/aq_group_ctrl.sv",
+            "what": "a barrier opens when any member has arrived",
+            "old": "assign all_arrived[g] = &(arrived | ~member_q[g]);",
+            "new": "assign all_arrived[g] = |(arrived & member_q[g]);",
+        },
+    },
+    "discard": {
+        "title": "3 discard bit",
+        "sby": "discard.sby",
+        "task": "prove",
+        "package": ["path4"],
+        "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "dv/formal/fv_member.sv",
+                  "dv/formal/fv_discard.sv"],
+        "bug": {
+            "file": "rtl/ctrl/aq_reset_engine.sv",
+            "what": "a measure record leaves discard clear when state is its only cause",
+            "old": "record_d.discard = causes_now != '0;",
+            "new": "record_d.discard = (causes_now & ~cause_t'{state: 1'b1, default: 1'b0}) != '0;",
+        },
+    },
+    "stream_sequence": {
+        "title": "4 contiguous sequence numbers",
+        "sby": "stream_sequence.sby",
+        "task": "prove",
+        "files": [PKG] + STREAM + ["dv/formal/fv_stream_sequence.sv"],
+        "package": ["fifo8"],
+        "bug": {
+            "file": "rtl/stream/aq_stream_writer.sv",
+            "what": "the FIFO frees a burst's records on any response",
+            "old": "assign release_o = advance;",
+            "new": "assign release_o = response;",
+        },
+    },
+    "feedback_latency": {
+        "title": "5 fixed feedback latency",
+        "sby": "feedback_latency.sby",
+        "task": "prove",
+        "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_feedback.sv",
+                  "rtl/ctrl/aq_drive_if.sv", "dv/formal/fv_feedback_latency.sv"],
+        "bug": {
+            "file": "rtl/ctrl/aq_reset_engine.sv",
+            "what": "an excited result raises the trigger one cycle early",
+            "old": "      trig_valid_o <= fire_q && !clear;",
+            "new": "      trig_valid_o <= (fire_q || (fire && result_excited)) && !clear;",
+        },
+    },
+}
+
+# Package constants changed in the build folder's copy for some proofs
+PACKAGE_EDITS = {
+    "fifo8": ("localparam int unsigned RECORD_FIFO_DEPTH = 64;",
+              "localparam int unsigned RECORD_FIFO_DEPTH = 8;"),
+    "path4": ("localparam int unsigned RESULT_LATENCY =\n"
+              "      ADC_IF_DEPTH + DDC_DEPTH + INTEG_DEPTH + DISC_DEPTH + FEEDBACK_DEPTH;",
+              "localparam int unsigned RESULT_LATENCY = 4;"),
+}
+
+
+def replace_once(text, old, new, where):
+    if text.count(old) != 1:
+        raise SystemExit(f"{where}: expected exactly one occurrence of {old!r}")
+    return text.replace(old, new)
+
+
+def sby_options(sby_text, task):
+    """Mode, depth and engine of one task, read from the sby file."""
+    mode, depth, engine = None, None, None
+    section = None
+    for line in sby_text.splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line
+            continue
+        if ":" in line.split(" ")[0]:
+            tag, line = line.split(":", 1)
+            if tag != task:
+                continue
+            line = line.strip()
+        if section == "[options]" and line.startswith("mode "):
+            mode = line.split()[1]
+        if section == "[options]" and line.startswith("depth "):
+            depth = int(line.split()[1])
+        if section == "[engines]" and line:
+            engine = line
+    return mode, depth, engine
+
+
+def prepare(name, work, bug):
+    prop = PROPERTIES[name]
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "rtl").mkdir(parents=True)
+    files = []
+    for rel in prop["files"]:
+        path = ROOT / rel
+        text = None
+        if rel == PKG and prop.get("package"):
+            text = path.read_text()
+            for edit in prop["package"]:
+                text = replace_once(text, *PACKAGE_EDITS[edit], rel)
+        if bug and rel == prop["bug"]["file"]:
+            text = replace_once(text or path.read_text(), prop["bug"]["old"], prop["bug"]["new"], rel)
+        if text is not None:
+            path = work / "rtl" / pathlib.Path(rel).name
+            path.write_text(text)
+        files.append(str(path))
+    (work / "files.f").write_text("\n".join(files) + "\n")
+    sby = (ROOT / "dv/formal" / prop["sby"]).read_text().replace("@INCLUDE@", str(ROOT / "rtl/include"))
+    (work / prop["sby"]).write_text(sby)
+    return sby
+
+
+def run(name, build, timeout, bug, cover=False):
+    prop = PROPERTIES[name]
+    task = "cover" if cover else prop["task"]
+    work = pathlib.Path(build).resolve() / (name + ("-bug" if bug else "-cover" if cover else ""))
+    sby = prepare(name, work, bug)
+    mode, depth, engine = sby_options(sby, task)
+    start = time.time()
+    log = work / "sby.log"
+    # sby runs in a session of its own, so a timeout also ends the solvers it started
+    with open(log, "w") as out:
+        proc = subprocess.Popen(["sby", "-f", prop["sby"], task], cwd=work, stdout=out,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            proc.wait(timeout=timeout)
+            status_file = work / (pathlib.Path(prop["sby"]).stem + "_" + task) / "status"
+            status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            status = "TIMEOUT"
+    elapsed = time.time() - start
+    kind = {"prove": "induction (abc pdr)", "cover": f"cover ({engine})"}.get(mode, f"bounded ({engine})")
+    result = {
+        "name": name,
+        "title": prop["title"],
+        "status": status,
+        "kind": kind,
+        "depth": "unbounded" if mode == "prove" else str(depth),
+        "seconds": round(elapsed),
+        "bug": prop["bug"]["what"] if bug else "",
+    }
+    (work / "result.json").write_text(json.dumps(result))
+    return result
+
+
+def table(names, build, bug):
+    failed = False
+    rows = [("property", "result", "bug" if bug else "kind", "kind" if bug else "depth", "time")]
+    for name in names:
+        path = pathlib.Path(build) / (name + ("-bug" if bug else "")) / "result.json"
+        if not path.exists():
+            rows.append((PROPERTIES[name]["title"], "NOT RUN", "", "", ""))
+            failed = True
+            continue
+        result = json.loads(path.read_text())
+        if bug:
+            # a deliberate test bug must make its proof fail with a trace
+            verdict = "caught" if result["status"] == "FAIL" else "MISSED " + result["status"]
+            failed |= result["status"] != "FAIL"
+            rows.append((result["title"], verdict, result["bug"], result["kind"],
+                         f"{result['seconds']} s"))
+        else:
+            failed |= result["status"] != "PASS"
+            rows.append((result["title"], result["status"], result["kind"], result["depth"],
+                         f"{result['seconds']} s"))
+    widths = [max(len(row[i]) for row in rows) for i in range(5)]
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("action", choices=["prove", "bug", "cover", "table", "bug-table"])
+    parser.add_argument("names", nargs="+", choices=sorted(PROPERTIES))
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.action in ("prove", "bug"):
+        for name in args.names:
+            result = run(name, args.build, args.timeout, args.action == "bug")
+            print(f"{result['title']}: {result['status']} in {result['seconds']} s")
+        return 0
+    if args.action == "cover":
+        # every cover statement of the harness must be reached within the cover depth
+        status = 0
+        for name in args.names:
+            result = run(name, args.build, args.timeout, False, cover=True)
+            title = PROPERTIES[name].get("cover_title", result["title"])
+            print(f"{title} covers: {result['status']} within depth {result['depth']}, "
+                  f"{result['seconds']} s")
+            status |= result["status"] != "PASS"
+        return status
+    return table(args.names, args.build, args.action == "bug-table")
+
+
+if __name__ == "__main__":
+    sys.exit(main())

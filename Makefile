@@ -25,7 +25,7 @@ SLANG ?= slang
 
 .PHONY: ci lint elab test synth doc clean
 
-ci: lint elab doc test
+ci: lint elab doc test mutants formal
 
 # Lint: Verilator and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))
@@ -56,6 +56,7 @@ synth:
 
 include dv/tests.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -329,6 +329,13 @@ def generate(seed, build=None):
 
     lanes = [LaneWriter(rng, qubits[q]) for q in range(count)]
     shot_count = rng.randint(2, 4)
+
+    # Now and then one lane meets an illegal word early in a shot, which halts its group until
+    # software patches the word, restarts the group and runs it again
+    illegal = None
+    if shot_count > 2 and rng.random() < 0.3:
+        illegal = {"shot": rng.randrange(shot_count - 2), "group": rng.choice(sorted(groups))}
+        illegal["qubit"] = rng.choice(groups[illegal["group"]])
     durations = []
     drive_low = []
     for shot in range(shot_count):
@@ -348,6 +355,13 @@ def generate(seed, build=None):
                     lane = lanes[q]
                     if segment > 0:
                         lane.begin_segment(start, RELEASE_GAP)
+                    if illegal and illegal["shot"] == shot and q == illegal["qubit"] \
+                            and segment == 0:
+                        ts = lane.stamp(8)
+                        illegal["pc"] = len(lane.words)
+                        illegal["ts"] = ts
+                        lane.emit(ts, "illegal", 7)
+                        lane.earliest = ts + 1
                     sources = [a for other in lanes if other is not lane
                                and getattr(other, "written", -1) == shot for a in other.anchors]
                     lane.block(sources if segment == 0 else [])
@@ -358,7 +372,13 @@ def generate(seed, build=None):
                     start = max(arrivals) + BARRIER_LATENCY + 2
             for q in members:
                 ends[q] = lanes[q].end_shot(stop=shot == shot_count - 1)
+            # Nobody branches on a group that halts in this shot
+            if illegal and illegal["shot"] == shot and group == illegal["group"]:
+                for q in members:
+                    lanes[q].anchors = []
         durations.append(max(ends.values()) + STROBE_MARGIN)
+        if shot == 0:
+            first_measures = sum(1 for lane in lanes for entry in lane.words if entry[1] == "measure")
         for lane in lanes:
             for port in lane.plays:
                 if rng.random() < 0.1:
@@ -375,6 +395,19 @@ def generate(seed, build=None):
     if shot_count > 1 and rng.random() < 0.3:
         shot = rng.randrange(1, shot_count)
         offsets[shot] -= rng.randint(1, durations[shot - 1] // 3)
+
+        # A second strobe a few cycles later finds the first one still held and is lost, and
+        # the lanes that lose it mark their next shot late
+        if rng.random() < 0.5:
+            extra = shot + 1
+            offsets.insert(extra, offsets[shot] + rng.randint(2, 12))
+            durations.insert(extra, max(100, offsets[extra + 1] - offsets[extra])
+                             if extra < len(offsets) - 1 else durations[shot])
+            moved = lambda s: s + 1 if s >= extra else s
+            drive_low = [[q, moved(s), port] for q, s, port in drive_low]
+            if illegal:
+                illegal["shot"] = moved(illegal["shot"])
+            shot_count += 1
 
     case = {"build": build, "seed": seed}
     case["stream"] = {"mode": rng.choice(("full", "states")), "size_log2": rng.choice((12, 13))}
@@ -393,7 +426,9 @@ def generate(seed, build=None):
         case["qubits"][qubit.index] = fields
     case["programs"] = {lane.qubit.index: lane.words for lane in lanes}
     case["shots"] = {"offsets": offsets}
-    case["shot_cycles"] = durations[-1] + 400
+    # A group that lost a strobe or was restarted runs an earlier shot's program after the last
+    # strobe, so the case lasts for the longest shot
+    case["shot_cycles"] = max(durations) + 400
     case["trace"] = {"noise": round(rng.uniform(1.0, 3.5), 2)}
     overrange = []
     for shot in range(shot_count):
@@ -404,35 +439,78 @@ def generate(seed, build=None):
         case["trace"]["overrange"] = overrange
     case["draw"] = {}
     for qubit in qubits:
-        # Ambiguous needs a fourth point on the tone, which the model draws only for probes
         weights = [rng.uniform(0.2, 1.0), rng.uniform(0.2, 1.0), rng.uniform(0.0, 0.2)]
         total = sum(weights)
         case["draw"][qubit.index] = {name: round(w / total, 3) for name, w in zip(STATES, weights)}
+
+    # One qubit may read ambiguous throughout. Its first two boundaries always vote and the third
+    # only far out on -(I + Q), so the point halfway between ground and excited, near the origin,
+    # votes cyclically
+    if rng.random() < 0.35:
+        qubit = rng.randrange(count)
+        case["qubits"][qubit]["boundaries"] = [[0, 0, 0], [0, 0, 0], [-1, -1, 100]]
+        case["draw"][qubit] = {"ambiguous": 1.0}
     case["drive"] = {"ready_percent": rng.randint(40, 100), "low": drive_low}
     if rng.random() < 0.4:
         shot = rng.randrange(shot_count)
         case["reset"] = {"shot": shot, "offset": rng.randint(10, max(11, durations[shot] - 20)),
                          "hold": rng.randint(2, 8)}
 
+    # Patch, restart and run of the halted group, one shot after the halt
+    commands = []
+    if illegal:
+        shot = illegal["shot"] + 1
+        offset = rng.randint(5, max(5, durations[shot] - 120))
+        commands.append([shot, offset, illegal["group"], "restart"])
+        commands.append([shot, offset + rng.randint(100, 140), illegal["group"], "run"])
+        case["patches"] = [[shot, offset + 20, illegal["qubit"], illegal["pc"],
+                            [illegal["ts"], "play", rng.randint(0, 255)]]]
+
     # A group restarted in the middle of its traffic, or stopped at the end of a shot, stays
     # stopped and lets the strobes that follow pass
-    commands = []
     for name, chance in (("restart", 0.3), ("stop", 0.2)):
         if rng.random() < chance:
             shot = rng.randrange(shot_count)
-            commands.append([shot, rng.randint(5, durations[shot] - 5), rng.choice(sorted(groups)),
-                             name])
-    # The model places group commands in the run that a global reset cuts, so a case has one or
-    # the other
-    if commands and "reset" not in case:
-        case["group_commands"] = commands
-        # The model's trace ends with the last activity, which a stopped group can bring forward
-        first = min(shot for shot, *_ in commands)
-        kept = [entry for entry in overrange if entry[1] < first]
-        if kept:
-            case["trace"]["overrange"] = kept
-        else:
-            case["trace"].pop("overrange", None)
+            group = rng.choice(sorted(groups))
+            if illegal and group == illegal["group"]:
+                continue
+            commands.append([shot, rng.randint(5, durations[shot] - 5), group, name])
+
+    # Timed writes keep apart on the bus, and none comes near the global reset, whose run drops
+    # the first run's traffic from the cut on
+    cycles = []
+    kept = []
+    for command in commands:
+        cycle = offsets[command[0]] + command[1]
+        if any(abs(cycle - other) < 60 for other in cycles):
+            continue
+        kept.append(command)
+        cycles.append(cycle)
+    if "reset" in case:
+        cut = offsets[case["reset"]["shot"]] + case["reset"]["offset"]
+        if any(cut - 260 < cycle < cut + 140 for cycle in cycles):
+            del case["reset"]
+    if kept:
+        case["group_commands"] = kept
+
+    # The consumer may stay off the bus until every shot is done, so records past the ring's room
+    # can drop. Otherwise the first write burst may fail, and software recovers the stream at once
+    # from shot 0 on. The recovery switches the consumer, so it keeps apart from timed writes
+    # and from the global reset
+    last = len(offsets) - 1
+    stream = case["stream"]
+    pick = rng.random()
+    if pick < 0.25:
+        stream.update(size_log2=12, pause=[last, durations[last] + 400], drops=True)
+    elif pick < 0.65 and first_measures >= 4 and "group_commands" not in case \
+            and "reset" not in case:
+        stream["recover"] = [0, 0]
+        case["memory"]["error_burst"] = rng.randint(0, 1)
+
+    # A barrier watchdog on a group of several lanes, which may or may not run out
+    shared = [group for group, members in groups.items() if len(members) > 1]
+    if shared and rng.random() < 0.3:
+        case["watchdog"] = {rng.choice(shared): rng.randint(16, 300)}
     return case
 
 

@@ -213,6 +213,7 @@ INSTR_DEPTH = 512
 MEASURE_SOURCES = 16
 INDEX_NONE = 255
 RECORD_FIFO_DEPTH = 64
+RESUME_MARGIN = 300
 STAGING_DEPTH = 2
 RESERVED_OPERANDS = {0: 0x1FFFFE, 1: 0x1FFE00, 2: 0x1FF000, 3: 0, 4: 0, 5: 0x1FFFFF, 6: 0x1FF000}
 
@@ -1025,6 +1026,11 @@ def qubit_setups(case):
                   for a, b in zip(amplitudes, angles)]
         for low, high in cfg.get("probes", []):
             points.append((points[STATES[low]] + points[STATES[high]]) / 2)
+        # Without probes an ambiguous draw still needs a tone, so it sends the point halfway
+        # between ground and excited. Only boundaries that vote cyclically there read it as
+        # ambiguous
+        if len(points) == 3:
+            points.append((points[0] + points[1]) / 2)
         points = tuple(points)
         entries = per_qubit(case.get("programs"), q, [])
         if isinstance(entries, dict):
@@ -1268,6 +1274,17 @@ class HostScript:
     def at(self, cycle):
         self.lines.append(f"at {cycle}")
         self.cost = max(self.cost, cycle)
+
+    def last_at(self):
+        marks = [int(line.split()[1]) for line in self.lines if line.startswith("at ")]
+        return max(marks, default=0)
+
+    def truncate(self, cycle):
+        for position, line in enumerate(self.lines):
+            if line.startswith("at ") and int(line.split()[1]) >= cycle:
+                del self.lines[position:]
+                self.cost = min(self.cost, cycle)
+                break
 
     def write(self, name, value, index=0, element=0, resp=0):
         self.lines.append(f"wr {name} {index} {element} {value & 0xFFFFFFFF:08x} {resp}")
@@ -1603,6 +1620,11 @@ def simulate(case, overrides, origin=0, script=None):
     if not case.get("stream", {}).get("pause"):
         script.command("consume 1")
     strobe_cycles = [base + int(o) for o in offsets]
+    # trig_i high in two cycles in a row is one rising edge and one strobe
+    if not periodic and not software:
+        for earlier, later in zip(strobe_cycles, strobe_cycles[1:]):
+            if later - earlier < 2:
+                raise ModelError(f"trigger edges at {earlier} and {later} make one strobe")
     host_actions(model, case, script, strobe_cycles)
     model.strobe_cycles = strobe_cycles
     model.strobes = {cycle: number for number, cycle in enumerate(strobe_cycles)}
@@ -1620,8 +1642,14 @@ def simulate(case, overrides, origin=0, script=None):
 
     horizon = strobe_cycles[-1] + int(case.get("shot_cycles", 2000))
     model.run(origin, horizon)
+    # Expectations end at the horizon, so a lane still in a shot there would lose its tail
+    for lane in model.lanes:
+        if lane.state in (RUNNING, DRAINING):
+            raise ModelError(f"lane {lane.qubit} still runs shot {lane.shot} at the end, cycle {horizon}")
+    # The trace carries every scripted fault, also one that comes after the last activity
     quiet = max([t.port for t in model.triggers] + [w.last + 40 for w in model.windows]
-                + [r.cycle for r in model.records] + [e for _, e in model.shot_ends] + [base])
+                + [r.cycle for r in model.records] + [e for _, e in model.shot_ends] + [base]
+                + [c + 2 for _, c, _ in model.overrange] + [c + 2 for _, c in model.invalid])
     model.length = quiet + 200
     if model.length > 1 << 17:
         raise ModelError(f"case needs {model.length} cycles of trace")
@@ -1707,7 +1735,11 @@ def generate(case_path, out_dir):
         first = phases[0]
         cut = first.strobe_cycles[int(reset["shot"])] + int(reset["offset"])
         hold = int(reset.get("hold", 5))
+        # Host traffic the first run planned from the cut on never goes out
         script = first.script
+        script.truncate(cut)
+        if script.last_at() > cut - 100:
+            raise ModelError(f"host access at {script.last_at()} is too close to the reset at {cut}")
         script.at(cut - 100)
         script.command("consume 0")
         script.at(cut)
@@ -1789,8 +1821,10 @@ def generate(case_path, out_dir):
         room = (1 << int(stream.get("size_log2", 12))) // record_bytes
         resume = model.strobe_cycles[int(stream["pause"][0])] + int(stream["pause"][1])
         ordered = sorted(model.records, key=lambda r: (r.cycle, r.qubit))
+        # The ring has no room until the consumer has read it and moved the tail, so a record
+        # that comes soon after the consumer resumes can still drop
         for rank, r in enumerate(ordered):
-            r.delivered = rank < room - int(stream.get("margin", 16)) or r.cycle > resume
+            r.delivered = rank < room - int(stream.get("margin", 16)) or r.cycle > resume + RESUME_MARGIN
 
         # Past the ring, the FIFO and every staging queue, a qubit whose queue has taken two
         # records since then drops the rest for sure, as long as the consumer stays paused

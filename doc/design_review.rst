@@ -6,7 +6,7 @@ concrete cases through the plan and reported only faults they could show with a 
 keeps each fault, its severity, the fix that went into the plan and the test or run that covers it. A
 test named as not yet covered does not exist yet, and the fault stays open for verification until it does.
 Findings 1 to 11 come from the review of the first plan and findings 12 to 17 from a second review of the
-plan against the requirements, made after the first release.
+plan against the requirements, made once the whole signal path ran.
 
 .. list-table::
    :header-rows: 1

@@ -33,7 +33,9 @@ operator that applies to the line. Inside a line an operator acts on its first m
 off_by_one reaches into bit selects (when the line has no other constant).
 
 The table is written once. Later draws add rows with --add and a new seed, and never change or
-remove the rows already there.
+remove the rows already there. A later draw can be aimed at the files that earlier draws missed:
+--files keeps the candidate lines of the named files, and --changed-since REV adds every candidate
+line that changed between REV and --rev. The draw line in the table's header records both.
 """
 
 import argparse
@@ -62,6 +64,8 @@ CONTROL_FILES = {
     "rtl/ctrl/aq_reset_engine.sv",
     "rtl/ctrl/aq_seq_fetch.sv",
     "rtl/ctrl/aq_seq_lane.sv",
+    "rtl/ctrl/aq_seq_decode.sv",
+    "rtl/ctrl/aq_seq_shot.sv",
     "rtl/ctrl/aq_timebase.sv",
     "rtl/stream/aq_result_stream.sv",
     "rtl/stream/aq_stream_arbiter.sv",
@@ -84,6 +88,8 @@ TESTS = {
     "rtl/ctrl/aq_reset_engine.sv": "test-top-cond_reset-sim",
     "rtl/ctrl/aq_seq_fetch.sv": "test-lane-sim",
     "rtl/ctrl/aq_seq_lane.sv": "test-lane-sim",
+    "rtl/ctrl/aq_seq_decode.sv": "test-lane-sim",
+    "rtl/ctrl/aq_seq_shot.sv": "test-lane-sim",
     "rtl/ctrl/aq_timebase.sv": "test-lane-sim",
     "rtl/ddc/aq_ddc_bank.sv": "test-top-accuracy_top-sim",
     "rtl/ddc/aq_ddc_channel.sv": "test-top-accuracy_top-sim",
@@ -502,6 +508,32 @@ def candidates(rev):
     return pools
 
 
+def changed_lines(since, rev):
+    """Lines of rev that a diff against since shows as added or changed, as (path, number)."""
+    changed = set()
+    path = None
+    for line in git("diff", "-U0", since, rev, "--", "rtl").splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and path:
+            start = int(hunk.group(1))
+            count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+            changed.update((path, number) for number in range(start, start + count))
+    return changed
+
+
+def focus(pools, files, since, rev):
+    """Keep the candidates of the named files and the lines changed since a commit."""
+    changed = changed_lines(since, rev) if since else set()
+    missing = [f for f in files if not any(e[0] == f for entries in pools.values() for e in entries)]
+    if missing:
+        sys.exit(f"no candidate lines in {', '.join(missing)}")
+    return {pool: [e for e in entries if e[0] in files or (e[0], e[1]) in changed]
+            for pool, entries in pools.items()}
+
+
 def shuf_command(count, seed):
     source = f"openssl enc -aes-256-ctr -pass pass:{seed} -nosalt -pbkdf2 </dev/zero 2>/dev/null"
     return f"shuf -n {count} --random-source=<({source})"
@@ -583,10 +615,15 @@ def main():
     parser.add_argument("--add", metavar="SEED", help="add a later draw with this seed")
     parser.add_argument("--count", type=int, default=PER_POOL, help="lines per pool")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--files", nargs="+", default=[], help="draw only from these files ...")
+    parser.add_argument("--changed-since", metavar="REV", help="... and from lines changed since REV")
     args = parser.parse_args()
 
     rev = git("rev-parse", args.rev).strip()
     pools = candidates(rev)
+    since = git("rev-parse", args.changed_since).strip() if args.changed_since else None
+    if args.files or since:
+        pools = focus(pools, set(args.files), since, rev)
     if args.list:
         for pool, entries in pools.items():
             for path, number, kind, line, options in entries:
@@ -613,8 +650,13 @@ def main():
         rows.extend(new_rows)
         print(f"{pool}: {len(entries)} candidate lines, {len(new_rows)} drawn")
 
-    header.append(f"# draw: dv/mutants/draw.py{' --add ' + seed if args.add else ''} --rev {rev} "
-                  f"rows M{first:02d}-M{len(rows):02d} (each pool: {command})")
+    aim = ""
+    if args.files:
+        aim += " --files " + " ".join(args.files)
+    if since:
+        aim += f" --changed-since {since}"
+    header.append(f"# draw: dv/mutants/draw.py{' --add ' + seed if args.add else ''} --count {args.count}{aim} "
+                  f"--rev {rev} rows M{first:02d}-M{len(rows):02d} (each pool: {command})")
     write_table(args.table, header, rows)
 
 

@@ -3,7 +3,7 @@ Result stream and records
 
 Every record descriptor that a reset engine builds goes to the result stream, which writes it as a
 record into a ring in host memory over the AXI4 write port. Each qubit has a staging queue of two
-descriptors. A round-robin arbiter moves one record per cycle from the queues into a record FIFO of 64
+descriptors. A round-robin arbiter moves one record per cycle from the queues into a record FIFO of 128
 entries, and the record takes its sequence number there. An AXI4 write master drains the FIFO in bursts
 into the ring and reports how many bytes of the ring hold acknowledged records (head). Software reads
 records behind head and returns the space by moving tail.
@@ -136,7 +136,7 @@ We send what the FIFO holds rather than wait for full bursts. A burst takes as m
 fit into 16 beats, the rest of the block and the room of the ring. It goes out at once when it reaches
 that limit, or when no descriptor is waiting in the staging queues. While descriptors are still waiting
 it is held for at most 15 cycles to collect them. At most one burst is planned every second cycle, and
-up to 8 bursts can be in flight. The W beats of a burst can start once its address is on the AW channel,
+up to 16 bursts can be in flight. The W beats of a burst can start once its address is on the AW channel,
 and the write data follow the bursts in order.
 
 A software loop reads the record at tail while head - tail is at least one record, then adds the record
@@ -145,7 +145,47 @@ size to tail. For example, with a 4 KB ring at 0x12_3456_7000 in states-only mod
 
 Records stay in the FIFO until their burst's OKAY arrives. A full ring therefore fills the FIFO first
 and then the staging queues, and only then do descriptors drop. The stream picks up again as soon as
-tail moves. A memory that answers slowly also leaves fewer FIFO entries for new records.
+tail moves. A memory that answers slowly also leaves fewer FIFO entries for new records, which the next
+section puts in figures.
+
+Throughput
+~~~~~~~~~~
+
+The stream loses no record with full records of all 16 qubits every 266 cycles (one measurement per
+qubit every 500 ns) while the memory takes a W beat on a random 25% of cycles, as long as every write
+response comes within 256 cycles (480 ns) of its burst's last beat. That latency is counted from the
+cycle in which wvalid, wready and wlast are high together to the cycle in which bvalid is high, so a
+memory that answers in the next cycle has a latency of 1. To hold this load the record FIFO has 128
+entries and up to 16 bursts can be in flight. The qubits may send their records in the same cycle or
+spread over the period, and awready may be low on a random half of the cycles.
+
+The budget of one period of 266 cycles is:
+
+=================================== ==================================================================
+item                                figure
+=================================== ==================================================================
+records in                          16 full records, 32 beats, 512 bytes
+W beats taken at 25% ready          66.5 on average, fewer than 32 in one period of 2 x 10^7
+cycles to send 32 beats             128 on average, more than 240 in one period of 3 x 10^5
+time a record is held               up to 18 to enter the FIFO and collect its burst, 240 for the
+                                    beats, 256 for the response and 2 to free the entry, 516 cycles
+records held at once                two periods' records, 32, since 516 cycles is less than two
+                                    periods
+bursts in flight                    two or three a period when the records come together (a burst
+                                    stops at a 256-byte block), so 6 at most, and up to one a record
+                                    when they are spread over the period
+=================================== ==================================================================
+
+The FIFO therefore holds four times the 32 records that the budget needs, and would take a response
+latency of about 1,500 cycles before it fills. Bursts are planned as in the previous section, and a
+short burst is not held back for the number in flight. When the records of a period are spread out,
+every record goes out as a burst of its own, so up to 16 bursts are in flight at 256 cycles. Once all
+16 are in flight, the records that come meanwhile wait in the FIFO and go out together as one burst when
+the next response frees a place, so bursts grow instead of records being lost.
+
+The figure holds only while the W channel keeps up on average. With write ready on 10% of cycles the
+memory takes about 27 beats a period of the 32 it is sent, so the FIFO fills and records drop, each one
+counted in the sequence numbers as described above.
 
 Enable, disable and mode
 ~~~~~~~~~~~~~~~~~~~~~~~~

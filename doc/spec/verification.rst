@@ -181,8 +181,8 @@ shows as a gap without a drop.
 
 The assumptions are:
 
-* the record FIFO has 8 entries instead of RECORD_FIFO_DEPTH = 64. The proof reads a copy of the package
-  in the build folder with that one constant changed, because a 64-entry FIFO makes each step of the
+* the record FIFO has 8 entries instead of RECORD_FIFO_DEPTH = 128. The proof reads a copy of the package
+  in the build folder with that one constant changed, because a 128-entry FIFO makes each step of the
   check several times slower, and the FIFO logic does not depend on its depth,
 * the ring is 4 KB at address 0, tail stays 0 and full mode is constant,
 * descriptors carry only their qubit, and a response comes only for a burst whose address and last beat

@@ -16,7 +16,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 PKG = "rtl/pkg/aq_pkg.sv"
 STREAM = [
     "rtl/lib/aq_ram_1r1w.sv",
-    "rtl/models/fakeregfile_64x64.sv",
+    "rtl/models/fakeregfile_128x64.sv",
     "rtl/stream/aq_stream_arbiter.sv",
     "rtl/stream/aq_stream_stage.sv",
     "rtl/stream/aq_stream_drops.sv",
@@ -100,7 +100,7 @@ PROPERTIES = {
 
 # Package constants changed in the build folder's copy for some proofs
 PACKAGE_EDITS = {
-    "fifo8": ("localparam int unsigned RECORD_FIFO_DEPTH = 64;",
+    "fifo8": ("localparam int unsigned RECORD_FIFO_DEPTH = 128;",
               "localparam int unsigned RECORD_FIFO_DEPTH = 8;"),
     "path4": ("localparam int unsigned RESULT_LATENCY =\n"
               "      ADC_IF_DEPTH + DDC_DEPTH + INTEG_DEPTH + DISC_DEPTH + FEEDBACK_DEPTH;",

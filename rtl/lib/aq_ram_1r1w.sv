@@ -29,7 +29,7 @@ module aq_ram_1r1w #(
       end
     end
 
-  end else if (DEPTH == 64) begin : g_regfile64x64
+  end else if (DEPTH == 128) begin : g_regfile128x64
 
     // Columns of 64-bit macros side by side, the last one padded
     localparam int unsigned Columns = (WIDTH + 63) / 64;
@@ -40,7 +40,7 @@ module aq_ram_1r1w #(
     assign wdata_padded = (Columns * 64)'(wdata_i);
 
     for (genvar c = 0; c < Columns; c++) begin : g_column
-      fakeregfile_64x64 u_macro (
+      fakeregfile_128x64 u_macro (
           .rclk     (clk_i),
           .wclk     (clk_i),
           .ren_in   (re_i),

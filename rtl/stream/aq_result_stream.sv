@@ -1,7 +1,7 @@
 // Result stream from the record descriptors of every qubit to the host ring
 //
 // Descriptors land in per-qubit staging queues, and an arbiter moves one record
-// per cycle into a 64-entry FIFO, where the record takes its sequence number.
+// per cycle into the record FIFO, where the record takes its sequence number.
 // An AXI4 write master drains the FIFO in bursts into a ring in host memory and
 // reports the acknowledged byte count as head. Descriptors that find their
 // queue full are dropped, counted in the sequence numbers and reported one per

@@ -1,18 +1,18 @@
-// Simulation model of the fakeregfile_64x64 macro, one cycle read latency
+// Simulation model of the fakeregfile_128x64 macro, one cycle read latency
 
-module fakeregfile_64x64 (
+module fakeregfile_128x64 (
     input  logic        rclk,
     input  logic        wclk,
     input  logic        ren_in,
-    input  logic [ 5:0] raddr_in,
+    input  logic [ 6:0] raddr_in,
     output logic [63:0] rdata_out,
     input  logic        wen_in,
-    input  logic [ 5:0] waddr_in,
+    input  logic [ 6:0] waddr_in,
     input  logic [63:0] wdata_in,
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[64];
+  logic [63:0] mem[128];
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin

@@ -135,8 +135,10 @@ so no burst crosses a 4 KB boundary or the ring end. In full mode a burst holds 
 We send what the FIFO holds rather than wait for full bursts. A burst takes as many waiting records as
 fit into 16 beats, the rest of the block and the room of the ring. It goes out at once when it reaches
 that limit, or when no descriptor is waiting in the staging queues. While descriptors are still waiting
-it is held for at most 15 cycles to collect them. At most one burst is planned every second cycle, and
-up to 16 bursts can be in flight. The W beats of a burst can start once its address is on the AW channel,
+it is held for at most 15 cycles to collect them. While 8 or more bursts are in flight, a short burst is
+held for at most 31 cycles, whether descriptors are waiting or not, so that records which come one at a
+time share bursts. At most one burst is planned every second cycle, and up to 16 bursts can be in
+flight. The W beats of a burst can start once its address is on the AW channel,
 and the write data follow the bursts in order.
 
 A software loop reads the record at tail while head - tail is at least one record, then adds the record
@@ -172,16 +174,17 @@ time a record is held               up to 18 to enter the FIFO and collect its b
 records held at once                two periods' records, 32, since 516 cycles is less than two
                                     periods
 bursts in flight                    two or three a period when the records come together (a burst
-                                    stops at a 256-byte block), so 6 at most, and up to one a record
-                                    when they are spread over the period
+                                    stops at a 256-byte block), so 6 at most, and about 8 when they
+                                    are spread over the period
 =================================== ==================================================================
 
-The FIFO therefore holds four times the 32 records that the budget needs, and would take a response
-latency of about 1,500 cycles before it fills. Bursts are planned as in the previous section, and a
-short burst is not held back for the number in flight. When the records of a period are spread out,
-every record goes out as a burst of its own, so up to 16 bursts are in flight at 256 cycles. Once all
-16 are in flight, the records that come meanwhile wait in the FIFO and go out together as one burst when
-the next response frees a place, so bursts grow instead of records being lost.
+The FIFO therefore holds four times the 32 records that the budget needs, and fills only at response
+latencies of about 1,500 cycles. When the records of a period are spread out, each one alone would go
+out as a burst of its own and keep about 16 bursts in flight at 256 cycles. The longer hold of short
+bursts while 8 or more are in flight makes them share bursts instead, so the number in flight stays
+near 8, well below 16. Should all 16 be in flight, the records that come meanwhile wait in the FIFO
+and leave together as one burst when the next response frees a place, so bursts grow instead of
+records being lost.
 
 The figure holds only while the W channel keeps up on average. With write ready on 10% of cycles the
 memory takes about 27 beats a period of the 32 it is sent, so the FIFO fills and records drop, each one

@@ -15,7 +15,7 @@ module fv_stream_sequence
     input logic                  bfail_i
 );
 
-  localparam int unsigned MaxBursts = 8;
+  localparam int unsigned MaxBursts = STREAM_MAX_BURSTS;
   localparam int unsigned BurstIndexWidth = $clog2(MaxBursts);
   localparam int unsigned BeatBytes = AXI_DATA_WIDTH / 8;
   // The counter moves by at most NUM_QUBITS + 1 per cycle, so within the proof depth the low bits

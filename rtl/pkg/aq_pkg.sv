@@ -72,6 +72,7 @@ package aq_pkg;
   localparam int unsigned AXI_ID_WIDTH = 4;
   localparam int unsigned RECORD_WIDTH = 256;
   localparam int unsigned RECORD_FIFO_DEPTH = 128;
+  localparam int unsigned STREAM_MAX_BURSTS = 16;
   localparam int unsigned SEQ_WIDTH = 24;
   localparam int unsigned COUNTER_WIDTH = 32;
   localparam int unsigned RING_SIZE_WIDTH = 5;

@@ -59,16 +59,18 @@ module aq_stream_writer
   localparam int unsigned MaxBeats = 16;
   localparam int unsigned BeatCountWidth = $clog2(MaxBeats) + 1;
   localparam int unsigned BlockShift = BeatShift + $clog2(MaxBeats);
-  localparam int unsigned MaxBursts = 8;
+  localparam int unsigned MaxBursts = STREAM_MAX_BURSTS;
   localparam int unsigned BurstPointerWidth = $clog2(MaxBursts) + 1;
   localparam int unsigned MinRingLog2 = 12;
   localparam int unsigned MaxRingLog2 = 24;
   // Cycles from a restart until the room pipeline reflects the new ring
   localparam int unsigned SettleCycles = 3;
   localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
-  // Longest wait for more records before a short burst goes out
+  // Longest wait for more records before a short burst goes out, and the longer one while half of
+  // the bursts are in flight
   localparam int unsigned MaxWait = 15;
-  localparam int unsigned WaitWidth = $clog2(MaxWait + 1);
+  localparam int unsigned MaxCrowdedWait = 31;
+  localparam int unsigned WaitWidth = $clog2(MaxCrowdedWait + 1);
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -253,6 +255,7 @@ module aq_stream_writer
   beats_t                    burst_limit;
   beats_t                    burst_beats;
   logic                      burst_ready;
+  logic                      crowded;
   logic   [   WaitWidth-1:0] wait_q;
   logic   [PointerWidth-1:0] burst_records;
 
@@ -272,8 +275,12 @@ module aq_stream_writer
 
   assign burst_records = full_mode_q ? PointerWidth'(burst_beats >> 1) : PointerWidth'(burst_beats);
 
-  // A short burst waits while the staging side still holds records, for MaxWait cycles at most
-  assign burst_ready = avail_capped >= burst_limit || !pending_i || wait_q == WaitWidth'(MaxWait);
+  // A short burst waits for more records while the staging side still holds some, for MaxWait
+  // cycles at most. While half of the bursts are in flight it waits for MaxCrowdedWait cycles, so
+  // that records which trickle in one at a time share bursts instead of taking every burst slot.
+  assign crowded = outstanding >= burst_ptr_t'(MaxBursts / 2);
+  assign burst_ready = avail_capped >= burst_limit || !(pending_i || crowded)
+      || (!crowded && wait_q >= WaitWidth'(MaxWait)) || wait_q == WaitWidth'(MaxCrowdedWait);
 
   assign plan = enable_q && active_q && settle_q == '0 && room_ok_q && !response_failed
       && !m_axi_awvalid_o && outstanding != burst_ptr_t'(MaxBursts) && burst_beats != '0
@@ -284,7 +291,7 @@ module aq_stream_writer
       wait_q <= '0;
     end else if (plan || avail_q == '0) begin
       wait_q <= '0;
-    end else if (wait_q != WaitWidth'(MaxWait)) begin
+    end else if (wait_q != WaitWidth'(MaxCrowdedWait)) begin
       wait_q <= wait_q + 1'b1;
     end
   end

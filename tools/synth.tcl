@@ -17,7 +17,7 @@ foreach lib {
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   fakeram7_256x32.lib
   fakeram_256x64.lib
-  fakeregfile_64x64.lib
+  fakeregfile_128x64.lib
 } {
   read_liberty $platform/$lib
 }

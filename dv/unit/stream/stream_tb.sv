@@ -7,7 +7,7 @@ module stream_tb;
   localparam int unsigned NumQubits = 16;
   localparam int unsigned BeatBytes = 16;
   localparam int unsigned QuietCycles = 64;
-  localparam int unsigned WatchdogCycles = 600000;
+  localparam int unsigned WatchdogCycles = 2000000;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [1:0] RespDecerr = 2'b11;
@@ -131,6 +131,7 @@ module stream_tb;
   // Stimulus
 
   record_desc_t        expected            [NumQubits] [$];
+  longint              sent_cycle          [NumQubits] [$];
   int unsigned         sent_total = 0;
 
   function automatic record_desc_t random_record(int unsigned qubit);
@@ -165,6 +166,7 @@ module stream_tb;
         r = random_record(q);
         record[q] = r;
         expected[q].push_back(r);
+        sent_cycle[q].push_back(longint'(cycle));
         sent_total++;
       end
     end
@@ -216,6 +218,21 @@ module stream_tb;
     end
   end
 
+  // Records held in the FIFO and bursts planned but not answered
+  int unsigned fifo_max = 0;
+  int unsigned flight_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (int'(u_dut.u_fifo.reserved_q) > fifo_max) begin
+        fifo_max = int'(u_dut.u_fifo.reserved_q);
+      end
+      if (int'(u_dut.u_writer.outstanding) > flight_max) begin
+        flight_max = int'(u_dut.u_writer.outstanding);
+      end
+    end
+  end
+
   // Software consumer
 
   logic               consumer_on = 1'b0;
@@ -224,6 +241,7 @@ module stream_tb;
   int unsigned        records_seen = 0;
   longint             last_arrival = 0;
   logic        [23:0] next_sequence = '0;
+  longint             delivery_max = 0;
   longint             gaps_total = 0;
   int unsigned        skipped                   [NumQubits];
   bit                 drops_forbidden = 1'b0;
@@ -298,9 +316,14 @@ module stream_tb;
     found = 1'b0;
     while (expected[q].size() > 0) begin
       record_desc_t candidate;
+      longint sent;
       candidate = expected[q].pop_front();
+      sent = sent_cycle[q].pop_front();
       if (same_record(candidate, r, full)) begin
         found = 1'b1;
+        if (longint'(cycle) - sent > delivery_max) begin
+          delivery_max = longint'(cycle) - sent;
+        end
         break;
       end
       skipped[q]++;
@@ -351,6 +374,7 @@ module stream_tb;
 
   typedef struct packed {
     longint unsigned due;
+    longint unsigned last_beat;
     address_t        address;
     logic [7:0]      length;
     logic [1:0]      response;
@@ -368,6 +392,7 @@ module stream_tb;
 
   address_beat_t                      address_queue              [$];
   logic            [AXI_DATA_WIDTH:0] data_queue                 [$];
+  longint unsigned                    last_beat_queue            [$];
   response_t                          response_queue             [$];
   beat_t                              response_data              [$];
   longint unsigned                    last_due = 0;
@@ -379,6 +404,7 @@ module stream_tb;
   longint unsigned                    failure_cycle = 0;
   int unsigned                        outstanding = 0;
   int unsigned                        outstanding_max = 0;
+  longint unsigned                    latency_max = 0;
   int unsigned                        bursts_total = 0;
   int unsigned                        beats_total = 0;
   int unsigned                        disabled_cycles = 0;
@@ -478,6 +504,9 @@ module stream_tb;
           fail("write strobes are not all set");
         end
         data_queue.push_back({wlast, wdata});
+        if (wlast) begin
+          last_beat_queue.push_back(cycle);
+        end
         beats_total++;
       end
 
@@ -504,7 +533,12 @@ module stream_tb;
         if (fail_countdown >= 0) begin
           fail_countdown--;
         end
-        entry.due = cycle + longint'(axi_random.range(b_delay_low, b_delay_high));
+        // The delay counts from the last beat, and the response never comes before the address
+        entry.last_beat = last_beat_queue.pop_front();
+        entry.due = entry.last_beat + longint'(axi_random.range(b_delay_low, b_delay_high));
+        if (entry.due < cycle) begin
+          entry.due = cycle;
+        end
         if (entry.due < last_due) begin
           entry.due = last_due;
         end
@@ -530,6 +564,9 @@ module stream_tb;
             end
             memory[address] = beat;
           end
+        end
+        if (cycle - entry.last_beat > latency_max) begin
+          latency_max = cycle - entry.last_beat;
         end
         if (entry.response != RespOkay) begin
           slave_failed  = 1'b1;
@@ -644,6 +681,7 @@ module stream_tb;
     for (int unsigned q = 0; q < NumQubits; q++) begin
       skipped[q] += expected[q].size();
       expected[q].delete();
+      sent_cycle[q].delete();
       if (skipped[q] != drops_reported[q]) begin
         fail($sformatf(
              "%s: qubit %0d lost %0d records but reported %0d drops",
@@ -760,6 +798,95 @@ module stream_tb;
         "throughput: 16 full records per %0d cycles at 25%% wready, worst %0d cycles, mean %0d",
         Period, worst, total / longint'(Periods));
     finish_phase("throughput", DROPS_NONE);
+  endtask
+
+  // Every qubit sends one record each period, all in the same cycle or each at its own offset,
+  // while the memory takes a W beat on a w_chance share of cycles and answers each burst within
+  // delay_max cycles of its last beat. Within the specified load nothing may drop, the FIFO keeps
+  // half its entries free and a burst slot stays free. Past it, every drop must show as a gap of
+  // its own.
+  localparam int unsigned LoadPeriod = 266;
+  localparam int unsigned ResponseLimit = 256;
+
+  task automatic phase_load(input string name, input bit full, input bit together,
+                            input int unsigned w_chance, input int unsigned delay_max,
+                            input int unsigned periods, input bit within_target);
+    int unsigned offset[NumQubits];
+    int unsigned sent_before;
+    int unsigned ring_bytes;
+    int unsigned drops;
+    string summary;
+    set_axi(50, w_chance, 0, delay_max - 1);
+    start_ring(full, 40'h00_0800_0000, 12);
+    drops_forbidden = within_target;
+    sent_before = sent_total;
+    for (int unsigned q = 0; q < NumQubits; q++) begin
+      offset[q] = together ? 0 : stimulus_random.below(LoadPeriod);
+    end
+    fifo_max = 0;
+    flight_max = 0;
+    latency_max = 0;
+    delivery_max = 0;
+
+    for (int unsigned p = 0; p < periods; p++) begin
+      for (int unsigned c = 0; c < LoadPeriod; c++) begin
+        mask_t mask = '0;
+        for (int unsigned q = 0; q < NumQubits; q++) begin
+          mask[q] = c == offset[q];
+        end
+        drive(mask);
+      end
+    end
+    drive('0);
+    wait_quiet(name);
+
+    ring_bytes = (sent_total - sent_before) * (full ? 32 : 16);
+    drops = drops_total;
+    summary = $sformatf(
+        "%s: %0d periods, %0d records, %0d drops, sequence gaps %0d, ring passes %0d",
+        name,
+        periods,
+        sent_total - sent_before,
+        drops,
+        gaps_total,
+        ring_bytes / run_size
+    );
+    summary = {
+      summary,
+      $sformatf(
+          ", FIFO max %0d of %0d, bursts in flight max %0d of %0d",
+          fifo_max,
+          RECORD_FIFO_DEPTH,
+          flight_max,
+          STREAM_MAX_BURSTS
+      )
+    };
+    summary = {
+      summary,
+      $sformatf(", response max %0d cycles, delivery max %0d cycles", latency_max, delivery_max)
+    };
+    $display("%s", summary);
+    if (latency_max > longint'(delay_max)) begin
+      fail($sformatf("%s: a response came %0d cycles after its last beat", name, latency_max));
+    end
+    if (latency_max < longint'(delay_max - delay_max / 16)) begin
+      fail($sformatf(
+           "%s: responses took %0d cycles at most, short of %0d", name, latency_max, delay_max));
+    end
+    if (ring_bytes < 8 * run_size) begin
+      fail($sformatf("%s: the ring wrapped fewer than 8 times", name));
+    end
+    if (within_target && fifo_max > RECORD_FIFO_DEPTH / 2) begin
+      fail($sformatf("%s: %0d records held, more than half the FIFO", name, fifo_max));
+    end
+    if (within_target && flight_max >= STREAM_MAX_BURSTS) begin
+      fail($sformatf("%s: every burst slot was taken", name));
+    end
+    if (within_target && records_seen != sent_total - sent_before) begin
+      fail($sformatf(
+           "%s: %0d of %0d records delivered", name, records_seen, sent_total - sent_before));
+    end
+    finish_phase(name, within_target ? DROPS_NONE : DROPS_SOME);
   endtask
 
   // One record every cycle with a ready memory
@@ -1121,6 +1248,10 @@ module stream_tb;
     phase_random(1'b1, 13);
     phase_pairs();
     phase_throughput();
+    phase_load("load_full_together", 1'b1, 1'b1, 25, ResponseLimit, 300, 1'b1);
+    phase_load("load_full_spread", 1'b1, 1'b0, 25, ResponseLimit, 300, 1'b1);
+    phase_load("load_states_spread", 1'b0, 1'b0, 25, ResponseLimit, 300, 1'b1);
+    phase_load("load_ready_10", 1'b1, 1'b1, 10, ResponseLimit, 80, 1'b0);
     phase_saturate(1'b0);
     phase_saturate(1'b1);
     phase_outstanding();

@@ -178,8 +178,7 @@ bursts in flight                    two or three a period when the records come 
                                     are spread over the period
 =================================== ==================================================================
 
-The FIFO therefore holds four times the 32 records that the budget needs, and fills only at response
-latencies of about 1,500 cycles. When the records of a period are spread out, each one alone would go
+The FIFO therefore holds four times the 32 records that the budget needs. When the records of a period are spread out, each one alone would go
 out as a burst of its own and keep about 16 bursts in flight at 256 cycles. The longer hold of short
 bursts while 8 or more are in flight makes them share bursts instead, so the number in flight stays
 near 8, well below 16. Should all 16 be in flight, the records that come meanwhile wait in the FIFO

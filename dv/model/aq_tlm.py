@@ -490,7 +490,9 @@ class Engine:
         self.shot = number
 
     def busy(self, now):
-        return any(start <= now < end for start, end in self.busy_spans)
+        # Spans that have ended are dropped, since the model asks in rising cycle order
+        self.busy_spans = [(start, end) for start, end in self.busy_spans if end > now]
+        return any(start <= now for start, _ in self.busy_spans)
 
     def ready(self, cycle):
         if self.flushed(cycle):

@@ -1839,6 +1839,11 @@ def generate(case_path, out_dir):
                 since[r.qubit] = since.get(r.qubit, 0) + 1
                 r.must_drop = since[r.qubit] > STAGING_DEPTH
 
+    # Past the stream's throughput any record may drop, and the gaps must account for every drop
+    if stream.get("overload"):
+        for r in model.records:
+            r.delivered = False
+
     # Records: a run cut by reset delivers a prefix of its own
     for phase in phases[:-1]:
         for r in phase.records:
@@ -1857,6 +1862,8 @@ def generate(case_path, out_dir):
         "memory_seed": memory.get("seed", int(case["seed"])),
         "ring_base": ring_base(case),
         "ring_size": 1 << int(case.get("stream", {}).get("size_log2", 12)),
+        "poll_gap_max": int(stream.get("poll_gap_max", 0)),
+        "gap_check": int(bool(stream.get("gap_check", False))),
     }
     (out / "settings.txt").write_text("".join(f"{k} {v}\n" for k, v in settings.items()))
     write_records(out / "records.txt", records, full_mode(case))
@@ -1916,17 +1923,19 @@ def write_groups(path, phases, case):
 
 
 def write_records(path, records, full):
-    """Expected records of every qubit in emission order, with the double-model I/Q."""
+    """Expected records of every qubit in emission order, with the double-model I/Q, the last
+    window word of a measure record and the cycle of the descriptor."""
     lines = []
     for r in sorted(records, key=lambda r: (r.cycle, r.qubit)):
         w = r.window if r.kind <= KIND_RESET else None
         i, q = (r.i, r.q) if full else (0, 0)
         i_double, q_double = (w.i_double, w.q_double) if w and full else (0.0, 0.0)
         double_state, margin = (w.double_state, min(w.margin, 1e9)) if w else (r.state, 1e9)
+        last = w.last if w and r.kind == KIND_MEASURE else -1
         lines.append(f"{r.qubit} {r.kind} {r.shot} {r.timestamp} {r.state} {r.herald_state} "
                      f"{r.attempts} {r.leakage_seen} {r.heralded} {r.causes} {r.discard} "
                      f"{i} {q} {i_double:.4f} {q_double:.4f} {2 if r.cut else 3 if r.must_drop else int(not r.delivered)} "
-                     f"{double_state} {margin:.3f}")
+                     f"{double_state} {margin:.3f} {last} {r.cycle}")
     path.write_text("".join(line + "\n" for line in lines))
 
 

@@ -5,6 +5,7 @@ module tb_axi_mem
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  longint                      cycle_i,
     input  logic                        awvalid_i,
     output logic                        awready_o,
     input  logic [AXI_ID_WIDTH-1:0]     awid_i,
@@ -55,6 +56,13 @@ module tb_axi_mem
   int burst_count = 0;
   int beat_in_burst = 0;
 
+  // Bursts from address to response, and the cycle of the last OKAY for every beat address
+  burst_t response_burst[$];
+  burst_t answered;
+  int in_flight = 0;
+  int most_in_flight = 0;
+  longint okay_cycle[longint];
+
   int errors = 0;
   bit [31:0] random_state = 0;
 
@@ -98,7 +106,9 @@ module tb_axi_mem
       last_queue.delete();
       response_due.delete();
       response_error.delete();
+      response_burst.delete();
       beat_in_burst = 0;
+      in_flight = 0;
     end else begin
       cycle++;
 
@@ -120,6 +130,8 @@ module tb_axi_mem
         burst.addr = longint'(awaddr_i);
         burst.beats = int'(awlen_i) + 1;
         address_queue.push_back(burst);
+        in_flight++;
+        if (in_flight > most_in_flight) most_in_flight = in_flight;
       end
 
       if (wvalid_i && wready_o) begin
@@ -142,16 +154,26 @@ module tb_axi_mem
         if (beat_in_burst == burst.beats) begin
           void'(address_queue.pop_front());
           beat_in_burst = 0;
-          response_due.push_back(cycle + longint'(next_random(bdelay_max)));
+          // BVALID rises 1 to bdelay_max cycles after the last beat, and never sooner than the
+          // response before it
+          response_due.push_back(cycle + longint'(next_random(bdelay_max)) - 1);
           response_error.push_back(burst_count == error_burst);
+          response_burst.push_back(burst);
           burst_count++;
         end
       end
 
       // Write responses in order, each no earlier than its draw
-      if (bvalid_o && bready_i) bvalid_o <= 1'b0;
+      if (bvalid_o && bready_i) begin
+        bvalid_o <= 1'b0;
+        in_flight--;
+        if (bresp_o == 2'b00)
+          for (int beat = 0; beat < answered.beats; beat++)
+            okay_cycle[answered.addr + 16 * beat] = cycle_i;
+      end
       if ((!bvalid_o || bready_i) && response_due.size() != 0 && response_due[0] <= cycle) begin
         void'(response_due.pop_front());
+        answered = response_burst.pop_front();
         bvalid_o <= 1'b1;
         bresp_o <= response_error.pop_front() ? 2'b10 : 2'b00;
       end
@@ -160,6 +182,11 @@ module tb_axi_mem
       wready_o <= draw(wready_percent);
     end
   end
+
+  // Cycle of the OKAY that last covered a beat address, -1 if none did
+  function automatic longint okay_cycle_of(input longint addr);
+    return okay_cycle.exists(addr) ? okay_cycle[addr] : -1;
+  endfunction
 
   // Master handshake rules
   property held(valid, ready);

@@ -24,10 +24,31 @@
     int droppable;
     int double_state;
     real margin;
+    // Port cycle of the window's last word (-1 without a window) and of the descriptor
+    longint window_last;
+    longint descriptor;
   } expected_t;
 
-  // Polling interval of the head register, in cycles
+  // A record of the ring or a drop, in the order of its qubit
+  typedef struct {
+    longint descriptor;
+    longint number;
+  } outcome_t;
+
+  // Polling interval of the head register, in cycles, or drawn from 1 to poll_gap_max
   localparam int unsigned PollGap = 40;
+  int poll_gap_max = 0;
+  bit [31:0] poll_random = 32'h2545_F491;
+
+  // Delivery, last window word at the port to the OKAY of the record's burst
+  longint worst_delivery = -1;
+  int worst_delivery_qubit = 0;
+  longint worst_delivery_shot = 0;
+
+  // Sequence numbers against the drops, kept only where a case checks the gaps
+  bit gap_check = 0;
+  outcome_t outcomes[NumQubits][$];
+  longint sequence_base = 0;
 
   expected_t expected[NumQubits][$];
   longint ring_base = 0;
@@ -53,11 +74,11 @@
     path = {dir, "/records.txt"};
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %d %f\n", qubit, entry.kind,
-                   entry.shot, entry.timestamp, entry.state, entry.herald_state, entry.attempts,
-                   entry.leakage_seen, entry.heralded, entry.causes, entry.discard, entry.i, entry.q,
-                   entry.i_double, entry.q_double, entry.droppable, entry.double_state,
-                   entry.margin) == 18) begin
+    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %d %f %d %d\n", qubit,
+                   entry.kind, entry.shot, entry.timestamp, entry.state, entry.herald_state,
+                   entry.attempts, entry.leakage_seen, entry.heralded, entry.causes, entry.discard,
+                   entry.i, entry.q, entry.i_double, entry.q_double, entry.droppable,
+                   entry.double_state, entry.margin, entry.window_last, entry.descriptor) == 20) begin
       expected[qubit].push_back(entry);
     end
     $fclose(fd);
@@ -112,8 +133,10 @@
   endfunction
 
   function automatic void check_record(input bit [AXI_DATA_WIDTH-1:0] beat0,
-                                       input bit [AXI_DATA_WIDTH-1:0] beat1);
+                                       input bit [AXI_DATA_WIDTH-1:0] beat1,
+                                       input longint location);
     int number;
+    longint okay;
     int qubit;
     int gap;
     int kind;
@@ -136,6 +159,7 @@
       if (strict) fail($sformatf("sequence number %0d after %0d, %0d records lost", number, next_sequence - 1, gap));
     end
     next_sequence = (number + 1) & 32'hFF_FFFF;
+    sequence_base = longint'(records_checked) + longint'(sequence_gaps);
     records_checked++;
 
     // Records of a qubit keep their order, less the ones that may drop
@@ -159,6 +183,7 @@
       want = expected[qubit].pop_front();
       if (want.droppable == 1 || want.droppable == 3) begin
         skipped++;
+        if (gap_check) outcomes[qubit].push_back('{descriptor: want.descriptor, number: -1});
         if (want.discard != 0)
           $display("consumer: discard record of qubit %0d (shot %0d, timestamp %0d) dropped", qubit,
                    want.shot, want.timestamp);
@@ -168,6 +193,20 @@
       end
     end
     want = expected[qubit].pop_front();
+    if (gap_check) outcomes[qubit].push_back('{descriptor: want.descriptor, number: sequence_base});
+
+    // The ring's record is behind head, so the OKAY of its burst has come. The memory model sits
+    // beside this host in the testbench top
+    if (want.window_last >= 0) begin
+      okay = tb_qcu.u_mem.okay_cycle_of(location);
+      if (okay < 0) fail($sformatf("record %0d of qubit %0d at %h is behind head without an OKAY", number,
+                                   qubit, location));
+      else if (okay - want.window_last > worst_delivery) begin
+        worst_delivery = okay - want.window_last;
+        worst_delivery_qubit = qubit;
+        worst_delivery_shot = want.shot;
+      end
+    end
 
     compare("type", qubit, number, longint'(kind), longint'(want.kind));
     compare("shot", qubit, number, longint'(shot), longint'(want.shot));
@@ -213,7 +252,7 @@
       if (tb_mem_read(location, beat0) == 0 ||
           (full_mode && tb_mem_read(location + 16, beat1) == 0))
         fail($sformatf("record at %h behind head %h was never written", location, head));
-      check_record(beat0, beat1);
+      check_record(beat0, beat1, location);
       tail += longint'(record_bytes);
       moved = 1;
     end
@@ -223,6 +262,15 @@
   // After a stream error software restarts the ring from offset 0
   function automatic void consumer_rewind();
     tail = 0;
+  endfunction
+
+  // xorshift32, so both simulators poll alike
+  function automatic int unsigned next_poll_gap();
+    if (poll_gap_max == 0) return PollGap;
+    poll_random ^= poll_random << 13;
+    poll_random ^= poll_random >> 17;
+    poll_random ^= poll_random << 5;
+    return 1 + poll_random % poll_gap_max;
   endfunction
 
   task automatic consumer_loop();
@@ -235,9 +283,119 @@
       consumer_busy = 1;
       consumer_pass();
       consumer_busy = 0;
-      repeat (PollGap) @(posedge clk_i);
+      repeat (next_poll_gap()) @(posedge clk_i);
     end
   endtask
+
+  // Drops of every qubit, those the ring skipped and those that never came
+  function automatic int drops_of(input int qubit);
+    int count = 0;
+    for (int n = 0; n < outcomes[qubit].size(); n++) count += outcomes[qubit][n].number < 0;
+    for (int n = 0; n < expected[qubit].size(); n++)
+      count += expected[qubit][n].droppable == 1 || expected[qubit][n].droppable == 3;
+    return count;
+  endfunction
+
+  // The OVERFLOW error bit (7) of a qubit is set exactly when a record of that qubit dropped
+  task automatic consumer_overflow_check();
+    logic [31:0] data;
+    logic [1:0] resp;
+    for (int qubit = 0; qubit < NumQubits; qubit++) begin
+      read(address("QSTATUS_ERROR", qubit, 0), data, resp);
+      if (data[7] != (drops_of(qubit) != 0))
+        fail($sformatf("qubit %0d: OVERFLOW bit %0d with %0d records dropped", qubit, data[7],
+                       drops_of(qubit)));
+    end
+  endtask
+
+  // Each number that the ring skipped must go to a drop that the numbering rules place there. A
+  // drop in cycle t takes its number in t + 2 and a record no earlier than two cycles after its
+  // descriptor, so a drop numbers below every record whose descriptor came later. The drop's own
+  // queue held the two latest records of its qubit. The older of them is written in t + 2 at the
+  // earliest and the newer one a cycle later, so the drop numbers below the newer one, and above
+  // every record of the qubit that had left the queue. The gaps are handed out in rising order, each
+  // to the fitting drop that must come first.
+  function automatic int gap_report();
+    longint low[$];
+    longint high[$];
+    bit taken[$];
+    bit present[longint];
+    outcome_t all[NumQubits][$];
+    longint last = -1;
+    int errors = 0;
+
+    // Records that never came are drops as well
+    for (int qubit = 0; qubit < NumQubits; qubit++) begin
+      all[qubit] = outcomes[qubit];
+      for (int n = 0; n < expected[qubit].size(); n++)
+        if (expected[qubit][n].droppable == 1 || expected[qubit][n].droppable == 3)
+          all[qubit].push_back('{descriptor: expected[qubit][n].descriptor, number: -1});
+      for (int n = 0; n < all[qubit].size(); n++) begin
+        if (all[qubit][n].number >= 0) begin
+          present[all[qubit][n].number] = 1;
+          if (all[qubit][n].number > last) last = all[qubit][n].number;
+        end
+      end
+    end
+
+    for (int qubit = 0; qubit < NumQubits; qubit++) begin
+      for (int n = 0; n < all[qubit].size(); n++) begin
+        longint floor;
+        longint ceiling;
+        int delivered;
+        if (all[qubit][n].number >= 0) continue;
+        floor = -1;
+        ceiling = last + 1;
+        delivered = 0;
+        for (int k = n - 1; k >= 0; k--) begin
+          if (all[qubit][k].number < 0) continue;
+          delivered++;
+          if (delivered == 1) ceiling = all[qubit][k].number;
+          if (delivered == 3) begin
+            floor = all[qubit][k].number;
+            break;
+          end
+        end
+        if (delivered < 2) begin
+          errors++;
+          $display("ERROR: a record of qubit %0d dropped with fewer than two of its own ahead", qubit);
+        end
+        for (int other = 0; other < NumQubits; other++) begin
+          for (int k = 0; k < all[other].size(); k++) begin
+            if (all[other][k].number >= 0 && all[other][k].descriptor > all[qubit][n].descriptor &&
+                all[other][k].number < ceiling)
+              ceiling = all[other][k].number;
+          end
+        end
+        low.push_back(floor);
+        high.push_back(ceiling);
+        taken.push_back(0);
+      end
+    end
+
+    for (longint gap = 0; gap <= last; gap++) begin
+      int pick;
+      if (present.exists(gap)) continue;
+      pick = -1;
+      foreach (low[d]) if (!taken[d] && low[d] < gap && (pick < 0 || high[d] < high[pick])) pick = d;
+      if (pick < 0 || high[pick] <= gap) begin
+        errors++;
+        $display("ERROR: sequence number %0d was skipped where no dropped record can take it", gap);
+        if (pick >= 0) taken[pick] = 1;
+        continue;
+      end
+      taken[pick] = 1;
+    end
+    foreach (taken[d]) begin
+      if (!taken[d] && high[d] <= last) begin
+        errors++;
+        $display("ERROR: a record dropped between numbers %0d and %0d left no gap there", low[d], high[d]);
+      end
+    end
+    $display("consumer: %0d drops against %0d skipped sequence numbers up to %0d, %0d errors", low.size(),
+             last + 1 - present.size(), last, errors);
+    return errors;
+  endfunction
 
   function automatic int consumer_report();
     int missing = 0;
@@ -260,5 +418,6 @@
                sequence_gaps, skipped + trailing);
     end
     if (sequence_gaps != 0) $display("consumer: %0d records dropped, seen as sequence gaps", sequence_gaps);
+    if (gap_check) missing += gap_report();
     return missing;
   endfunction

@@ -8,6 +8,7 @@ module tb_qcu #(
 
   localparam int unsigned NumQubits = NumFeedlines * QubitsPerFeedline;
   localparam int unsigned TraceDepth = 1 << 17;
+  localparam int unsigned MaxBursts = 8;
 
   // Clock and cycle count, 0 in the first cycle out of the first reset
   logic clk = 1'b0;
@@ -192,6 +193,7 @@ module tb_qcu #(
   tb_axi_mem u_mem (
       .clk_i(clk),
       .rst_ni(rst_n),
+      .cycle_i(cycle),
       .awvalid_i(m_axi_awvalid),
       .awready_o(m_axi_awready),
       .awid_i(m_axi_awid),
@@ -288,11 +290,20 @@ module tb_qcu #(
         "memory_seed": u_mem.seed = int'(value);
         "ring_base": u_mem.window_base = value;
         "ring_size": u_mem.window_size = value;
+        "poll_gap_max": u_host.poll_gap_max = int'(value);
+        "gap_check": u_host.gap_check = value != 0;
         default: $fatal(1, "unknown setting %s", name);
       endcase
     end
     $fclose(fd);
   endtask
+
+  // Records held in the record FIFO, for the printed figures only
+  int fifo_worst = 0;
+  always @(posedge clk) begin
+    if (!in_reset && int'(dut.u_result_stream.u_fifo.reserved_q) > fifo_worst)
+      fifo_worst = int'(dut.u_result_stream.u_fifo.reserved_q);
+  end
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -316,13 +327,22 @@ module tb_qcu #(
     u_drive.load(case_dir);
     u_qubit.load(case_dir);
     u_host.run_script(case_dir);
+    if (u_host.gap_check) u_host.consumer_overflow_check();
     repeat (drain_cycles) @(posedge clk);
 
     errors = u_drive.missing() + u_host.consumer_report();
+    if (u_mem.most_in_flight > MaxBursts) begin
+      errors++;
+      $display("ERROR: %0d bursts in flight, at most %0d allowed", u_mem.most_in_flight, MaxBursts);
+    end
     u_qubit.report();
     errors += host_errors + memory_errors + drive_errors + u_qubit.errors + port_errors;
     $display("case %s: %0d cycles, %0d triggers, %0d conditional checks, %0d bursts, %0d records",
              case_dir, cycle, drive_seen, qubit_checked, memory_bursts, u_host.records_checked);
+    $display("stream: worst FIFO occupancy %0d, most bursts in flight %0d", fifo_worst,
+             u_mem.most_in_flight);
+    $display("stream: worst delivery %0d cycles (qubit %0d, shot %0d)", u_host.worst_delivery,
+             u_host.worst_delivery_qubit, u_host.worst_delivery_shot);
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", case_dir, errors);
     $display("PASS %s", case_dir);
     $finish;

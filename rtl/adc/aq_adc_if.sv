@@ -29,9 +29,9 @@ module aq_adc_if
     output logic        [    NumQubits-1:0]                       window_busy_o
 );
 
-  // The NCO is started one cycle before the window's first word is on the port. The down-converter
-  // copies our aligned word into a register of its own ahead of its multipliers, so the LO of word
-  // 0 must leave the NCO one cycle after aligned word 0 leaves us.
+  // The NCO is started two cycles before the window's first word is on the port. The
+  // down-converter copies our aligned word into a register of its own ahead of its multipliers, so
+  // the LO of word 0 must leave the NCO one cycle after aligned word 0 leaves us.
   localparam int unsigned DdcCopyDepth = 1;
   localparam int unsigned NcoLead = NCO_DEPTH - ADC_IF_DEPTH - DdcCopyDepth;
   localparam int unsigned DelayWidth = $clog2(WINDOW_LEAD);

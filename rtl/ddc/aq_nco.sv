@@ -1,12 +1,13 @@
 // Numerically controlled oscillator of one qubit
 //
 // Four phase accumulators, one per sample of a word, restart at P + k*F on start_i and then advance
-// by 4*F every cycle. Each phase reads the quarter-wave table at its index and at the mirrored
-// index for the coarse sine and cosine, and the eight phase bits below the index scale the other
-// quadrature into a first-order correction. The correction products have a stage of their own and
-// the last stage rounds and saturates, so the LO of window word 0 leaves NCO_DEPTH cycles after
-// start_i. The frequency word must be on freq_i four cycles before start_i and the phase offset
-// three cycles before it, because both are registered and the restart phases are built from them.
+// by 4*F every cycle. From each phase we register a table index for the sine and one for the
+// cosine, read the quarter-wave table with each, and scale the other quadrature by the eight phase
+// bits below the index into a first-order correction. The correction products have a stage of
+// their own and the last stage rounds and saturates, so the LO of window word 0 leaves NCO_DEPTH
+// cycles after start_i. The frequency word must be on freq_i four cycles before start_i and the
+// phase offset three cycles before it, because both are registered and the restart phases are
+// built from them.
 
 `include "aq_assert.svh"
 
@@ -29,10 +30,12 @@ module aq_nco
   localparam int unsigned GainWidth = 24;
   localparam int unsigned GainShift = 9;
   localparam int unsigned ErrorWidth = 14;
-  localparam int unsigned ProductWidth = LO_WIDTH + ErrorWidth;
-  // Products keep bit 20 and up, the bits that reach the rounded correction
-  localparam int unsigned SlopeShift = 20;
-  localparam int unsigned SlopeWidth = ProductWidth - SlopeShift;
+  // The error is split at bit 7 into a signed upper and an unsigned lower part
+  localparam int unsigned ErrorSplit = 7;
+  localparam int unsigned PartWidth = LO_WIDTH + ErrorSplit + 1;
+  // The correction is the product over 2**21, rounded half up
+  localparam int unsigned CorrectionShift = 21;
+  localparam int unsigned TotalWidth = LO_WIDTH + CorrectionShift + 2;
   localparam int unsigned SumWidth = LO_WIDTH + 1;
   localparam int signed LoMax = 2 ** (LO_WIDTH - 1) - 1;
 
@@ -40,11 +43,13 @@ module aq_nco
   typedef logic signed [CORRECTION_WIDTH-1:0] fine_t;
   typedef logic signed [GainWidth-1:0] gain_t;
   typedef logic signed [ErrorWidth-1:0] error_t;
-  typedef logic signed [ProductWidth-1:0] product_t;
-  typedef logic signed [SlopeWidth-1:0] slope_t;
+  typedef logic signed [ErrorWidth-ErrorSplit-1:0] high_t;
+  typedef logic signed [ErrorSplit:0] low_t;
+  typedef logic signed [PartWidth-1:0] part_t;
+  typedef logic signed [TotalWidth-1:0] total_t;
   typedef logic signed [SumWidth-1:0] sum_t;
 
-  `AQ_STATIC_ASSERT(g_depth_check, NCO_DEPTH == 4)
+  `AQ_STATIC_ASSERT(g_depth_check, NCO_DEPTH == 5)
   `AQ_STATIC_ASSERT(g_table_check, TABLE_INDEX_WIDTH == IndexWidth + 2)
   `AQ_STATIC_ASSERT(g_gain_check,
                     (1 << 14) + (1 << 13) + (1 << 10) + (1 << 7) + (1 << 3) == SlopeGain)
@@ -106,38 +111,25 @@ module aq_nco
     end
   end
 
-  // Table read and slope error
+  // Table index and slope error
 
-  lo_t    [SAMPLES_PER_WORD-1:0] coarse_sin_q;
-  lo_t    [SAMPLES_PER_WORD-1:0] coarse_cos_q;
-  error_t [SAMPLES_PER_WORD-1:0] error_q;
+  // The quadrant's low bit mirrors the index, so each table reads one index of its own and no
+  // choice follows the read. The index registers keep the table's decoders off the accumulators,
+  // whose bits would otherwise drive both tables and the adder.
+  logic   [SAMPLES_PER_WORD-1:0][IndexWidth-1:0] sin_index_q;
+  logic   [SAMPLES_PER_WORD-1:0][IndexWidth-1:0] cos_index_q;
+  logic   [SAMPLES_PER_WORD-1:0][           1:0] index_quadrant_q;
+  error_t [SAMPLES_PER_WORD-1:0]                 index_error_q;
 
-  for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_lookup
+  for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_index
     logic  [IndexWidth-1:0] index;
     logic  [           1:0] quadrant;
     fine_t                  fine;
     gain_t                  fine_wide;
     gain_t                  scaled;
-    lo_t                    direct;
-    lo_t                    mirror;
-    lo_t                    sin_magnitude;
-    lo_t                    cos_magnitude;
 
     assign quadrant = theta_q[k][PHASE_WIDTH-1-:2];
     assign index = theta_q[k][PHASE_WIDTH-3-:IndexWidth];
-
-    aq_nco_table u_direct (
-        .index_i(index),
-        .value_o(direct)
-    );
-
-    aq_nco_table u_mirror (
-        .index_i(~index),
-        .value_o(mirror)
-    );
-
-    assign sin_magnitude = quadrant[0] ? mirror : direct;
-    assign cos_magnitude = quadrant[0] ? direct : mirror;
 
     // Inverting the top bit subtracts 128 from the fine phase
     assign fine = {
@@ -148,57 +140,120 @@ module aq_nco
         + (fine_wide <<< 3) + gain_t'(1 << (GainShift - 1));
 
     always_ff @(posedge clk_i) begin
+      sin_index_q[k]      <= quadrant[0] ? ~index : index;
+      cos_index_q[k]      <= quadrant[0] ? index : ~index;
+      index_quadrant_q[k] <= quadrant;
+      index_error_q[k]    <= error_t'(scaled >>> GainShift);
+    end
+  end
+
+  // Table read
+
+  // The sign of the coarse value moves into the error word, because C * e equals |C| * (-e) for a
+  // negative C. The read then ends at a register, and the negation of e runs beside it.
+  lo_t    [SAMPLES_PER_WORD-1:0]      sin_magnitude_q;
+  lo_t    [SAMPLES_PER_WORD-1:0]      cos_magnitude_q;
+  logic   [SAMPLES_PER_WORD-1:0][1:0] read_quadrant_q;
+  error_t [SAMPLES_PER_WORD-1:0]      sin_error_q;
+  error_t [SAMPLES_PER_WORD-1:0]      cos_error_q;
+
+  for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_lookup
+    logic [1:0] quadrant;
+    lo_t        sin_magnitude;
+    lo_t        cos_magnitude;
+
+    assign quadrant = index_quadrant_q[k];
+
+    aq_nco_table u_sin (
+        .index_i(sin_index_q[k]),
+        .value_o(sin_magnitude)
+    );
+
+    aq_nco_table u_cos (
+        .index_i(cos_index_q[k]),
+        .value_o(cos_magnitude)
+    );
+
+    // The sine is corrected along the cosine and the cosine along the sine
+    always_ff @(posedge clk_i) begin
+      sin_magnitude_q[k] <= sin_magnitude;
+      cos_magnitude_q[k] <= cos_magnitude;
+      read_quadrant_q[k] <= quadrant;
+      sin_error_q[k]     <= (quadrant[1] ^ quadrant[0]) ? -index_error_q[k] : index_error_q[k];
+      cos_error_q[k]     <= quadrant[1] ? -index_error_q[k] : index_error_q[k];
+    end
+  end
+
+  // Coarse values
+
+  lo_t [SAMPLES_PER_WORD-1:0] coarse_sin_q;
+  lo_t [SAMPLES_PER_WORD-1:0] coarse_cos_q;
+
+  for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_coarse
+    logic [1:0] quadrant;
+    lo_t        sin_magnitude;
+    lo_t        cos_magnitude;
+
+    assign quadrant = read_quadrant_q[k];
+    assign sin_magnitude = sin_magnitude_q[k];
+    assign cos_magnitude = cos_magnitude_q[k];
+
+    always_ff @(posedge clk_i) begin
       coarse_sin_q[k] <= quadrant[1] ? -sin_magnitude : sin_magnitude;
       coarse_cos_q[k] <= (quadrant[1] ^ quadrant[0]) ? -cos_magnitude : cos_magnitude;
-      error_q[k]      <= error_t'(scaled >>> GainShift);
     end
   end
 
   // Slope products
 
-  lo_t    [SAMPLES_PER_WORD-1:0] hold_sin_q;
-  lo_t    [SAMPLES_PER_WORD-1:0] hold_cos_q;
-  slope_t [SAMPLES_PER_WORD-1:0] sin_slope_q;
-  slope_t [SAMPLES_PER_WORD-1:0] cos_slope_q;
+  // Each product C * e is built from two short products, of e's upper and lower part, and the last
+  // stage adds them. A single 16 x 14 product with its long carry chain does not fit the cycle.
+  part_t [SAMPLES_PER_WORD-1:0] sin_high_q;
+  part_t [SAMPLES_PER_WORD-1:0] sin_low_q;
+  part_t [SAMPLES_PER_WORD-1:0] cos_high_q;
+  part_t [SAMPLES_PER_WORD-1:0] cos_low_q;
 
   for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_slope
-    product_t sin_product;
-    product_t cos_product;
+    high_t sin_error_high;
+    low_t  sin_error_low;
+    high_t cos_error_high;
+    low_t  cos_error_low;
 
-    // The sine is corrected along the cosine and the cosine along the sine
-    assign sin_product = product_t'(coarse_cos_q[k]) * product_t'(error_q[k]);
-    assign cos_product = product_t'(coarse_sin_q[k]) * product_t'(error_q[k]);
+    assign sin_error_high = sin_error_q[k][ErrorWidth-1:ErrorSplit];
+    assign sin_error_low  = {1'b0, sin_error_q[k][ErrorSplit-1:0]};
+    assign cos_error_high = cos_error_q[k][ErrorWidth-1:ErrorSplit];
+    assign cos_error_low  = {1'b0, cos_error_q[k][ErrorSplit-1:0]};
 
     always_ff @(posedge clk_i) begin
-      hold_sin_q[k]  <= coarse_sin_q[k];
-      hold_cos_q[k]  <= coarse_cos_q[k];
-      sin_slope_q[k] <= slope_t'(sin_product >>> SlopeShift);
-      cos_slope_q[k] <= slope_t'(cos_product >>> SlopeShift);
+      sin_high_q[k] <= part_t'(cos_magnitude_q[k]) * part_t'(sin_error_high);
+      sin_low_q[k]  <= part_t'(cos_magnitude_q[k]) * part_t'(sin_error_low);
+      cos_high_q[k] <= part_t'(sin_magnitude_q[k]) * part_t'(cos_error_high);
+      cos_low_q[k]  <= part_t'(sin_magnitude_q[k]) * part_t'(cos_error_low);
     end
   end
 
   // Correction, rounding and saturation
 
+  // With P the product, the sine is S + floor((P + 2**20) / 2**21) and the cosine
+  // C - floor((P + 2**20) / 2**21). We write both as one sum over 2**21, the cosine as
+  // floor((C * 2**21 - P + 2**20 - 1) / 2**21), so each takes a single carry chain.
   lo_t [SAMPLES_PER_WORD-1:0] lo_sin_q;
   lo_t [SAMPLES_PER_WORD-1:0] lo_cos_q;
 
   for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_correct
-    sum_t sin_step;
-    sum_t cos_step;
-    sum_t sin_sum;
-    sum_t cos_sum;
+    total_t sin_total;
+    total_t cos_total;
 
-    assign sin_step = sum_t'(sin_slope_q[k]) >>> 1;
-    assign cos_step = sum_t'(cos_slope_q[k]) >>> 1;
-
-    // Bit 0 of the kept product is the half-up rounding bit. It goes in as the carry, and for the
-    // cosine C - (h + b) is written as C + ~h + !b to keep a single adder.
-    assign sin_sum  = sum_t'(hold_sin_q[k]) + sin_step + sum_t'(sin_slope_q[k][0]);
-    assign cos_sum  = sum_t'(hold_cos_q[k]) + ~cos_step + sum_t'(!cos_slope_q[k][0]);
+    assign sin_total = (total_t'(coarse_sin_q[k]) <<< CorrectionShift)
+        + (total_t'(sin_high_q[k]) <<< ErrorSplit) + total_t'(sin_low_q[k])
+        + total_t'(1 << (CorrectionShift - 1));
+    assign cos_total = (total_t'(coarse_cos_q[k]) <<< CorrectionShift)
+        - (total_t'(cos_high_q[k]) <<< ErrorSplit) - total_t'(cos_low_q[k])
+        + total_t'((1 << (CorrectionShift - 1)) - 1);
 
     always_ff @(posedge clk_i) begin
-      lo_sin_q[k] <= saturate(sin_sum);
-      lo_cos_q[k] <= saturate(cos_sum);
+      lo_sin_q[k] <= saturate(sum_t'(sin_total >>> CorrectionShift));
+      lo_cos_q[k] <= saturate(sum_t'(cos_total >>> CorrectionShift));
     end
   end
 

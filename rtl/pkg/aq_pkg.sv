@@ -78,7 +78,7 @@ package aq_pkg;
 
   // Pipeline depths, in cycles from a unit's input to its output
   localparam int unsigned ADC_IF_DEPTH = 2;
-  localparam int unsigned NCO_DEPTH = 4;
+  localparam int unsigned NCO_DEPTH = 5;
   localparam int unsigned DDC_DEPTH = 4;
   localparam int unsigned INTEG_MAC_DEPTH = 3;
   localparam int unsigned INTEG_ROUND_DEPTH = 2;

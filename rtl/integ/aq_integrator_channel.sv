@@ -32,11 +32,17 @@ module aq_integrator_channel
 
   localparam int unsigned ProductWidth = DDC_WIDTH + WEIGHT_WIDTH;
   localparam logic [INTEG_SHIFT_WIDTH-1:0] ShiftLimit = INTEG_SHIFT_WIDTH'(ACC_WIDTH - 1);
+  // The shift runs in steps of eight in the shift stage and the rest in the saturate stage
+  localparam int unsigned FineWidth = 3;
+  // Accumulator bits IQ_WIDTH - 1 to ACC_WIDTH - 2 that may differ from the sign
+  localparam int unsigned LimitWidth = ACC_WIDTH - IQ_WIDTH;
   // The RAM read takes one of the DDC_DEPTH cycles of lead
   localparam int unsigned WeightDelay = DDC_DEPTH - 1;
 
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [ACC_WIDTH-1:0] acc_t;
+  typedef logic [FineWidth-1:0] fine_t;
+  typedef logic [LimitWidth-1:0] limit_t;
 
   `AQ_STATIC_ASSERT(g_weight_delay_check, WeightDelay >= 2)
   `AQ_STATIC_ASSERT(g_mac_depth_check, INTEG_MAC_DEPTH == 3)
@@ -173,7 +179,6 @@ module aq_integrator_channel
   logic                              prod_fault_q;
   meas_tag_t                         prod_tag_q;
   logic      [INTEG_SHIFT_WIDTH-1:0] prod_shift_q;
-  acc_t                              prod_round_q;
   product_t                          prod_ii_q;
   product_t                          prod_qq_q;
   product_t                          prod_iq_q;
@@ -194,7 +199,6 @@ module aq_integrator_channel
       prod_fault_q <= in_fault_q;
       prod_tag_q   <= in_tag_q;
       prod_shift_q <= in_shift_q;
-      prod_round_q <= round_constant;
       prod_ii_q    <= product_ii;
       prod_qq_q    <= product_qq;
       prod_iq_q    <= product_iq;
@@ -207,8 +211,9 @@ module aq_integrator_channel
   // The complex sum and the accumulation are one three-operand add, so synthesis builds a
   // carry-save row and a single 48-bit carry chain instead of two adders in a row.
   logic                              acc_take;
-  acc_t                              acc_base_i;
-  acc_t                              acc_base_q;
+  logic                              acc_restart;
+  acc_t                              acc_base_i_q;
+  acc_t                              acc_base_q_q;
   acc_t                              acc_i_d;
   acc_t                              acc_q_d;
 
@@ -217,14 +222,28 @@ module aq_integrator_channel
   logic                              acc_fault_q;
   meas_tag_t                         acc_tag_q;
   logic      [INTEG_SHIFT_WIDTH-1:0] acc_shift_q;
+  fine_t                             acc_fine_q;
+  limit_t                            acc_limit_q;
   acc_t                              acc_i_q;
   acc_t                              acc_q_q;
 
-  assign acc_take   = prod_valid_q && (prod_first_q || acc_open_q);
-  assign acc_base_i = prod_first_q ? prod_round_q : acc_i_q;
-  assign acc_base_q = prod_first_q ? prod_round_q : acc_q_q;
-  assign acc_i_d    = acc_base_i + acc_t'(prod_ii_q) - acc_t'(prod_qq_q);
-  assign acc_q_d    = acc_base_q + acc_t'(prod_iq_q) + acc_t'(prod_qi_q);
+  assign acc_take    = prod_valid_q && (prod_first_q || acc_open_q);
+  assign acc_restart = in_valid_q && in_first_q;
+  assign acc_i_d     = acc_base_i_q + acc_t'(prod_ii_q) - acc_t'(prod_qq_q);
+  assign acc_q_d     = acc_base_q_q + acc_t'(prod_iq_q) + acc_t'(prod_qi_q);
+
+  // The sum goes on from a base register that is loaded with the rounding constant one cycle
+  // ahead of a window's first product. The choice then follows the adder instead of starting its
+  // path, and acc_i_q and acc_q_q keep the last window's sum for the shift stage.
+  always_ff @(posedge clk_i) begin
+    if (acc_restart) begin
+      acc_base_i_q <= round_constant;
+      acc_base_q_q <= round_constant;
+    end else if (acc_take) begin
+      acc_base_i_q <= acc_i_d;
+      acc_base_q_q <= acc_q_d;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,16 +267,37 @@ module aq_integrator_channel
       acc_fault_q <= prod_fault_q || (acc_fault_q && !prod_first_q);
       if (prod_first_q) begin
         acc_tag_q   <= prod_tag_q;
-        acc_shift_q <= prod_shift_q;
+        acc_shift_q <= {prod_shift_q[INTEG_SHIFT_WIDTH-1:FineWidth], FineWidth'(0)};
+        acc_fine_q  <= prod_shift_q[FineWidth-1:0];
+        acc_limit_q <= limit_mask(prod_shift_q);
       end
     end
   end
 
   // Shift
 
+  // The result saturates when a bit from IQ_WIDTH - 1 + s up to the sign differs from the sign.
+  // We mark those bits when the window starts, so the shift stage tests them beside the shift.
+  function automatic limit_t limit_mask(logic [INTEG_SHIFT_WIDTH-1:0] shift);
+    limit_t mask;
+    for (int b = 0; b < LimitWidth; b++) begin
+      mask[b] = INTEG_SHIFT_WIDTH'(b) >= shift;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic overflow(acc_t value, limit_t mask);
+    limit_t differ;
+    differ = value[ACC_WIDTH-2:IQ_WIDTH-1] ^ {LimitWidth{value[ACC_WIDTH-1]}};
+    return |(differ & mask);
+  endfunction
+
   logic      shifted_valid_q;
   logic      shifted_fault_q;
   meas_tag_t shifted_tag_q;
+  fine_t     shifted_fine_q;
+  logic      shifted_over_i_q;
+  logic      shifted_over_q_q;
   acc_t      shifted_i_q;
   acc_t      shifted_q_q;
 
@@ -269,22 +309,24 @@ module aq_integrator_channel
     end
   end
 
+  // The low three bits of acc_shift_q are zero, and the saturate stage shifts by the rest
   always_ff @(posedge clk_i) begin
     if (acc_done_q) begin
-      shifted_fault_q <= acc_fault_q;
-      shifted_tag_q   <= acc_tag_q;
-      shifted_i_q     <= acc_i_q >>> acc_shift_q;
-      shifted_q_q     <= acc_q_q >>> acc_shift_q;
+      shifted_fault_q  <= acc_fault_q;
+      shifted_tag_q    <= acc_tag_q;
+      shifted_fine_q   <= acc_fine_q;
+      shifted_over_i_q <= overflow(acc_i_q, acc_limit_q);
+      shifted_over_q_q <= overflow(acc_q_q, acc_limit_q);
+      shifted_i_q      <= acc_i_q >>> acc_shift_q;
+      shifted_q_q      <= acc_q_q >>> acc_shift_q;
     end
   end
 
   // Saturate
 
-  function automatic iq_t saturate(acc_t value);
-    logic [ACC_WIDTH-IQ_WIDTH:0] upper;
-    upper = value[ACC_WIDTH-1:IQ_WIDTH-1];
-    if (&upper || ~|upper) begin
-      return value[IQ_WIDTH-1:0];
+  function automatic iq_t saturate(acc_t value, fine_t shift, logic over);
+    if (!over) begin
+      return iq_t'(value >>> shift);
     end
     return value[ACC_WIDTH-1] ? {1'b1, {(IQ_WIDTH - 1) {1'b0}}} : {1'b0, {(IQ_WIDTH - 1) {1'b1}}};
   endfunction
@@ -302,8 +344,8 @@ module aq_integrator_channel
 
   always_ff @(posedge clk_i) begin
     if (shifted_valid_q) begin
-      result_q.i         <= saturate(shifted_i_q);
-      result_q.q         <= saturate(shifted_q_q);
+      result_q.i         <= saturate(shifted_i_q, shifted_fine_q, shifted_over_i_q);
+      result_q.q         <= saturate(shifted_q_q, shifted_fine_q, shifted_over_q_q);
       result_q.adc_fault <= shifted_fault_q;
       result_q.tag       <= shifted_tag_q;
     end

@@ -104,20 +104,29 @@ module aq_reset_engine
   // Herald delay, precomputed from the configuration. A delay of 0 would issue the herald window in
   // the cycle of the decision, straight from the result compare, so we take it as 1 to keep that path
   // registered. A pulse slot of 0 cycles has no use anyway.
+  // The slot and settle times come from the register block, which lies far from the engines of the
+  // full-size build, so we copy them before the sum. The delay then follows a change of the
+  // configuration two cycles later, long before the first result of a shot can ask for a herald.
+  logic [      SLOT_WIDTH-1:0] pulse_slot_q;
+  logic [      SLOT_WIDTH-1:0] settle_q;
   logic [HeraldDelayWidth-1:0] herald_delay;
   logic                        herald_short;
   logic [HeraldDelayWidth-1:0] herald_wait_load_q;
   logic                        herald_next_cycle_q;
 
   assign herald_delay = HeraldDelayWidth'(HeraldOffset)
-      + HeraldDelayWidth'(cfg_i.pulse_slot) + HeraldDelayWidth'(cfg_i.settle);
+      + HeraldDelayWidth'(pulse_slot_q) + HeraldDelayWidth'(settle_q);
   assign herald_short = herald_delay <= HeraldDelayWidth'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pulse_slot_q        <= '0;
+      settle_q            <= '0;
       herald_wait_load_q  <= '0;
       herald_next_cycle_q <= 1'b1;
     end else begin
+      pulse_slot_q        <= cfg_i.pulse_slot;
+      settle_q            <= cfg_i.settle;
       herald_wait_load_q  <= herald_short ? '0 : herald_delay - HeraldDelayWidth'(2);
       herald_next_cycle_q <= herald_short;
     end

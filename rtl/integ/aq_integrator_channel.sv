@@ -34,6 +34,7 @@ module aq_integrator_channel
   localparam logic [INTEG_SHIFT_WIDTH-1:0] ShiftLimit = INTEG_SHIFT_WIDTH'(ACC_WIDTH - 1);
   // The shift runs in steps of eight in the shift stage and the rest in the saturate stage
   localparam int unsigned FineWidth = 3;
+  localparam int unsigned CoarseSteps = ACC_WIDTH >> FineWidth;
   // Accumulator bits IQ_WIDTH - 1 to ACC_WIDTH - 2 that may differ from the sign
   localparam int unsigned LimitWidth = ACC_WIDTH - IQ_WIDTH;
   // The RAM read takes one of the DDC_DEPTH cycles of lead
@@ -42,6 +43,7 @@ module aq_integrator_channel
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [ACC_WIDTH-1:0] acc_t;
   typedef logic [FineWidth-1:0] fine_t;
+  typedef logic [CoarseSteps-1:0] coarse_t;
   typedef logic [LimitWidth-1:0] limit_t;
 
   `AQ_STATIC_ASSERT(g_weight_delay_check, WeightDelay >= 2)
@@ -210,22 +212,22 @@ module aq_integrator_channel
 
   // The complex sum and the accumulation are one three-operand add, so synthesis builds a
   // carry-save row and a single 48-bit carry chain instead of two adders in a row.
-  logic                              acc_take;
-  logic                              acc_restart;
-  acc_t                              acc_base_i_q;
-  acc_t                              acc_base_q_q;
-  acc_t                              acc_i_d;
-  acc_t                              acc_q_d;
+  logic      acc_take;
+  logic      acc_restart;
+  acc_t      acc_base_i_q;
+  acc_t      acc_base_q_q;
+  acc_t      acc_i_d;
+  acc_t      acc_q_d;
 
-  logic                              acc_open_q;
-  logic                              acc_done_q;
-  logic                              acc_fault_q;
-  meas_tag_t                         acc_tag_q;
-  logic      [INTEG_SHIFT_WIDTH-1:0] acc_shift_q;
-  fine_t                             acc_fine_q;
-  limit_t                            acc_limit_q;
-  acc_t                              acc_i_q;
-  acc_t                              acc_q_q;
+  logic      acc_open_q;
+  logic      acc_done_q;
+  logic      acc_fault_q;
+  meas_tag_t acc_tag_q;
+  coarse_t   acc_coarse_q;
+  fine_t     acc_fine_q;
+  limit_t    acc_limit_q;
+  acc_t      acc_i_q;
+  acc_t      acc_q_q;
 
   assign acc_take    = prod_valid_q && (prod_first_q || acc_open_q);
   assign acc_restart = in_valid_q && in_first_q;
@@ -266,9 +268,9 @@ module aq_integrator_channel
       acc_q_q     <= acc_q_d;
       acc_fault_q <= prod_fault_q || (acc_fault_q && !prod_first_q);
       if (prod_first_q) begin
-        acc_tag_q   <= prod_tag_q;
-        acc_shift_q <= {prod_shift_q[INTEG_SHIFT_WIDTH-1:FineWidth], FineWidth'(0)};
-        acc_fine_q  <= prod_shift_q[FineWidth-1:0];
+        acc_tag_q <= prod_tag_q;
+        acc_coarse_q <= coarse_t'(1) << prod_shift_q[INTEG_SHIFT_WIDTH-1:FineWidth];
+        acc_fine_q <= prod_shift_q[FineWidth-1:0];
         acc_limit_q <= limit_mask(prod_shift_q);
       end
     end
@@ -284,6 +286,18 @@ module aq_integrator_channel
       mask[b] = INTEG_SHIFT_WIDTH'(b) >= shift;
     end
     return mask;
+  endfunction
+
+  // The steps of eight are chosen by one-hot selects, which need no decoder behind their registers
+  function automatic acc_t coarse_shift(acc_t value, coarse_t select);
+    acc_t result;
+    acc_t step;
+    result = '0;
+    for (int c = 0; c < CoarseSteps; c++) begin
+      step = value >>> (c << FineWidth);
+      result |= step & {ACC_WIDTH{select[c]}};
+    end
+    return result;
   endfunction
 
   function automatic logic overflow(acc_t value, limit_t mask);
@@ -309,7 +323,6 @@ module aq_integrator_channel
     end
   end
 
-  // The low three bits of acc_shift_q are zero, and the saturate stage shifts by the rest
   always_ff @(posedge clk_i) begin
     if (acc_done_q) begin
       shifted_fault_q  <= acc_fault_q;
@@ -317,8 +330,8 @@ module aq_integrator_channel
       shifted_fine_q   <= acc_fine_q;
       shifted_over_i_q <= overflow(acc_i_q, acc_limit_q);
       shifted_over_q_q <= overflow(acc_q_q, acc_limit_q);
-      shifted_i_q      <= acc_i_q >>> acc_shift_q;
-      shifted_q_q      <= acc_q_q >>> acc_shift_q;
+      shifted_i_q      <= coarse_shift(acc_i_q, acc_coarse_q);
+      shifted_q_q      <= coarse_shift(acc_q_q, acc_coarse_q);
     end
   end
 
@@ -365,6 +378,9 @@ module aq_integrator_channel
 
   // Every sample finds its weight
   `AQ_ASSERT(a_weight_ready, tag_i.in_window |-> weight_valid_q[WeightDelay-1], clk_i, rst_ni)
+
+  // One step of eight per window
+  `AQ_ASSERT(a_coarse_onehot, acc_done_q |-> $onehot(acc_coarse_q), clk_i, rst_ni)
 
   // Window tags count up from zero
   `AQ_ASSERT(a_first_index, tag_i.in_window && tag_i.first |-> tag_i.index == '0, clk_i, rst_ni)

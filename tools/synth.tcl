@@ -41,6 +41,9 @@ read_rtl -top aq_qcu -include rtl/include {*}$param_args {*}$files
 set_design_rules -same_polarity
 set_register_copies -max_fanout 24
 read_sdc syn/constraints.sdc
+
+# Aim at 90% of the period, so the estimate leaves room for the router's wires
+set_layout_estimate -figures {aim 0.9}
 synthesize -effort 2
 
 # Layout estimate: paths timed with the buffers that placement will add
@@ -53,4 +56,24 @@ report_tns -max
 report_checks -path_count 10 -group_path_count 10 -format end
 report_checks -path_count 1
 report_cell_usage
+report_design_area
+
+# Paths that only the full size has: fan-out from the register block to the qubits, the
+# feedback table to every lane, and the group controller across every lane
+foreach {label from to} {
+  "register writes to the qubit registers" {u_regs.u_axi.*} {u_regs.g_qubit*}
+  "qubit registers to the register read word" {u_regs.g_qubit*} {u_regs.select_word_q*}
+  "register block to the qubit datapaths" {u_regs.*} {u_ddc_bank.* u_integrator.* u_discriminator.*}
+  "register block to the lanes and engines" {u_regs.*} {g_qubit*}
+  "feedback results to the table and engines" {u_feedback.stage_*} {u_feedback.entry* g_qubit*}
+  "feedback table to the capture answers" {u_feedback.entry*} {u_feedback.capture_rsp*}
+  "lane capture requests to the answers" {g_qubit*} {u_feedback.capture_rsp*}
+  "lanes and engines to the group controller" {g_qubit*} {u_group_ctrl.*}
+  "group controller to the lanes and engines" {u_group_ctrl.*} {g_qubit*}
+  "group controller within itself" {u_group_ctrl.*} {u_group_ctrl.*}
+} {
+  puts "Full-size path: $label"
+  report_checks -from $from -to $to -path_count 1 -format end
+}
+
 write_netlist $out/aq_qcu.v

@@ -1,10 +1,10 @@
 // State discriminator of one qubit
 //
-// Each boundary tests a*I + b*Q >= c * 2^t exactly. We split I and Q into a signed upper and
-// an unsigned lower half, so the twelve products are 16 x 16 and all of them run in parallel in one
-// stage. The next stage forms the upper and lower partial sums less the matching part of the
-// threshold, and the stage after it needs only the sign of upper + (lower >> 16) for the vote. The
-// three votes then pick the state.
+// Each boundary tests a*I + b*Q >= c * 2^t exactly. We split I and Q into four bytes, the top one
+// signed, so the 24 products are 16 x 8 and all of them run in parallel in one stage. The next
+// stage forms the upper and lower partial sums less the matching part of the threshold, and the
+// stage after it needs only the sign of upper + (lower >> 16) for the vote. The three votes then
+// pick the state.
 
 `include "aq_assert.svh"
 
@@ -26,12 +26,17 @@ module aq_discriminator_channel
 
   localparam int unsigned HalfWidth = IQ_WIDTH / 2;
   localparam int unsigned ProductWidth = COEF_WIDTH + HalfWidth;
+  localparam int unsigned ChunkWidth = 8;
+  localparam int unsigned NumChunks = IQ_WIDTH / ChunkWidth;
+  // A byte product keeps a sign bit for the unsigned bytes
+  localparam int unsigned ChunkProductWidth = COEF_WIDTH + ChunkWidth + 1;
   localparam int unsigned ThresholdWidth = COEF_WIDTH + (1 << THRESHOLD_SHIFT_WIDTH) - 1;
   localparam int unsigned ThresholdHighWidth = ThresholdWidth - HalfWidth;
   // Room for the sum of three ProductWidth-bit operands
   localparam int unsigned PartialWidth = ProductWidth + 2;
 
-  typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [ChunkWidth:0] chunk_t;
+  typedef logic signed [ChunkProductWidth-1:0] chunk_product_t;
   typedef logic signed [PartialWidth-1:0] partial_t;
   typedef logic signed [PartialWidth:0] vote_t;
   typedef logic signed [ThresholdWidth-1:0] threshold_t;
@@ -39,7 +44,7 @@ module aq_discriminator_channel
   typedef logic [HalfWidth-1:0] half_t;
 
   `AQ_STATIC_ASSERT(g_depth_check, DISC_DEPTH == 5)
-  `AQ_STATIC_ASSERT(g_half_check, COEF_WIDTH == HalfWidth)
+  `AQ_STATIC_ASSERT(g_half_check, COEF_WIDTH == HalfWidth && NumChunks == 4)
   `AQ_STATIC_ASSERT(g_threshold_check, ThresholdHighWidth <= ProductWidth)
 
   // Input stage
@@ -71,24 +76,20 @@ module aq_discriminator_channel
 
   // Products and threshold
 
-  logic signed [HalfWidth-1:0] i_high;
-  logic signed [  HalfWidth:0] i_low;
-  logic signed [HalfWidth-1:0] q_high;
-  logic signed [  HalfWidth:0] q_low;
+  // Byte c of I and Q, with a zero sign bit for all but the top byte
+  function automatic chunk_t chunk(iq_t value, int c);
+    if (c == NumChunks - 1) begin
+      return {value[IQ_WIDTH-1], value[IQ_WIDTH-1-:ChunkWidth]};
+    end
+    return {1'b0, value[c*ChunkWidth+:ChunkWidth]};
+  endfunction
 
-  assign i_high = in_result_q.i[IQ_WIDTH-1:HalfWidth];
-  assign i_low  = {1'b0, in_result_q.i[HalfWidth-1:0]};
-  assign q_high = in_result_q.q[IQ_WIDTH-1:HalfWidth];
-  assign q_low  = {1'b0, in_result_q.q[HalfWidth-1:0]};
-
-  logic                                 prod_valid_q;
-  integ_result_t                        prod_result_q;
-  product_t        [NUM_BOUNDARIES-1:0] prod_a_high_q;
-  product_t        [NUM_BOUNDARIES-1:0] prod_a_low_q;
-  product_t        [NUM_BOUNDARIES-1:0] prod_b_high_q;
-  product_t        [NUM_BOUNDARIES-1:0] prod_b_low_q;
-  threshold_high_t [NUM_BOUNDARIES-1:0] prod_threshold_high_q;
-  half_t           [NUM_BOUNDARIES-1:0] prod_threshold_low_q;
+  logic                                                prod_valid_q;
+  integ_result_t                                       prod_result_q;
+  chunk_product_t  [NUM_BOUNDARIES-1:0][NumChunks-1:0] prod_a_q;
+  chunk_product_t  [NUM_BOUNDARIES-1:0][NumChunks-1:0] prod_b_q;
+  threshold_high_t [NUM_BOUNDARIES-1:0]                prod_threshold_high_q;
+  half_t           [NUM_BOUNDARIES-1:0]                prod_threshold_low_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,35 +99,31 @@ module aq_discriminator_channel
     end
   end
 
-  // The lower products are signed by unsigned. Their 17-bit operand keeps a zero sign bit, and the
-  // product still fits ProductWidth bits.
-  for (genvar k = 0; k < NUM_BOUNDARIES; k++) begin : g_product
-    logic signed [ProductWidth:0] a_low_full;
-    logic signed [ProductWidth:0] b_low_full;
-    threshold_t                   threshold;
+  chunk_t i_chunk[NumChunks];
+  chunk_t q_chunk[NumChunks];
 
-    assign a_low_full = in_coef_a_q[k] * i_low;
-    assign b_low_full = in_coef_b_q[k] * q_low;
-    assign threshold  = threshold_t'(in_coef_c_q[k]) <<< in_shift_q;
+  always_comb begin
+    for (int c = 0; c < NumChunks; c++) begin
+      i_chunk[c] = chunk(in_result_q.i, c);
+      q_chunk[c] = chunk(in_result_q.q, c);
+    end
+  end
+
+  for (genvar k = 0; k < NUM_BOUNDARIES; k++) begin : g_product
+    threshold_t threshold;
+
+    assign threshold = threshold_t'(in_coef_c_q[k]) <<< in_shift_q;
 
     always_ff @(posedge clk_i) begin
       if (in_valid_q) begin
-        prod_a_high_q[k]         <= in_coef_a_q[k] * i_high;
-        prod_a_low_q[k]          <= a_low_full[ProductWidth-1:0];
-        prod_b_high_q[k]         <= in_coef_b_q[k] * q_high;
-        prod_b_low_q[k]          <= b_low_full[ProductWidth-1:0];
+        for (int c = 0; c < NumChunks; c++) begin
+          prod_a_q[k][c] <= chunk_product_t'(in_coef_a_q[k]) * chunk_product_t'(i_chunk[c]);
+          prod_b_q[k][c] <= chunk_product_t'(in_coef_b_q[k]) * chunk_product_t'(q_chunk[c]);
+        end
         prod_threshold_high_q[k] <= threshold[ThresholdWidth-1:HalfWidth];
         prod_threshold_low_q[k]  <= threshold[HalfWidth-1:0];
       end
     end
-
-    // Top bit of a lower product is a copy of its sign
-    // verilator lint_off SYNCASYNCNET  // disable iff reads the async reset only in checkers
-    `AQ_ASSERT(a_low_fits,
-               in_valid_q |-> a_low_full[ProductWidth] == a_low_full[ProductWidth-1]
-                                          && b_low_full[ProductWidth] == b_low_full[ProductWidth-1],
-               clk_i, rst_ni)
-    // verilator lint_on SYNCASYNCNET
   end
 
   always_ff @(posedge clk_i) begin
@@ -154,9 +151,11 @@ module aq_discriminator_channel
     if (prod_valid_q) begin
       sum_result_q <= prod_result_q;
       for (int k = 0; k < NUM_BOUNDARIES; k++) begin
-        sum_high_q[k] <= partial_t'(prod_a_high_q[k]) + partial_t'(prod_b_high_q[k])
+        sum_high_q[k] <= (partial_t'(prod_a_q[k][3]) <<< ChunkWidth) + partial_t'(prod_a_q[k][2])
+            + (partial_t'(prod_b_q[k][3]) <<< ChunkWidth) + partial_t'(prod_b_q[k][2])
             - partial_t'(prod_threshold_high_q[k]);
-        sum_low_q[k] <= partial_t'(prod_a_low_q[k]) + partial_t'(prod_b_low_q[k])
+        sum_low_q[k] <= (partial_t'(prod_a_q[k][1]) <<< ChunkWidth) + partial_t'(prod_a_q[k][0])
+            + (partial_t'(prod_b_q[k][1]) <<< ChunkWidth) + partial_t'(prod_b_q[k][0])
             - partial_t'({1'b0, prod_threshold_low_q[k]});
       end
     end

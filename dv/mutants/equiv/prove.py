@@ -2,7 +2,13 @@
 """Prove a changed RTL copy equal to the original with Yosys and ABC's PDR.
 
 Both designs are read from their file lists with read_slang, flattened and joined in a miter that
-compares every output. Registers start at zero in both and the reset stays a free input, so every
+compares every output. Macros named with --boxes are cut out, and both designs read the same free
+values at their outputs.
+
+With --compare the miter compares only the wire that the changed line drives. The two designs differ
+in that line alone, so if the wire agrees in every state that both reach together, they never part
+and every output agrees as well. The comparison then leaves out the datapath behind the wire, which
+PDR cannot get through in time. Registers start at zero in both and the reset stays a free input, so every
 state reached after a reset is covered. PDR either proves that the outputs never differ or returns
 a counterexample. With --expect-differ the check passes only on a counterexample, which shows that
 the miter can fail.
@@ -29,13 +35,21 @@ def sources(filelist):
     return files
 
 
-def read_design(files, top, name):
-    return [
-        f"read_slang -I rtl/include {' '.join(files)} --top {top}",
+def read_design(files, top, name, boxes, compare):
+    # A macro's outputs become inputs of the top and its inputs outputs, so that both designs read
+    # the same free values from it and are compared at its pins
+    blackboxed = "".join(f" --blackboxed-module {box}" for box in boxes)
+    script = [
+        f"read_slang -I rtl/include {' '.join(files)} --top {top}{blackboxed}",
         f"hierarchy -top {top}",
         "proc",
         "flatten",
         "opt_clean",
+    ]
+    script += [f"expose -evert t:{box}" for box in boxes]
+    if compare:
+        script += ["delete -output o:*"] + [f"expose w:{wire}" for wire in compare] + ["opt_clean"]
+    return script + [
         f"rename {top} {name}",
         f"design -stash {name}",
     ]
@@ -47,6 +61,9 @@ def main():
     parser.add_argument("--golden", required=True, help="file list of the original")
     parser.add_argument("--candidate", required=True, help="file list of the changed copy")
     parser.add_argument("--context", nargs="*", default=[], help="sources read with both")
+    parser.add_argument("--boxes", nargs="*", default=[], help="macros kept as black boxes")
+    parser.add_argument("--compare", nargs="*", default=[],
+                        help="compare only these wires of the flat design, the changed line's own")
     parser.add_argument("--work", type=Path, required=True)
     parser.add_argument("--seconds", type=int, default=300)
     parser.add_argument("--expect-differ", action="store_true")
@@ -54,8 +71,9 @@ def main():
 
     args.work.mkdir(parents=True, exist_ok=True)
     aig = args.work / "miter.aig"
-    script = read_design(sources(args.golden) + args.context, args.top, "golden")
-    script += read_design(sources(args.candidate) + args.context, args.top, "candidate")
+    script = read_design(sources(args.golden) + args.context, args.top, "golden", args.boxes, args.compare)
+    script += read_design(sources(args.candidate) + args.context, args.top, "candidate", args.boxes,
+                          args.compare)
     script += [
         "design -copy-from golden -as golden golden",
         "design -copy-from candidate -as candidate candidate",
@@ -66,7 +84,7 @@ def main():
         "setundef -zero -undriven",
         "setundef -zero -init",
         "opt_clean",
-        "simplemap",
+        "techmap",
         "aigmap",
         f"write_aiger -zinit {aig}",
     ]

@@ -6,20 +6,30 @@ MUTANTS_TIMEOUT ?= 600
 MUTANTS_DIR = $(BUILD)/mutants
 
 # Proofs: the module compared for each row, and any context it is compared in. A context copies the
-# logic that reads the changed module's outputs in the design.
+# logic that reads the changed module's outputs in the design, or the logic that drives its inputs.
 MUTANTS_EQUIV := M14 M15
 EQUIV_M14_TOP := aq_regs_ram_kernel_port
 EQUIV_M14_CONTEXT := dv/mutants/equiv/aq_regs_ram_kernel_port.sv
 EQUIV_M15_TOP := aq_regs_ram
 
-# Proofs by the open tools where the equivalence check gave no answer (M12). M13 changes the same
-# module in a way the tests catch, and the same miter must find that difference.
-MUTANTS_PROVE := M12
+# Proofs by the open tools where the equivalence check gave no answer (M12, M48). M13 and M20 change
+# the same modules in ways the tests catch, and the same miters must find those differences. Macros
+# named for a row are cut out and compared at their pins. M48's datapath is too wide for PDR, so its
+# miter compares only acc_take, the wire of the changed line.
+MUTANTS_PROVE := M12 M48
 EQUIV_M12_TOP := aq_regs_qubit_select
 EQUIV_M12_CONTEXT := dv/mutants/equiv/aq_regs_qubit_select.sv
-MUTANTS_CONTROL := M13
+EQUIV_M48_TOP := aq_integrator_window
+EQUIV_M48_CONTEXT := dv/mutants/equiv/aq_integrator_window.sv rtl/models/fakeram7_256x32.sv
+EQUIV_M48_MACROS := fakeram7_256x32
+EQUIV_M48_COMPARE := u_channel.acc_take
+MUTANTS_CONTROL := M13 M20
 EQUIV_M13_TOP := aq_regs_qubit_select
 EQUIV_M13_CONTEXT := dv/mutants/equiv/aq_regs_qubit_select.sv
+EQUIV_M20_TOP := aq_integrator_window
+EQUIV_M20_CONTEXT := $(EQUIV_M48_CONTEXT)
+EQUIV_M20_MACROS := $(EQUIV_M48_MACROS)
+EQUIV_M20_COMPARE := $(EQUIV_M48_COMPARE)
 
 .PHONY: mutants mutants-equiv mutants-draw-list
 
@@ -40,7 +50,8 @@ mutants-equiv-%:
 mutants_prove = $(PYTHON) dv/mutants/run.py --build $(MUTANTS_DIR)/equiv-rtl --prepare $(1) && \
   $(PYTHON) dv/mutants/equiv/prove.py --top $(EQUIV_$(1)_TOP) --context $(EQUIV_$(1)_CONTEXT) \
     --golden $(RTL_SYN) --candidate $(MUTANTS_DIR)/equiv-rtl/$(1)/rtl/aq_syn.f \
-    --work $(MUTANTS_DIR)/prove/$(1) $(2)
+    $(if $(EQUIV_$(1)_MACROS),--boxes $(EQUIV_$(1)_MACROS)) \
+    $(if $(EQUIV_$(1)_COMPARE),--compare $(EQUIV_$(1)_COMPARE)) --work $(MUTANTS_DIR)/prove/$(1) $(2)
 
 mutants-prove-%:
 	@$(call mutants_prove,$*)

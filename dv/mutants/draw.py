@@ -639,7 +639,7 @@ def main():
     first = len(rows) + 1
     if not args.add:
         header.insert(0, "# Mutant table, written by dv/mutants/draw.py. Only the result and reason "
-                         "columns are edited by hand.")
+                         "columns are edited by hand, and the test column only for a stronger test.")
 
     for pool in ("control", "datapath"):
         entries = [e for e in pools[pool] if (e[0], str(e[1])) not in taken]

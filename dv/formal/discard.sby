@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 47
+prove: depth @DEPTH:discard@
 cover: mode cover
-cover: depth 60
+cover: depth @DEPTH:discard_cover@
 
 [engines]
 prove: abc bmc3

@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 62
+prove: depth @DEPTH:feedback_latency@
 cover: mode cover
-cover: depth 70
+cover: depth @DEPTH:feedback_latency_cover@
 
 [engines]
 prove: abc bmc3

@@ -5,6 +5,7 @@ import argparse
 import json
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
@@ -98,6 +99,30 @@ PROPERTIES = {
     },
 }
 
+# Depths of the sby files (@DEPTH:name@), as expressions over the constants of the package that the
+# proof reads. FIRST_E0 is the earliest cycle after reset in which a reset's first window can have its
+# last word on the port, and ROUND_MIN and ROUND_MAX are the shortest and longest herald rounds that
+# the harnesses allow. A proof whose depth is a plain number does not depend on the package.
+DEPTH_TERMS = {
+    "FIRST_E0": "2 + ENGINE_REQ_DEPTH + WINDOW_LEAD + MIN_WINDOW - 1",
+    "ROUND_MIN": "FEEDBACK_LATENCY + 1 + MIN_WINDOW",
+    "ROUND_MAX": "FEEDBACK_LATENCY + 2 + MIN_WINDOW + 1",
+}
+DEPTHS = {
+    # deadline of the latest E0 + (limit + 1) x ROUND_MAX + GROUP_MARGIN_LIMIT, limit 1
+    "group_bound": "FIRST_E0 + 2 * ROUND_MAX + GROUP_MARGIN_LIMIT + 1 + 2",
+    # release after two herald rounds of the longest kind and a long first window
+    "group_release": "FIRST_E0 + 1 + 2 * ROUND_MAX + RESULT_LATENCY + ENGINE_LATENCY"
+                     " + BARRIER_LATENCY + 6",
+    "group_cover": "FIRST_E0 + 2 * ROUND_MAX + GROUP_MARGIN_LIMIT + 1 + 7",
+    # exhausted reset record with limit 1, after the last drive fault report
+    "discard": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH + 2 + 1",
+    "discard_cover": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH + 2 + 14",
+    # trigger of the herald round at the drive port
+    "feedback_latency": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 1",
+    "feedback_latency_cover": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 9",
+}
+
 # Package constants changed in the build folder's copy for some proofs
 PACKAGE_EDITS = {
     "fifo8": ("localparam int unsigned RECORD_FIFO_DEPTH = 64;",
@@ -106,6 +131,27 @@ PACKAGE_EDITS = {
               "      ADC_IF_DEPTH + DDC_DEPTH + INTEG_DEPTH + DISC_DEPTH + FEEDBACK_DEPTH;",
               "localparam int unsigned RESULT_LATENCY = 4;"),
 }
+
+
+def package_constants(text):
+    """Integer constants of the package that are sums and products of numbers and earlier ones."""
+    values = {}
+    for name, expr in re.findall(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);", text):
+        expr = " ".join(expr.split())
+        if not re.fullmatch(r"[\w\s+*/()-]+", expr):
+            continue
+        try:
+            values[name] = eval(expr.replace("/", "//"), {"__builtins__": {}}, dict(values))
+        except (NameError, SyntaxError):
+            continue
+    return values
+
+
+def depth_of(name, package_text):
+    values = package_constants(package_text)
+    for term, expr in DEPTH_TERMS.items():
+        values[term] = eval(expr, {"__builtins__": {}}, dict(values))
+    return eval(DEPTHS[name], {"__builtins__": {}}, values)
 
 
 def replace_once(text, old, new, where):
@@ -143,6 +189,7 @@ def prepare(name, work, bug):
         shutil.rmtree(work)
     (work / "rtl").mkdir(parents=True)
     files = []
+    package_text = (ROOT / PKG).read_text()
     for rel in prop["files"]:
         path = ROOT / rel
         text = None
@@ -150,6 +197,7 @@ def prepare(name, work, bug):
             text = path.read_text()
             for edit in prop["package"]:
                 text = replace_once(text, *PACKAGE_EDITS[edit], rel)
+            package_text = text
         if bug and rel == prop["bug"]["file"]:
             text = replace_once(text or path.read_text(), prop["bug"]["old"], prop["bug"]["new"], rel)
         if text is not None:
@@ -158,6 +206,7 @@ def prepare(name, work, bug):
         files.append(str(path))
     (work / "files.f").write_text("\n".join(files) + "\n")
     sby = (ROOT / "dv/formal" / prop["sby"]).read_text().replace("@INCLUDE@", str(ROOT / "rtl/include"))
+    sby = re.sub(r"@DEPTH:(\w+)@", lambda m: str(depth_of(m.group(1), package_text)), sby)
     (work / prop["sby"]).write_text(sby)
     return sby
 

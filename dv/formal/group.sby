@@ -5,11 +5,11 @@ cover
 
 [options]
 bound: mode bmc
-bound: depth 105
+bound: depth @DEPTH:group_bound@
 release: mode bmc
-release: depth 100
+release: depth @DEPTH:group_release@
 cover: mode cover
-cover: depth 110
+cover: depth @DEPTH:group_cover@
 
 [engines]
 bound: abc bmc3

@@ -234,6 +234,92 @@ module fv_group
     end
   end
 
+`ifndef FV_NO_HELPERS
+  // Helper invariants for the bound. A member's round R starts at the end of one window and ends at
+  // the end of the next, and the harness predicts the age at which each result of the reset is due
+  // from the rounds fired so far.
+  localparam int unsigned RecordDelay = ENGINE_DEPTH + DRIVE_DEPTH + 2;
+  localparam int unsigned DueToResult = ENGINE_REQ_DEPTH + WINDOW_LEAD + RESULT_LATENCY - 1;
+
+  logic all_arrived;
+
+  always_comb begin
+    all_arrived = 1'b1;
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      if (running_i[q] && !engine_arrive[q]) begin
+        all_arrived = 1'b0;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_bound
+    logic [7:0]  slot;
+    logic [31:0] round_length;
+    logic [31:0] herald_length;
+    logic [31:0] result_age;
+
+    assign slot = 8'(pulse_slot_i[q]) + 8'(settle_i[q]);
+    assign round_length = FEEDBACK_LATENCY + 32'(slot == '0 ? 8'd1 : slot) + MIN_WINDOW
+        + 32'(herald_long_i[q]);
+    assign herald_length = MIN_WINDOW + 32'(herald_long_i[q]);
+    assign result_age = 32'(round[q]) * round_length + RESULT_LATENCY - 1;
+
+    always_comb begin
+      if (rst_ni && PROPERTY == 1 && running_i[q] && !released_q) begin
+        if (g_member[q].u_member.reset_on_q) begin
+          assert (g_member[q].u_member.first_pending_q || first_ended[q]
+                  || g_member[q].u_member.u_engine.win_req_o);
+        end
+        if (g_member[q].u_member.u_engine.finish_timer_q != '0 || engine_arrive[q]) begin
+          assert (first_ended[q]);
+        end
+        if (g_member[q].u_member.first_pending_q) begin
+          assert (g_member[q].u_member.u_engine.count_q == 1
+                  && 32'(g_member[q].u_member.offset[0])
+                     == 32'(g_member[q].u_member.to_end_q) + RESULT_LATENCY - 1);
+        end
+        if (first_ended[q] && !engine_arrive[q]) begin
+          if (g_member[q].u_member.reset_on_q) begin
+            if (g_member[q].u_member.u_engine.count_q != '0) begin
+              assert (32'(age[q]) + 32'(g_member[q].u_member.offset[0]) == result_age);
+            end else if (g_member[q].u_member.u_engine.herald_issue_q) begin
+              assert (32'(age[q]) + herald_length + DueToResult == result_age);
+            end else begin
+              assert (g_member[q].u_member.u_engine.herald_pending_q
+                      && 32'(age[q]) + 32'(g_member[q].u_member.u_engine.herald_wait_q) + 1
+                         + herald_length + DueToResult == result_age);
+            end
+          end else begin
+            // without heralds the reset's own result decides, and it may have fired
+            assert (32'(g_member[q].u_member.u_engine.finish_timer_q) == RecordDelay - 1
+                    && 32'(age[q]) == (herald_enable_i[q] ? result_age : RESULT_LATENCY - 1) + 1);
+          end
+        end
+      end
+    end
+  end
+
+  // Once every member has arrived, the barrier opens and releases within two cycles
+  always_comb begin
+    if (rst_ni && PROPERTY == 1) begin
+      assert (!u_group_ctrl.halted_q[0] && !u_group_ctrl.restart_pending_q[0]);
+    end
+    if (rst_ni && PROPERTY == 1 && any_running && all_arrived && !released_q) begin
+      assert (32'(min_age) <= (32'(max_limit) + 1) * 32'(max_round) + RESULT_LATENCY + 1
+                               + 32'(u_group_ctrl.open_q[0]) + 2 * 32'(u_group_ctrl.settle_q[0]));
+    end
+  end
+
+  // Helper invariant for induction: an open barrier has seen every member done
+  always_comb begin
+    if (rst_ni && u_group_ctrl.open_q[0]) begin
+      for (int m = 0; m < NUM_QUBITS; m++) begin
+        assert (decided[m] || !running_i[m] || halted[m]);
+      end
+    end
+  end
+`endif
+
   // Reach: the first release after a herald round, and releases after a member ran out of rounds
   always_comb begin
     if (rst_ni) begin

@@ -362,4 +362,117 @@ module fv_member
     end
   end
 
+`ifndef FV_NO_HELPERS
+  // Helper invariants for induction: the engine's in-flight list holds exactly the scheduled windows,
+  // and its reset state follows the decision model
+  localparam int unsigned Slots = MEAS_INFLIGHT;
+  localparam int unsigned DueToResult = ENGINE_REQ_DEPTH + WINDOW_LEAD + RESULT_LATENCY - 1;
+
+  logic [11:0] offset   [Slots];
+  logic [ 1:0] slot_kind[Slots];
+  meas_tag_t   slot_tag [Slots];
+  logic [31:0] scheduled;
+
+  always_comb begin
+    scheduled = '0;
+    for (int d = 0; d < ScheduleDepth; d++) begin
+      scheduled += 32'(schedule_q[d].valid);
+    end
+    for (int j = 0; j < Slots; j++) begin
+      int unsigned slot;
+      slot = (32'(u_engine.read_pointer_q) + j) % Slots;
+      offset[j] = u_engine.list_q[slot].due + 12'd1 - now_i[11:0];
+      slot_kind[j] = 2'(u_engine.list_q[slot].kind);
+      slot_tag[j] = u_engine.list_q[slot].tag;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      h_halted : assert (halted_q == u_engine.halted_q);
+      if (halted_q) begin
+        h_halted_quiet : assert (u_engine.count_q == '0 && !u_engine.win_req_o && !reset_on_q
+                                 && !u_engine.reset_active_q && u_engine.finish_timer_q == '0
+                                 && !u_engine.herald_pending_q && !u_engine.herald_issue_q);
+      end
+      h_count : assert (32'(u_engine.count_q) <= Slots
+                        && 32'(u_engine.count_q) == scheduled + 32'(u_engine.win_req_o));
+      h_pointers : assert (32'(u_engine.write_pointer_q)
+                           == (32'(u_engine.read_pointer_q) + 32'(u_engine.count_q)) % Slots);
+      for (int j = 0; j < Slots; j++) begin
+        if (j < 32'(u_engine.count_q)) begin
+          // the newest window may still be in the request register
+          if (j + 1 == 32'(u_engine.count_q) && u_engine.win_req_o) begin
+            assert (32'(offset[j]) == 32'(insert_at) + 1 && slot_tag[j] == win_req_data.tag
+                    && slot_kind[j] == 2'(issue_kind));
+          end else begin
+            assert (32'(offset[j]) < ScheduleDepth && schedule_q[offset[j]].valid
+                    && schedule_q[offset[j]].tag == slot_tag[j]
+                    && 2'(schedule_q[offset[j]].kind) == slot_kind[j]);
+          end
+          if (j > 0) begin
+            assert (32'(offset[j]) >= 32'(offset[j-1]) + MIN_WINDOW);
+          end
+          // the newest window holds the next issue back for its length
+          if (j + 1 == 32'(u_engine.count_q)) begin
+            if (u_engine.hold_q != '0) begin
+              assert (32'(offset[j]) == 32'(u_engine.hold_q) + DueToResult);
+            end else begin
+              assert (32'(offset[j]) <= DueToResult);
+            end
+          end
+          // a reset's window is always the newest, because nothing is accepted while it runs
+          if (slot_kind[j] != 2'd0) begin
+            assert (reset_on_q && j + 1 == 32'(u_engine.count_q)
+                    && (slot_kind[j] == 2'd1 || (slot_kind[j] == 2'd2 && herald_enable_i)));
+            assert ((slot_kind[j] == 2'd1) == (rounds_q == '0));
+          end
+        end
+      end
+      if (u_engine.count_q != '0) begin
+        h_head_due : assert (u_engine.due_q == (offset[0] == '0));
+      end else begin
+        h_idle : assert (!u_engine.due_q && u_engine.hold_q == '0);
+      end
+      if (u_engine.due_q) begin
+        h_due_copy : assert (2'(u_engine.due_kind_q) == slot_kind[0]
+                             && u_engine.due_tag_q == slot_tag[0]);
+      end
+      h_reset_on : assert (reset_on_q == (u_engine.reset_active_q
+                                          && u_engine.finish_timer_q == '0));
+      if (reset_on_q) begin
+        h_reset_state : assert (error_q == u_engine.error_q
+                                && 32'(rounds_q) == 32'(u_engine.attempts_q)
+                                && 32'(rounds_q) <= 32'(retry_limit_i) + 1);
+      end
+      if (u_engine.herald_pending_q || u_engine.herald_issue_q) begin
+        h_herald : assert (reset_on_q && herald_enable_i && rounds_q != '0 && u_engine.count_q == '0
+                           && !u_engine.win_req_o && u_engine.hold_q == '0
+                           && !(u_engine.herald_pending_q && u_engine.herald_issue_q));
+      end
+      if (u_engine.finish_timer_q != '0) begin
+        h_finish : assert (u_engine.reset_active_q && decided_o
+                           && u_engine.gave_up_q == gave_up_o
+                           && (!exhausted_o || causes_o.exhausted));
+      end
+      h_causes : assert (u_engine.accumulated_q == causes_o);
+      // a lane with a single reset has nothing left once it is decided
+      if (SINGLE_RESET) begin
+        if (reset_on_q || u_engine.count_q != '0 || u_engine.win_req_o || decided_o) begin
+          h_single_accepted : assert (accepted_q);
+        end
+        h_single_window : assert (u_engine.count_q <= 1
+                                  && (u_engine.count_q == '0 || slot_kind[0] != 2'd0));
+        if (decided_o) begin
+          h_single_done : assert (!reset_on_q && u_engine.count_q == '0 && !u_engine.win_req_o
+                                  && !u_engine.herald_pending_q && !u_engine.herald_issue_q);
+        end
+        if (u_engine.arrive_o) begin
+          h_single_arrive : assert (decided_o);
+        end
+      end
+    end
+  end
+`endif
+
 endmodule

@@ -35,6 +35,7 @@ PROPERTIES = {
         "cover_title": "1 and 2 group",
         "sby": "group.sby",
         "task": "bound",
+        "bug_task": "bound_bug",
         "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_group_ctrl.sv",
                   "dv/formal/fv_member.sv", "dv/formal/fv_group.sv"],
         "bug": {
@@ -48,6 +49,7 @@ PROPERTIES = {
         "title": "2 release after the whole group",
         "sby": "group.sby",
         "task": "release",
+        "bug_task": "release_bug",
         "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_group_ctrl.sv",
                   "dv/formal/fv_member.sv", "dv/formal/fv_group.sv"],
         "bug": {
@@ -61,6 +63,7 @@ PROPERTIES = {
         "title": "3 discard bit",
         "sby": "discard.sby",
         "task": "prove",
+        "bug_task": "bug",
         "package": ["path4"],
         "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "dv/formal/fv_member.sv",
                   "dv/formal/fv_discard.sv"],
@@ -121,6 +124,10 @@ DEPTHS = {
     # trigger of the herald round at the drive port
     "feedback_latency": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 1",
     "feedback_latency_cover": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 9",
+    # induction lengths, long enough for every state that the helper invariants leave free to have
+    # passed out of the pipelines
+    "group_induction": "10",
+    "discard_induction": "10",
 }
 
 # Package constants changed in the build folder's copy for some proofs
@@ -213,7 +220,7 @@ def prepare(name, work, bug):
 
 def run(name, build, timeout, bug, cover=False):
     prop = PROPERTIES[name]
-    task = "cover" if cover else prop["task"]
+    task = "cover" if cover else prop.get("bug_task", prop["task"]) if bug else prop["task"]
     work = pathlib.Path(build).resolve() / (name + ("-bug" if bug else "-cover" if cover else ""))
     sby = prepare(name, work, bug)
     mode, depth, engine = sby_options(sby, task)
@@ -232,7 +239,10 @@ def run(name, build, timeout, bug, cover=False):
             proc.wait()
             status = "TIMEOUT"
     elapsed = time.time() - start
-    kind = {"prove": "induction (abc pdr)", "cover": f"cover ({engine})"}.get(mode, f"bounded ({engine})")
+    if mode == "prove":
+        kind = f"k-induction, k = {depth} ({engine})" if engine.startswith("smtbmc") else f"induction ({engine})"
+    else:
+        kind = f"{'cover' if mode == 'cover' else 'bounded'} ({engine})"
     result = {
         "name": name,
         "title": prop["title"],

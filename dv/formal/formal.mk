@@ -1,16 +1,17 @@
-# Formal proofs of the five key properties, and their deliberate test bugs
+# Formal proofs of the six key properties, and their deliberate test bugs
 
 FORMAL_DIR = $(BUILD)/fv
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROPERTIES := group_bound group_release discard stream_sequence feedback_latency
+FORMAL_JOBS ?= $(words $(FORMAL_PROPERTIES))
+FORMAL_PROPERTIES := group_bound group_release discard stream_sequence feedback_latency signal_path
 
 .PHONY: formal formal-bugs $(addprefix formal-run-,$(FORMAL_PROPERTIES)) \
   $(addprefix formal-bug-,$(FORMAL_PROPERTIES))
 
 # Every proof must pass, and the table is printed even when one does not. The proofs run in parallel
-# even without -j.
+# even without -j, FORMAL_JOBS at a time.
 formal:
-	$(MAKE) --no-print-directory -j$(words $(FORMAL_PROPERTIES)) $(addprefix formal-run-,$(FORMAL_PROPERTIES))
+	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-run-,$(FORMAL_PROPERTIES))
 	$(PYTHON) dv/formal/fv_run.py table --build $(FORMAL_DIR) $(FORMAL_PROPERTIES)
 
 $(addprefix formal-run-,$(FORMAL_PROPERTIES)): formal-run-%:
@@ -18,7 +19,7 @@ $(addprefix formal-run-,$(FORMAL_PROPERTIES)): formal-run-%:
 
 # Every deliberate test bug must make its proof fail
 formal-bugs:
-	$(MAKE) --no-print-directory -j$(words $(FORMAL_PROPERTIES)) $(addprefix formal-bug-,$(FORMAL_PROPERTIES))
+	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-bug-,$(FORMAL_PROPERTIES))
 	$(PYTHON) dv/formal/fv_run.py bug-table --build $(FORMAL_DIR) $(FORMAL_PROPERTIES)
 
 $(addprefix formal-bug-,$(FORMAL_PROPERTIES)): formal-bug-%:
@@ -26,12 +27,12 @@ $(addprefix formal-bug-,$(FORMAL_PROPERTIES)): formal-bug-%:
 
 # Cover statements that show a proof's depth reaches the sequence it is meant to hold. The group
 # harness carries the covers of properties 1 and 2.
-FORMAL_COVERS := group_bound discard stream_sequence feedback_latency
+FORMAL_COVERS := group_bound discard stream_sequence feedback_latency signal_path
 FORMAL_COVER_TIMEOUT ?= 1800
 
 .PHONY: formal-cover $(addprefix formal-cover-,$(FORMAL_COVERS))
 formal-cover:
-	$(MAKE) --no-print-directory -j$(words $(FORMAL_COVERS)) $(addprefix formal-cover-,$(FORMAL_COVERS))
+	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-cover-,$(FORMAL_COVERS))
 
 $(addprefix formal-cover-,$(FORMAL_COVERS)): formal-cover-%:
 	TMPDIR=/tmp $(PYTHON) dv/formal/fv_run.py cover --build $(FORMAL_DIR) --timeout $(FORMAL_COVER_TIMEOUT) $*

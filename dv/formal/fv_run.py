@@ -87,6 +87,24 @@ PROPERTIES = {
             "new": "assign release_o = response;",
         },
     },
+    "signal_path": {
+        "title": "6 signal path latency",
+        "sby": "signal_path.sby",
+        "task": "prove",
+        "bug_task": "bug",
+        "files": [PKG, "rtl/adc/aq_adc_if.sv", "rtl/ddc/aq_nco_table.sv", "rtl/ddc/aq_nco.sv",
+                  "rtl/ddc/aq_ddc_channel.sv", "rtl/ddc/aq_ddc_bank.sv", "rtl/lib/aq_ram_1p.sv",
+                  "dv/formal/fv_kernel_ram.sv", "rtl/integ/aq_integrator_channel.sv",
+                  "rtl/integ/aq_integrator.sv", "rtl/integ/aq_discriminator_channel.sv",
+                  "rtl/integ/aq_discriminator.sv", "rtl/ctrl/aq_feedback.sv",
+                  "dv/formal/fv_signal_path.sv"],
+        "bug": {
+            "file": "rtl/ddc/aq_ddc_channel.sv",
+            "what": "the down-converter passes its tags one cycle early",
+            "old": "assign tag_o = tag_q[DDC_DEPTH-1];",
+            "new": "assign tag_o = tag_q[DDC_DEPTH-2];",
+        },
+    },
     "feedback_latency": {
         "title": "5 fixed feedback latency",
         "sby": "feedback_latency.sby",
@@ -110,6 +128,7 @@ DEPTH_TERMS = {
     "FIRST_E0": "2 + ENGINE_REQ_DEPTH + WINDOW_LEAD + MIN_WINDOW - 1",
     "ROUND_MIN": "FEEDBACK_LATENCY + 1 + MIN_WINDOW",
     "ROUND_MAX": "FEEDBACK_LATENCY + 2 + MIN_WINDOW + 1",
+    "SIGNAL_WINDOW": "WINDOW_LEAD + MIN_WINDOW + 3 - 1 + RESULT_LATENCY",
 }
 DEPTHS = {
     # deadline of the latest E0 + (limit + 1) x ROUND_MAX + GROUP_MARGIN_LIMIT, limit 1
@@ -124,10 +143,13 @@ DEPTHS = {
     # trigger of the herald round at the drive port
     "feedback_latency": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 1",
     "feedback_latency_cover": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 9",
+    # two of the longest windows in a row from the first cycle after reset
+    "signal_path": "2 * SIGNAL_WINDOW + 2",
     # induction lengths, long enough for every state that the helper invariants leave free to have
     # passed out of the pipelines
     "group_induction": "10",
     "discard_induction": "10",
+    "signal_path_induction": "SIGNAL_WINDOW + 8",
 }
 
 # Package constants changed in the build folder's copy for some proofs

@@ -273,8 +273,8 @@ module fv_signal_path
   always_comb begin
     if (rst_ni) begin
       c_back_to_back :
-      cover (own_valid[0] && g_qubit[0].schedule_q[MIN_WINDOW-1].valid
-             && g_qubit[0].schedule_q[MIN_WINDOW-1].tag != own_result[0].tag);
+      cover (own_valid[0] && g_qubit[0].schedule_q[MIN_WINDOW].valid
+             && g_qubit[0].schedule_q[MIN_WINDOW].tag != own_result[0].tag);
       c_longest :
       cover (adc_tag[0].in_window && adc_tag[0].last
              && adc_tag[0].index == kernel_addr_t'(MaxLength - 1));

@@ -394,6 +394,214 @@ module fv_feedback_latency
     end
   end
 
+`ifndef FV_NO_HELPERS
+  // Helper invariants for induction. The engine's in-flight list holds exactly the windows that are
+  // scheduled, requested or crossing the feedback network, a deciding window belongs to a reset that
+  // is still open, and a clean reset has the engine's attempts equal to the model's rounds.
+  localparam int unsigned Slots = MEAS_INFLIGHT;
+  localparam int unsigned DueToResult = ENGINE_REQ_DEPTH + WINDOW_LEAD + RESULT_LATENCY - 1;
+
+  // Windows that left the schedule d + 1 cycles ago, with their result at the feedback input
+  typedef struct packed {
+    logic valid;
+    kind_e kind;
+    meas_tag_t tag;
+    logic delivered;
+    qstate_e state;
+    logic adc_fault;
+  } passed_t;
+
+  passed_t [FEEDBACK_DEPTH-1:0] passed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || halt_i) begin
+      passed_q <= '0;
+    end else begin
+      passed_q <= {passed_q[FEEDBACK_DEPTH-2:0],
+                   passed_t'{due.valid, due.kind, due.tag, feed_valid, result_state_i,
+                             result_adc_i}};
+    end
+  end
+
+  logic [11:0] offset   [Slots];
+  logic [ 1:0] slot_kind[Slots];
+  meas_tag_t   slot_tag [Slots];
+  logic [31:0] scheduled;
+  logic        deciding_passed;
+
+  always_comb begin
+    scheduled = '0;
+    for (int d = 0; d < ScheduleDepth; d++) begin
+      scheduled += 32'(schedule_q[d].valid);
+    end
+    deciding_passed = 1'b0;
+    for (int d = 0; d < FEEDBACK_DEPTH; d++) begin
+      scheduled += 32'(passed_q[d].valid);
+      deciding_passed |= passed_q[d].valid && passed_q[d].kind != KIND_PLAIN;
+    end
+    for (int j = 0; j < Slots; j++) begin
+      int unsigned slot;
+      slot = (32'(u_engine.read_pointer_q) + j) % Slots;
+      offset[j] = u_engine.list_q[slot].due + 12'd1 - now_q;
+      slot_kind[j] = 2'(u_engine.list_q[slot].kind);
+      slot_tag[j] = u_engine.list_q[slot].tag;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      h_halted : assert (halted_q == u_engine.halted_q);
+      if (halted_q) begin
+        h_halted_quiet : assert (u_engine.count_q == '0 && !u_engine.win_req_o
+                                 && !u_engine.reset_active_q && !u_engine.herald_pending_q
+                                 && !u_engine.herald_issue_q);
+      end
+      h_count : assert (32'(u_engine.count_q) <= Slots
+                        && 32'(u_engine.count_q) == scheduled + 32'(u_engine.win_req_o));
+      h_pointers : assert (32'(u_engine.write_pointer_q)
+                           == (32'(u_engine.read_pointer_q) + 32'(u_engine.count_q)) % Slots);
+      for (int j = 0; j < Slots; j++) begin
+        if (j < 32'(u_engine.count_q)) begin
+          if (j + 1 == 32'(u_engine.count_q) && u_engine.win_req_o) begin
+            assert (32'(offset[j]) == 32'(insert_at) + 1 + FEEDBACK_DEPTH
+                    && slot_tag[j] == win_req_data.tag && slot_kind[j] == 2'(issue_kind));
+          end else if (32'(offset[j]) >= FEEDBACK_DEPTH) begin
+            assert (32'(offset[j]) < ScheduleDepth + FEEDBACK_DEPTH
+                    && schedule_q[offset[j]-FEEDBACK_DEPTH].valid
+                    && schedule_q[offset[j]-FEEDBACK_DEPTH].tag == slot_tag[j]
+                    && 2'(schedule_q[offset[j]-FEEDBACK_DEPTH].kind) == slot_kind[j]);
+          end else begin
+            assert (passed_q[FEEDBACK_DEPTH-1-offset[j]].valid
+                    && passed_q[FEEDBACK_DEPTH-1-offset[j]].tag == slot_tag[j]
+                    && 2'(passed_q[FEEDBACK_DEPTH-1-offset[j]].kind) == slot_kind[j]);
+          end
+          if (j > 0) begin
+            assert (32'(offset[j]) >= 32'(offset[j-1]) + MIN_WINDOW);
+          end
+          if (j + 1 == 32'(u_engine.count_q)) begin
+            if (u_engine.hold_q != '0) begin
+              assert (32'(offset[j]) == 32'(u_engine.hold_q) + DueToResult);
+            end else begin
+              assert (32'(offset[j]) <= DueToResult);
+            end
+          end
+          if (slot_kind[j] != 2'd0) begin
+            assert (reset_on_q && u_engine.reset_active_q && u_engine.finish_timer_q == '0
+                    && j + 1 == 32'(u_engine.count_q)
+                    && (slot_kind[j] == 2'd1 || (slot_kind[j] == 2'd2 && herald_enable_i)));
+            assert ((slot_kind[j] == 2'd1) == (u_engine.attempts_q == '0));
+          end
+        end
+      end
+      if (u_engine.count_q != '0) begin
+        h_head_due : assert (u_engine.due_q == (offset[0] == '0));
+      end else begin
+        h_idle : assert (!u_engine.due_q && u_engine.hold_q == '0);
+      end
+      if (u_engine.due_q) begin
+        h_due_copy : assert (2'(u_engine.due_kind_q) == slot_kind[0]
+                             && u_engine.due_tag_q == slot_tag[0]);
+      end
+
+      // results crossing the network are those the model saw at its input
+      for (int d = 0; d < FEEDBACK_DEPTH; d++) begin
+        assert (u_feedback.stage_valid_q[d][0] == (passed_q[d].valid && passed_q[d].delivered));
+        if (u_feedback.stage_valid_q[d][0]) begin
+          assert (u_feedback.stage_result_q[d][0].tag == passed_q[d].tag
+                  && u_feedback.stage_result_q[d][0].state == passed_q[d].state
+                  && u_feedback.stage_result_q[d][0].adc_fault == passed_q[d].adc_fault);
+        end
+        assert (pending_q[PortDelay-1-d].valid
+                == (passed_q[d].valid && passed_q[d].kind != KIND_PLAIN));
+        assert (result_fault_q[FEEDBACK_DEPTH-1-d]
+                == (passed_q[d].valid && (!passed_q[d].delivered || passed_q[d].adc_fault)));
+        // a round that is still expected to fire has met no error since the model decided it
+        if (pending_q[PortDelay-1-d].valid && pending_q[PortDelay-1-d].expect_fire
+            && !dirty_q[PortDelay-1-d]) begin
+          assert (clean_q);
+        end
+        if (pending_q[PortDelay-1-d].valid && pending_q[PortDelay-1-d].expect_fire) begin
+          assert (passed_q[d].kind == KIND_RESET || pending_q[PortDelay-1-d].excited);
+        end
+        if (pending_q[PortDelay-1-d].valid) begin
+          assert (pending_q[PortDelay-1-d].usable
+                  == (passed_q[d].delivered && !passed_q[d].adc_fault
+                      && (passed_q[d].state == STATE_GROUND || passed_q[d].state == STATE_EXCITED))
+                  && pending_q[PortDelay-1-d].excited == (passed_q[d].state == STATE_EXCITED));
+        end
+      end
+
+      for (int d = 0; d < PortDelay; d++) begin
+        if (pending_q[d].valid && pending_q[d].expect_fire) begin
+          assert (pending_q[d].usable);
+        end
+      end
+
+      // after the decision the trigger moves through the engine's two stages and the drive channel
+      if (u_engine.fire_q) begin
+        h_fire : assert (pending_q[PortDelay-FEEDBACK_DEPTH-1].valid
+                         && pending_q[PortDelay-FEEDBACK_DEPTH-1].usable
+                         && u_engine.fire_excited_q
+                            == pending_q[PortDelay-FEEDBACK_DEPTH-1].excited);
+      end
+      if (pending_q[PortDelay-FEEDBACK_DEPTH-1].valid
+          && pending_q[PortDelay-FEEDBACK_DEPTH-1].expect_fire
+          && !dirty_q[PortDelay-FEEDBACK_DEPTH-1]) begin
+        h_fired : assert (u_engine.fire_q);
+      end
+      if (trig_valid) begin
+        h_trigger : assert (pending_q[DRIVE_DEPTH].valid && pending_q[DRIVE_DEPTH].usable
+                            && trig.pulse == (pending_q[DRIVE_DEPTH].excited ? pi_pulse_i
+                                                                            : identity_pulse_i)
+                            && !trig.phase_reset);
+      end
+      if (pending_q[DRIVE_DEPTH].valid && pending_q[DRIVE_DEPTH].expect_fire
+          && !dirty_q[DRIVE_DEPTH]) begin
+        h_triggered : assert (trig_valid);
+      end
+      for (int d = 0; d + 1 < DRIVE_DEPTH; d++) begin
+        if (u_drive.stage_valid_q[d][0]) begin
+          assert (pending_q[DRIVE_DEPTH-1-d].valid && pending_q[DRIVE_DEPTH-1-d].usable
+                  && !u_drive.stage_collision_q[d][0]
+                  && u_drive.stage_request_q[d][0].pulse
+                     == (pending_q[DRIVE_DEPTH-1-d].excited ? pi_pulse_i : identity_pulse_i)
+                  && !u_drive.stage_request_q[d][0].phase_reset);
+        end
+        if (pending_q[DRIVE_DEPTH-1-d].valid && pending_q[DRIVE_DEPTH-1-d].expect_fire
+            && !dirty_q[DRIVE_DEPTH-1-d]) begin
+          assert (u_drive.stage_valid_q[d][0]);
+        end
+      end
+
+      // the reset's decision state
+      if (u_engine.herald_pending_q || u_engine.herald_issue_q) begin
+        h_herald : assert (reset_on_q && herald_enable_i && u_engine.attempts_q != '0
+                           && u_engine.reset_active_q && u_engine.finish_timer_q == '0
+                           && u_engine.count_q == '0 && !u_engine.win_req_o
+                           && u_engine.hold_q == '0
+                           && !(u_engine.herald_pending_q && u_engine.herald_issue_q));
+      end
+      if (reset_on_q && clean_q && u_engine.reset_active_q && u_engine.finish_timer_q == '0) begin
+        h_clean : assert (!u_engine.error_q
+                          && 32'(u_engine.attempts_q) + 32'(deciding_passed) == 32'(rounds_q)
+                          && 32'(rounds_q) <= 32'(retry_limit_i) + 1);
+      end
+      if (u_engine.reset_active_q) begin
+        h_reset_on : assert (reset_on_q && 32'(u_engine.attempts_q) <= 32'(retry_limit_i) + 1);
+      end
+      if (u_engine.meas_ready_q) begin
+        h_ready : assert (!u_engine.reset_active_q && !u_engine.halted_q && !u_engine.win_req_o
+                          && u_engine.hold_q == '0 && 32'(u_engine.count_q) < Slots);
+      end
+      if (u_engine.finish_timer_q != '0) begin
+        h_finish : assert (u_engine.reset_active_q && u_engine.count_q == '0
+                           && !u_engine.win_req_o && !u_engine.herald_pending_q
+                           && !u_engine.herald_issue_q);
+      end
+    end
+  end
+`endif
+
   // Reach: the trigger of a herald round, and a first round with the identity pulse
   always_comb begin
     if (rst_ni) begin

@@ -363,8 +363,8 @@ module fv_member
   end
 
 `ifndef FV_NO_HELPERS
-  // Helper invariants for induction: the engine's in-flight list holds exactly the scheduled windows,
-  // and its reset state follows the decision model
+  // Helper invariants for induction: the engine's in-flight list holds exactly the scheduled
+  // windows, and its reset state follows the decision model
   localparam int unsigned Slots = MEAS_INFLIGHT;
   localparam int unsigned DueToResult = ENGINE_REQ_DEPTH + WINDOW_LEAD + RESULT_LATENCY - 1;
 

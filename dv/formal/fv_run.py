@@ -109,6 +109,7 @@ PROPERTIES = {
         "title": "5 fixed feedback latency",
         "sby": "feedback_latency.sby",
         "task": "prove",
+        "bug_task": "bug",
         "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_feedback.sv",
                   "rtl/ctrl/aq_drive_if.sv", "dv/formal/fv_feedback_latency.sv"],
         "bug": {
@@ -120,10 +121,11 @@ PROPERTIES = {
     },
 }
 
-# Depths of the sby files (@DEPTH:name@), as expressions over the constants of the package that the
-# proof reads. FIRST_E0 is the earliest cycle after reset in which a reset's first window can have its
-# last word on the port, and ROUND_MIN and ROUND_MAX are the shortest and longest herald rounds that
-# the harnesses allow. A proof whose depth is a plain number does not depend on the package.
+# Depths of the sby files (@DEPTH:name@), as expressions over the constants of the package that
+# the proof reads. FIRST_E0 is the earliest cycle after reset in which a reset's first window can
+# have its last word on the port, and ROUND_MIN and ROUND_MAX are the shortest and longest herald
+# rounds that the harnesses allow. A proof whose depth is a plain number does not depend on the
+# package.
 DEPTH_TERMS = {
     "FIRST_E0": "2 + ENGINE_REQ_DEPTH + WINDOW_LEAD + MIN_WINDOW - 1",
     "ROUND_MIN": "FEEDBACK_LATENCY + 1 + MIN_WINDOW",
@@ -139,7 +141,8 @@ DEPTHS = {
     "group_cover": "FIRST_E0 + 2 * ROUND_MAX + GROUP_MARGIN_LIMIT + 1 + 7",
     # exhausted reset record with limit 1, after the last drive fault report
     "discard": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH + 2 + 1",
-    "discard_cover": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH + 2 + 14",
+    "discard_cover": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH"
+                     " + 2 + 14",
     # trigger of the herald round at the drive port
     "feedback_latency": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 1",
     "feedback_latency_cover": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 9",
@@ -149,6 +152,7 @@ DEPTHS = {
     # passed out of the pipelines
     "group_induction": "10",
     "discard_induction": "10",
+    "feedback_latency_induction": "2",
     "signal_path_induction": "SIGNAL_WINDOW + 8",
 }
 
@@ -262,7 +266,8 @@ def run(name, build, timeout, bug, cover=False):
             status = "TIMEOUT"
     elapsed = time.time() - start
     if mode == "prove":
-        kind = f"k-induction, k = {depth} ({engine})" if engine.startswith("smtbmc") else f"induction ({engine})"
+        kind = f"k-induction, k = {depth} ({engine})" if engine.startswith("smtbmc") \
+            else f"induction ({engine})"
     else:
         kind = f"{'cover' if mode == 'cover' else 'bounded'} ({engine})"
     result = {

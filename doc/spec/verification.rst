@@ -1,13 +1,14 @@
 Verification notes
 ------------------
 
-Five properties carry the promises of this specification that a test can only sample: the group
+Six properties carry the promises of this specification that a test can only sample: the group
 completion bound, the release of a group only once all of it is done, the discard bit, contiguous
-sequence numbers in the ring and the fixed feedback latency. Each is proved with SymbiYosys on the RTL as
-it is, in the smallest composition of units that carries it, and each is also checked by concurrent
-assertions that are bound into ``aq_qcu`` for the top-level tests. ``make formal`` runs the proofs in
-parallel and prints one line per property. ``make formal-bugs`` runs every proof again on a copy of the
-RTL with one deliberate test bug and reports whether the proof failed.
+sequence numbers in the ring, the fixed feedback latency and the fixed latency of the signal path. Each
+is proved with SymbiYosys on the RTL as it is, in the smallest composition of units that carries it. The
+first five are also checked by concurrent assertions that are bound into ``aq_qcu`` for the top-level
+tests. ``make formal`` runs the proofs in parallel and prints one line per property. ``make formal-bugs``
+runs every property again on a copy of the RTL with one deliberate test bug and reports whether it
+failed.
 
 Proofs
 ~~~~~~
@@ -18,12 +19,35 @@ shadow registers and a model of the reset decision taken from the sections above
 of the RTL are left out of these reads. Every proof runs from reset: the harness holds ``rst_ni`` low in
 the first cycle and releases it for good.
 
-All proofs are bounded model checks. A bounded proof shows that no trace of up to its depth, counted in
-cycles from reset, violates the property. We choose each depth so that it holds the deepest sequence the
-property speaks of for the earliest start, and a cover of the same harness (``make formal-cover``) shows
-the step in which that sequence is first reached. The engine is ABC's ``bmc3``, except for property 4,
-where smtbmc with Bitwuzla was faster. The covers run smtbmc with Yices. ABC's ``pdr`` did not converge
-on any of the five harnesses in runs of 4 to 11 minutes, so none of the proofs is unbounded yet.
+Every property except 4 is proved for every trace, by k-induction in smtbmc. The base case checks the
+first k cycles from reset, and the step shows that any k cycles in a row that satisfy every assertion
+are followed by one that does too. A property alone is not inductive, because the step may
+start from a state that reset never reaches, so each harness adds helper invariants: immediate
+assertions that relate the state registers of the RTL to the harness's own model. They are proved along
+with the property. Without them the step fails at once, and ABC's pdr did not converge on these
+harnesses in runs of 4 to 11 minutes. For the reset engine they state that
+
+* the engine's in-flight list holds exactly the windows that the harness has scheduled, with the same
+  tag and kind, each due in the cycle the schedule gives, in order and at least MIN_WINDOW apart, and the
+  newest one still holds off the next issue for its length,
+* a reset's window is always the newest in the list, and it belongs to a reset that the model still has
+  open, with the engine's attempts equal to the model's rounds and its error flag equal to the model's,
+* a herald that is waiting to be issued has nothing else in flight, a reset record that is pending has
+  the model's final decision and outcome, the engine's cause accumulator equals the model's causes, and
+  a halted engine holds nothing.
+
+Property 1 adds, for every running member, the age at which its next result is due, computed from the
+rounds fired so far (see below), property 2 adds that an open barrier has seen every member done, and
+property 5 follows each result across the feedback network and each trigger to the port. Property 6
+needs only that adc_if's window counters stay within the longest window. The deliberate test bugs and
+the covers run without the helper invariants (``FV_NO_HELPERS``), so a bug has to fail the property
+itself.
+
+Property 4 is a bounded model check, and so are the runs of the deliberate test bugs. A bounded proof
+shows that no trace of up to its depth, counted in cycles from reset, violates the property. We choose
+each depth so that it holds the deepest sequence the property speaks of for the earliest start, and a
+cover of the same harness (``make formal-cover``) shows the step in which that sequence is first
+reached.
 
 .. list-table::
    :header-rows: 1
@@ -32,42 +56,81 @@ on any of the five harnesses in runs of 4 to 11 minutes, so none of the proofs i
    * - property
      - units
      - engine
-     - depth
-     - deepest sequence, step
+     - k or depth
+     - traces covered
    * - 1 group completion bound
      - ``aq_group_ctrl`` (2 qubits) with two ``aq_reset_engine`` members
-     - abc bmc3
-     - 105
-     - deadline with retry limit 1 (103)
+     - smtbmc yices
+     - k = 10
+     - all
    * - 2 release after the whole group
      - the same composition
-     - abc bmc3
-     - 100
-     - release after two herald rounds (89)
+     - smtbmc yices
+     - k = 10
+     - all
    * - 3 discard bit
      - one ``aq_reset_engine``, result path of 4 cycles
-     - abc bmc3
-     - 47
-     - exhausted with retry limit 1 (46)
+     - smtbmc yices
+     - k = 10
+     - all
    * - 4 contiguous sequence numbers
      - ``aq_result_stream`` (2 qubits) with an abstract AXI memory
      - smtbmc bitwuzla
      - 22
-     - error, restart and resend (21)
+     - up to step 22, which holds an error, restart and resend (21)
    * - 5 fixed feedback latency
      - ``aq_reset_engine``, ``aq_feedback`` and ``aq_drive_if`` (1 qubit)
-     - abc bmc3
-     - 62
-     - trigger of a herald round (61)
+     - smtbmc bitwuzla
+     - k = 2
+     - all
+   * - 6 signal path latency
+     - ``aq_adc_if`` (1 feedline, 2 qubits), ``aq_ddc_bank``, ``aq_integrator``, ``aq_discriminator``
+       and ``aq_feedback``
+     - smtbmc yices
+     - k = 37
+     - all
 
-``make formal`` takes 6 to 7 minutes on 8 cores, set by property 5. Each proof has a
-timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided fails the run.
+``make formal`` runs all six proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
+property 5. With FORMAL_JOBS=3 on an 8-core machine shared with other jobs (load about 50) the run took
+8 minutes, and the proofs took 214, 52, 21, 295, 424 and 162 seconds in the order of the table. Each
+proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided fails
+the run.
 
-The signal path is abstracted as the result timing of Feedback, conditional reset and groups. A window
-requested in cycle w ends in E0 = w + WINDOW_LEAD + L - 1, and its result, with the window's tag and a
-state, ADC fault or loss chosen freely in that cycle, reaches the engine in E0 + RESULT_LATENCY (for
-property 5 it enters ``aq_feedback`` in E0 + 16 and passes its three stages). A flush empties the
-abstract path, as the halt flushes the real one.
+Property 4 stays bounded because its harness compares the low 8 bits of the sequence numbers, which are
+exact only while the numbers stay below 128. The step of k-induction starts from any numbers and fails
+at once on the gap check (``a_seq_step``), and an inductive version needs the numbers of the FIFO, the
+writer and the harness's chain related modulo 2^8, which we have not written.
+
+Depths and constants
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/fv_run.py`` reads the integer constants of ``aq_pkg`` (from the copy that the proof reads)
+and fills in the depths of the sby files from expressions over them. FIRST_E0 = 10 is the earliest cycle
+in which a reset's first window has its last word on the port, and a herald round takes ROUND_MIN =
+FEEDBACK_LATENCY + 1 + MIN_WINDOW cycles with the shortest settings and ROUND_MAX = FEEDBACK_LATENCY +
+2 + MIN_WINDOW + 1 with the longest that the harnesses allow. The harnesses size their schedules and
+unit boundaries from the same constants.
+
+A pipeline stage added to the signal path (DDC_DEPTH or INTEG_DEPTH one larger) moves RESULT_LATENCY and
+FEEDBACK_LATENCY up by one, and the expressions follow. The unbounded proofs need no new depth (the k of
+property 6 follows the path by the same expressions), and their helper invariants are written in the
+same constants, but we rerun ``make formal`` to see them close. The depths that must be checked again
+with ``make formal-cover`` are those of the deliberate test bugs of properties 1, 2 and 5 (105, 100 and
+62 today, which become 107, 103 and 64) and the cover depths of properties 1, 5 and 6, because each of
+them was chosen from the step of a cover. Property 3 reads a package with RESULT_LATENCY fixed at 4,
+and property 4 does not read the path's constants, so neither changes. ``aq_ddc_channel`` and
+``aq_integrator_channel`` check their depth constants statically, so a stage added without its constant
+stops the read.
+
+The signal path is abstracted as the result timing of Feedback, conditional reset and groups in the
+proofs of properties 1 to 5. A window requested in cycle w ends in E0 = w + WINDOW_LEAD + L - 1, and its
+result, with the window's tag and a state, ADC fault or loss chosen freely in that cycle, reaches the
+engine in E0 + RESULT_LATENCY (for property 5 it enters ``aq_feedback`` in E0 + 16 and passes its three
+stages). A flush empties the abstract path, as the halt flushes the real one. Property 6 proves that
+timing on the real path.
+
+Properties
+~~~~~~~~~~
 
 Group completion bound
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -92,12 +155,22 @@ The assumptions are:
 
 With these sizes R is 28 to 30 cycles, so the bound is 60 to 62 cycles with a retry limit of 0 and 88
 to 92 with a limit of 1. The age counts from the cycle after E0, so the assertion can first fail in
-E0 + bound + 1. The earliest E0 is 10 cycles after reset, which puts the latest such deadline, a limit of 1
-with R = 30, in step 103, and a depth of 105 holds it. A group whose members start later by the same number
-of cycles runs the same trace shifted in time, because the members are idle until their first measure and
-the engines read only the low 12 bits of the cycle count. A group whose last member starts more than one
-cycle after that earliest E0 is held only as far as the depth reaches. The cover ``c_release_exhausted_1``
-shows a release after a member ran out of rounds with a limit of 1 in step 89.
+E0 + bound + 1.
+
+The proof is unbounded, so it holds for members that start at any time and in any order. Its helper
+invariants predict, for every running member that has not arrived, the age at which its next result is
+due: r x R + RESULT_LATENCY - 1, with r the rounds fired so far. While that result is in flight, the age
+plus the cycles until it is due equals that figure, and while a herald waits to be issued, the age plus
+the wait, the herald window's length and the 23 cycles from issue to result does. In the cycle after the
+final decision the age is one more than the figure (RESULT_LATENCY with heralding off), and the engine
+arrives one cycle later. Once every running member has arrived, the smallest age is at most
+(limit + 1) x R_max + RESULT_LATENCY + 1, plus one cycle for each step of the barrier's two. At the
+release the group is therefore RESULT_LATENCY + 3 = 22 cycles into the 32 of GROUP_MARGIN_LIMIT.
+
+The deliberate test bug runs as a bounded check of depth 105 without the helper invariants. The earliest
+E0 is 10 cycles after reset, which puts the latest deadline, a limit of 1 with R = 30, in step 103. The
+cover ``c_release_exhausted_1`` shows a release after a member ran out of rounds with a limit of 1 in
+step 89.
 
 Release after the whole group
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -109,13 +182,16 @@ acceptance and the rounds used, without reading the engine's state. The harness 
 member sees ``release``, every member of the group has made its final decision, has a stopped lane or is
 halted.
 
-The assumptions are those of property 1, except that halt requests of running members are free. A
-release that comes too early comes before the last member's final decision, so the depth must hold the
-releases that can occur. The first release after a herald round is in step 61 (a member that runs out of
-rounds with a limit of 0), and the cover ``c_release_second_round`` reaches a release after two herald
-rounds in step 89 with the shortest rounds. The longest rounds add 2 cycles per round and a long
-measure 1 more, so every release of a group whose members start at the earliest E0 falls in step
-94 or earlier, inside the depth of 100.
+The assumptions are those of property 1, except that halt requests of running members are free. Besides
+the engine's invariants, the proof needs that an open barrier has seen every member decided, stopped or
+halted, that a member with a single reset has nothing left in flight once it has decided, and that an
+engine that shows ``arrive`` has decided.
+
+The deliberate test bug runs as a bounded check of depth 100 without the helper invariants. The first
+release after a herald round is in step 61 (a member that runs out of rounds with a limit of 0), and the
+cover ``c_release_second_round`` reaches a release after two herald rounds in step 89 with the shortest
+rounds. The longest rounds add 2 cycles per round and a long measure 1 more, so every release of a group
+whose members start at the earliest E0 falls in step 94 or earlier.
 
 Discard bit
 ^^^^^^^^^^^
@@ -150,13 +226,14 @@ assumptions are:
 * the result path takes 4 cycles instead of 19. The proof reads a copy of the package in the build folder
   with RESULT_LATENCY set to 4, which also makes MEAS_INFLIGHT 4. The engine is written for any
   RESULT_LATENCY of 2 or more (its static checks), and the causes and the discard bit do not depend on
-  it. With the full path the exhausted records lie beyond any depth that we can afford.
+  it.
 
-With these sizes a round takes 13 cycles. The covers reach the earliest reset record with exhausted in
-step 33 for a limit of 0 (``c_exhausted_0``) and in step 46 for a limit of 1 (``c_exhausted_1``), and a
-measure record that follows an exhausted reset in its shot in step 46
-(``c_measure_after_exhausted``). A depth of 47 holds all three, together with the plain measure records,
-shot ends, starts and halts that can come between them.
+The proof is unbounded, with k = 10. With the full path of 19 cycles, and so 8 windows in flight, the
+step did not finish in 5 minutes, so the proof keeps the short path. With these sizes a round takes 13
+cycles. The covers reach the earliest reset record with exhausted in step 33 for a limit of 0
+(``c_exhausted_0``) and in step 46 for a limit of 1 (``c_exhausted_1``), and a measure record that
+follows an exhausted reset in its shot in step 46 (``c_measure_after_exhausted``). The deliberate test
+bug runs as a bounded check of depth 47 without the helper invariants, which holds all three.
 
 The lane's side of this property, the cause adc or state for a branch that hits a faulty result of
 another qubit, is not proved here. The concurrent checks below cover it in the top-level tests, for
@@ -212,20 +289,74 @@ The assumptions are:
   is not busy, a restart comes only after a halt, and no lane plays on the channel.
 
 The latency constants are those of the product. The shortest windows and slots are taken because each
-longer one moves the herald round later, and the proof is then out of reach. The trigger of a reset's
-first round reaches the port 23 cycles after its E0, and that of its herald round R = 28 cycles later.
-The cover ``c_retry`` reaches the herald round's trigger in step 61, and ``c_identity`` a first round with
-the identity pulse in step 33. A depth of 62 holds both triggers of a reset accepted in the first possible
-cycle, for both limits and with heralding on or off. The harness counts time in 12 bits, because the
-engine reads only the low 12 bits of the cycle count for its due times, and the timestamps of the records
-are not checked here.
+longer one only moves the herald round later. The trigger of a reset's first round reaches the port 23
+cycles after its E0, and that of its herald round R = 28 cycles later. The harness counts time in 12
+bits, because the engine reads only the low 12 bits of the cycle count for its due times, and the
+timestamps of the records are not checked here.
+
+The proof is unbounded, by k-induction with k = 2 in smtbmc with Bitwuzla, which takes about 5 minutes
+on a loaded machine. Yices did not finish the step in 10 minutes with the same invariants at k = 2, 4
+or 12. Besides the engine's invariants, the helper invariants follow each window across the feedback
+network: the network's stages hold exactly the results that the harness presented at its input, and the
+harness's record of each decision matches them. After the decision they tie the engine's fire stage,
+its trigger register and the drive channel's first stage to the record of the same round, and a round
+that is still expected to fire has a clean reset, whose attempts equal the model's rounds less the round
+in the network.
+
+The deliberate test bug runs as a bounded check of depth 62 without the helper invariants. The cover
+``c_retry`` reaches the herald round's trigger in step 61, and ``c_identity`` a first round with the
+identity pulse in step 33, so that depth holds both triggers of a reset accepted in the first possible
+cycle, for both limits and with heralding on or off.
+
+Signal path latency
+^^^^^^^^^^^^^^^^^^^
+
+``aq_adc_if`` with one feedline and two qubits feeds ``aq_ddc_bank``, ``aq_integrator``,
+``aq_discriminator`` and ``aq_feedback`` as ``aq_qcu`` connects them, with the window tags of adc_if as
+the integrator's early tags. Window requests come from the harness. For each qubit the harness keeps a
+schedule of its requested windows, each with its tag and the port cycle of its last word, E0 = w +
+WINDOW_LEAD + L - 1. It asserts that at every unit boundary of the result timing table in Signal path
+the window's last tag or its result appears exactly in the cycle that the table gives, with the window's
+tag, and in no other cycle:
+
+============================== =================================== =====================
+boundary                       seen                                cycle
+============================== =================================== =====================
+adc_if                         tag with in_window and last         E0 + ADC_IF_DEPTH
+down-converter                 tag with in_window and last         E0 + 6
+integrator                     result valid and tag                E0 + 11
+discriminator                  result valid and tag                E0 + 16
+feedback network               own result valid and tag            E0 + RESULT_LATENCY
+============================== =================================== =====================
+
+Each cycle is the sum of the depth constants of the units up to that boundary. A flush removes the
+qubit's windows from the schedule, and the feedback network drops a result in its flush cycle too.
+
+The assumptions are:
+
+* window lengths are 4 to 7 (MIN_WINDOW to MIN_WINDOW + 3), and a qubit's next window is requested no
+  earlier than its length after the one before, so its first word comes after the earlier window's
+  last, which is the rule of adc_if's own assertions. A request in a flush cycle is dropped, as adc_if
+  drops it,
+* converter samples are 0, while valid and overrange are free and the rotation is free and constant,
+* the NCO frequency and phase, the integrator shift and the discriminator's coefficients are 0, the
+  kernel RAM is never written by the host, and its read data is free (``fv_kernel_ram.sv`` stands in for
+  the macro), because none of these reaches a tag or a valid,
+* flushes are free in every cycle after reset.
+
+The proof is unbounded, with k = 37 (the longest window's schedule of 29 cycles and 8 more). Its helper
+invariants state that adc_if's pending length, last index and index stay within the longest window. The
+covers reach back-to-back windows of the shortest length, the longest window, a flush with a result in
+the discriminator and results of both qubits in one cycle. The deliberate test bug runs as a bounded
+check of depth 60, two of the longest windows in a row.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 The bugs below are deliberate test bugs. Each is applied by ``make formal-bugs`` as a text replacement
-in a copy of one RTL file in the build folder, never in the product RTL, and each must make its proof fail
-with a trace.
+in a copy of one RTL file in the build folder, never in the product RTL, and each must make a bounded
+check of its property fail with a trace. For the unbounded proofs that check leaves out the helper
+invariants and runs to the depth given in the property's section.
 
 ================================ ======================== =====================================================================
 property                         file                     deliberate test bug
@@ -235,6 +366,7 @@ property                         file                     deliberate test bug
 3 discard bit                    ``aq_reset_engine.sv``   a measure record leaves discard clear when state is its only cause
 4 contiguous sequence numbers    ``aq_stream_writer.sv``  the FIFO frees a burst's records on any response
 5 fixed feedback latency         ``aq_reset_engine.sv``   an excited result raises its trigger one cycle early
+6 signal path latency            ``aq_ddc_channel.sv``    the down-converter passes its tags one cycle early
 ================================ ======================== =====================================================================
 
 Concurrent checks

@@ -118,7 +118,10 @@ same constants, but we rerun ``make formal`` to see them close. The depths that 
 with ``make formal-cover`` are those of the deliberate test bugs of properties 1, 2 and 5 (105, 100 and
 62 today, which become 107, 103 and 64) and the cover depths of properties 1, 5 and 6, because each of
 them was chosen from the step of a cover. Property 3 reads a package with RESULT_LATENCY fixed at 4,
-and property 4 does not read the path's constants, so neither changes. ``aq_ddc_channel`` and
+and property 4 does not read the path's constants, so neither changes. We tried this on a copy of the
+package with DDC_DEPTH = 5: properties 1, 2 and 5 still closed, in 210, 81 and 658 seconds on the loaded
+machine, and the cover ``c_retry`` moved from step 61 to step 63, as the expression for the depth of
+property 5 gives. ``aq_ddc_channel`` and
 ``aq_integrator_channel`` check their depth constants statically, so a stage added without its constant
 stops the read.
 

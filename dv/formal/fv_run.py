@@ -5,6 +5,7 @@ import argparse
 import json
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
@@ -34,6 +35,7 @@ PROPERTIES = {
         "cover_title": "1 and 2 group",
         "sby": "group.sby",
         "task": "bound",
+        "bug_task": "bound_bug",
         "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_group_ctrl.sv",
                   "dv/formal/fv_member.sv", "dv/formal/fv_group.sv"],
         "bug": {
@@ -47,6 +49,7 @@ PROPERTIES = {
         "title": "2 release after the whole group",
         "sby": "group.sby",
         "task": "release",
+        "bug_task": "release_bug",
         "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_group_ctrl.sv",
                   "dv/formal/fv_member.sv", "dv/formal/fv_group.sv"],
         "bug": {
@@ -60,6 +63,7 @@ PROPERTIES = {
         "title": "3 discard bit",
         "sby": "discard.sby",
         "task": "prove",
+        "bug_task": "bug",
         "package": ["path4"],
         "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "dv/formal/fv_member.sv",
                   "dv/formal/fv_discard.sv"],
@@ -83,10 +87,29 @@ PROPERTIES = {
             "new": "assign release_o = response;",
         },
     },
+    "signal_path": {
+        "title": "6 signal path latency",
+        "sby": "signal_path.sby",
+        "task": "prove",
+        "bug_task": "bug",
+        "files": [PKG, "rtl/adc/aq_adc_if.sv", "rtl/ddc/aq_nco_table.sv", "rtl/ddc/aq_nco.sv",
+                  "rtl/ddc/aq_ddc_channel.sv", "rtl/ddc/aq_ddc_bank.sv", "rtl/lib/aq_ram_1p.sv",
+                  "dv/formal/fv_kernel_ram.sv", "rtl/integ/aq_integrator_channel.sv",
+                  "rtl/integ/aq_integrator.sv", "rtl/integ/aq_discriminator_channel.sv",
+                  "rtl/integ/aq_discriminator.sv", "rtl/ctrl/aq_feedback.sv",
+                  "dv/formal/fv_signal_path.sv"],
+        "bug": {
+            "file": "rtl/ddc/aq_ddc_channel.sv",
+            "what": "the down-converter passes its tags one cycle early",
+            "old": "assign tag_o = tag_q[DDC_DEPTH-1];",
+            "new": "assign tag_o = tag_q[DDC_DEPTH-2];",
+        },
+    },
     "feedback_latency": {
         "title": "5 fixed feedback latency",
         "sby": "feedback_latency.sby",
         "task": "prove",
+        "bug_task": "bug",
         "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_feedback.sv",
                   "rtl/ctrl/aq_drive_if.sv", "dv/formal/fv_feedback_latency.sv"],
         "bug": {
@@ -98,6 +121,41 @@ PROPERTIES = {
     },
 }
 
+# Depths of the sby files (@DEPTH:name@), as expressions over the constants of the package that
+# the proof reads. FIRST_E0 is the earliest cycle after reset in which a reset's first window can
+# have its last word on the port, and ROUND_MIN and ROUND_MAX are the shortest and longest herald
+# rounds that the harnesses allow. A proof whose depth is a plain number does not depend on the
+# package.
+DEPTH_TERMS = {
+    "FIRST_E0": "2 + ENGINE_REQ_DEPTH + WINDOW_LEAD + MIN_WINDOW - 1",
+    "ROUND_MIN": "FEEDBACK_LATENCY + 1 + MIN_WINDOW",
+    "ROUND_MAX": "FEEDBACK_LATENCY + 2 + MIN_WINDOW + 1",
+    "SIGNAL_WINDOW": "WINDOW_LEAD + MIN_WINDOW + 3 - 1 + RESULT_LATENCY",
+}
+DEPTHS = {
+    # deadline of the latest E0 + (limit + 1) x ROUND_MAX + GROUP_MARGIN_LIMIT, limit 1
+    "group_bound": "FIRST_E0 + 2 * ROUND_MAX + GROUP_MARGIN_LIMIT + 1 + 2",
+    # release after two herald rounds of the longest kind and a long first window
+    "group_release": "FIRST_E0 + 1 + 2 * ROUND_MAX + RESULT_LATENCY + ENGINE_LATENCY"
+                     " + BARRIER_LATENCY + 6",
+    "group_cover": "FIRST_E0 + 2 * ROUND_MAX + GROUP_MARGIN_LIMIT + 1 + 7",
+    # exhausted reset record with limit 1, after the last drive fault report
+    "discard": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH + 2 + 1",
+    "discard_cover": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH"
+                     " + 2 + 14",
+    # trigger of the herald round at the drive port
+    "feedback_latency": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 1",
+    "feedback_latency_cover": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 9",
+    # two of the longest windows in a row from the first cycle after reset
+    "signal_path": "2 * SIGNAL_WINDOW + 2",
+    # induction lengths, long enough for every state that the helper invariants leave free to have
+    # passed out of the pipelines
+    "group_induction": "10",
+    "discard_induction": "10",
+    "feedback_latency_induction": "2",
+    "signal_path_induction": "SIGNAL_WINDOW + 8",
+}
+
 # Package constants changed in the build folder's copy for some proofs
 PACKAGE_EDITS = {
     "fifo8": ("localparam int unsigned RECORD_FIFO_DEPTH = 128;",
@@ -106,6 +164,27 @@ PACKAGE_EDITS = {
               "      ADC_IF_DEPTH + DDC_DEPTH + INTEG_DEPTH + DISC_DEPTH + FEEDBACK_DEPTH;",
               "localparam int unsigned RESULT_LATENCY = 4;"),
 }
+
+
+def package_constants(text):
+    """Integer constants of the package that are sums and products of numbers and earlier ones."""
+    values = {}
+    for name, expr in re.findall(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);", text):
+        expr = " ".join(expr.split())
+        if not re.fullmatch(r"[\w\s+*/()-]+", expr):
+            continue
+        try:
+            values[name] = eval(expr.replace("/", "//"), {"__builtins__": {}}, dict(values))
+        except (NameError, SyntaxError):
+            continue
+    return values
+
+
+def depth_of(name, package_text):
+    values = package_constants(package_text)
+    for term, expr in DEPTH_TERMS.items():
+        values[term] = eval(expr, {"__builtins__": {}}, dict(values))
+    return eval(DEPTHS[name], {"__builtins__": {}}, values)
 
 
 def replace_once(text, old, new, where):
@@ -143,6 +222,7 @@ def prepare(name, work, bug):
         shutil.rmtree(work)
     (work / "rtl").mkdir(parents=True)
     files = []
+    package_text = (ROOT / PKG).read_text()
     for rel in prop["files"]:
         path = ROOT / rel
         text = None
@@ -150,6 +230,7 @@ def prepare(name, work, bug):
             text = path.read_text()
             for edit in prop["package"]:
                 text = replace_once(text, *PACKAGE_EDITS[edit], rel)
+            package_text = text
         if bug and rel == prop["bug"]["file"]:
             text = replace_once(text or path.read_text(), prop["bug"]["old"], prop["bug"]["new"], rel)
         if text is not None:
@@ -158,13 +239,14 @@ def prepare(name, work, bug):
         files.append(str(path))
     (work / "files.f").write_text("\n".join(files) + "\n")
     sby = (ROOT / "dv/formal" / prop["sby"]).read_text().replace("@INCLUDE@", str(ROOT / "rtl/include"))
+    sby = re.sub(r"@DEPTH:(\w+)@", lambda m: str(depth_of(m.group(1), package_text)), sby)
     (work / prop["sby"]).write_text(sby)
     return sby
 
 
 def run(name, build, timeout, bug, cover=False):
     prop = PROPERTIES[name]
-    task = "cover" if cover else prop["task"]
+    task = "cover" if cover else prop.get("bug_task", prop["task"]) if bug else prop["task"]
     work = pathlib.Path(build).resolve() / (name + ("-bug" if bug else "-cover" if cover else ""))
     sby = prepare(name, work, bug)
     mode, depth, engine = sby_options(sby, task)
@@ -183,7 +265,11 @@ def run(name, build, timeout, bug, cover=False):
             proc.wait()
             status = "TIMEOUT"
     elapsed = time.time() - start
-    kind = {"prove": "induction (abc pdr)", "cover": f"cover ({engine})"}.get(mode, f"bounded ({engine})")
+    if mode == "prove":
+        kind = f"k-induction, k = {depth} ({engine})" if engine.startswith("smtbmc") \
+            else f"induction ({engine})"
+    else:
+        kind = f"{'cover' if mode == 'cover' else 'bounded'} ({engine})"
     result = {
         "name": name,
         "title": prop["title"],

@@ -92,7 +92,7 @@ plan against the requirements, made once the whole signal path ran.
      - medium
      - RESULT_LATENCY + ENGINE_LATENCY + BARRIER_LATENCY <= 32 is checked in aq_pkg, with
        BARRIER_LATENCY at most 2.
-     - Elaboration check in ``aq_qcu`` (``make lint``, ``make elab``), the group-completion proof (``make formal``, bounded, see the verification notes of the interface specification) and top case ``group_sizes``, which prints the worst margin to the bound.
+     - Elaboration check in ``aq_qcu`` (``make lint``, ``make elab``), the group-completion proof (``make formal``, unbounded by k-induction, see the verification notes of the interface specification) and top case ``group_sizes``, which prints the worst margin to the bound.
    * - 12
      - A shot runs a conditional reset whose qubit stays excited through every herald, then a plain
        measure. The reset's record had discard set, but exhausted retries were no cause, so the final
@@ -142,4 +142,4 @@ plan against the requirements, made once the whole signal path ran.
      - Records stay in the FIFO until their burst's OKAY, head stays before the failed burst and later
        OKAYs do not move it, and after recovery the kept records are written again from offset 0 with
        their sequence numbers. The design already worked this way.
-     - Result stream unit test (``make test-stream``): an error response on each of three outstanding bursts, and on two of them, with head, status, drops and the sequence numbers checked after recovery. Sequence-number proof (``make formal``, bounded).
+     - Result stream unit test (``make test-stream``): an error response on each of three outstanding bursts, and on two of them, with head, status, drops and the sequence numbers checked after recovery. Sequence-number proof (``make formal``, bounded at depth 22).

@@ -862,6 +862,8 @@ class Lane:
             hit = (entry is not None and entry["shot"] == (self.shot & 0xFFFFFFFF)
                    and entry["index"] == index and index != INDEX_NONE)
             self.model.branches.append((self.qubit, self.shot, now, index, hit))
+            if hit and entry["cycle"] == now:
+                self.model.deadline_hits += 1
             if hit and entry["adc"]:
                 self.engine.add_cause(now + 3, "adc")
             if hit and entry["state"] >= STATES["leakage"]:
@@ -1133,6 +1135,7 @@ class Model:
         self.restart_flushes = []
         self.resets = []
         self.branches = []
+        self.deadline_hits = 0
         self.strobes = {}
         self.commands = {}
         self.overrides = {}
@@ -1858,6 +1861,7 @@ def generate(case_path, out_dir):
     }
     (out / "settings.txt").write_text("".join(f"{k} {v}\n" for k, v in settings.items()))
     write_records(out / "records.txt", records, full_mode(case))
+    write_corners(out / "corners.txt", phases, records)
     for number, phase in enumerate(phases):
         summary(phase, out, f" (run {number + 1} of {len(phases)})" if len(phases) > 1 else "")
     return phases
@@ -1911,6 +1915,34 @@ def write_groups(path, phases, case):
             lines.append(f"{mask:x} {min(m[1] for m in members)} {max(m[2] for m in members)} "
                          f"{bound} {int(check['pulse'])} {int(check['ts'])}")
     path.write_text("".join(line + "\n" for line in lines))
+
+
+def write_corners(path, phases, records):
+    """How often each corner case of the requirements came up in the case, for the functional
+    coverage of the testbench. The retry limit of zero shows in the records themselves."""
+    counts = dict.fromkeys(("deadline_cycle", "overrange_last_sample", "overlapping_windows",
+                            "full_ring_discard", "restart_during_herald"), 0)
+    for phase in phases:
+        counts["deadline_cycle"] += phase.deadline_hits
+        feedline = {q: setup.feedline for q, setup in enumerate(phase.qubits)}
+        for w in phase.windows:
+            rotation = phase.rotation[feedline[w.qubit]]
+            counts["overrange_last_sample"] += sum(
+                1 for f, cycle, sample in phase.overrange
+                if f == feedline[w.qubit] and cycle == w.last and sample == 3 - rotation)
+        # Windows of different lengths open at once on one feedline
+        ordered = sorted(phase.windows, key=lambda w: w.first)
+        for n, w in enumerate(ordered):
+            for other in ordered[n + 1:]:
+                if other.first > w.last:
+                    break
+                if feedline[other.qubit] == feedline[w.qubit] and other.length != w.length:
+                    counts["overlapping_windows"] += 1
+        for cycle, members in phase.restart_flushes:
+            counts["restart_during_herald"] += sum(
+                1 for w in phase.windows if w.herald and w.qubit in members and w.first <= cycle <= w.last)
+    counts["full_ring_discard"] = sum(1 for r in records if r.discard and (r.must_drop or not r.delivered))
+    path.write_text("".join(f"{name} {count}\n" for name, count in counts.items()))
 
 
 def write_records(path, records, full):

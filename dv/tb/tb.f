@@ -4,6 +4,7 @@ dv/tb/tb_drive.sv
 dv/tb/tb_qubit.sv
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_host.sv
+dv/tb/tb_cover.sv
 dv/tb/tb_qcu.sv
 dv/props/aq_qcu_props.sv
 dv/props/aq_qcu_bind.sv

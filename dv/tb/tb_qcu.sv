@@ -243,6 +243,32 @@ module tb_qcu #(
       .errors_o(host_errors)
   );
 
+  tb_cover #(
+      .NumQubits(NumQubits)
+  ) u_cover (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .awvalid_i(s_axil_awvalid),
+      .awready_i(s_axil_awready),
+      .awaddr_i(s_axil_awaddr),
+      .wvalid_i(s_axil_wvalid),
+      .wready_i(s_axil_wready),
+      .wdata_i(s_axil_wdata),
+      .bvalid_i(s_axil_bvalid),
+      .bready_i(s_axil_bready),
+      .bresp_i(s_axil_bresp),
+      .m_awvalid_i(m_axi_awvalid),
+      .m_awready_i(m_axi_awready),
+      .m_awaddr_i(m_axi_awaddr),
+      .m_awlen_i(m_axi_awlen),
+      .m_wvalid_i(m_axi_wvalid),
+      .m_wready_i(m_axi_wready),
+      .m_wdata_i(m_axi_wdata),
+      .m_bvalid_i(m_axi_bvalid),
+      .m_bready_i(m_axi_bready),
+      .m_bresp_i(m_axi_bresp)
+  );
+
   // Ports stay quiet from reset until the logic is out of it
   logic [1:0] release_count;
   logic in_reset;

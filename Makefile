@@ -57,6 +57,7 @@ synth:
 include dv/tests.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

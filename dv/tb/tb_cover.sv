@@ -179,7 +179,22 @@ module tb_cover
 
   covergroup stream;
     burst: coverpoint burst_length {
-      bins beats[] = {[1:16]};
+      bins beats1 = {1};
+      bins beats2 = {2};
+      bins beats3 = {3};
+      bins beats4 = {4};
+      bins beats5 = {5};
+      bins beats6 = {6};
+      bins beats7 = {7};
+      bins beats8 = {8};
+      bins beats9 = {9};
+      bins beats10 = {10};
+      bins beats11 = {11};
+      bins beats12 = {12};
+      bins beats13 = {13};
+      bins beats14 = {14};
+      bins beats15 = {15};
+      bins beats16 = {16};
     }
     event_id: coverpoint event_id {
       bins ring_wrap = {1};

@@ -331,6 +331,9 @@ module lane_tb;
   qstate_e result_state[int];
   int accepted;
 
+  // The timebase's cycle count runs this far ahead of the testbench's once it has been moved
+  longint now_shift = 0;
+
   // A burst of timebase strobes numbered from 0, one per cycle, checked without the scoreboard
   longint burst_first = -1;
   longint burst_last = -1;
@@ -520,7 +523,7 @@ module lane_tb;
       end else if (tb_strobe) begin
         observe(EV_TB_STROBE, longint'(tb_number));
       end
-      if (tb_now != time_t'(cycle)) begin
+      if (tb_now != time_t'(cycle + now_shift)) begin
         fail($sformatf("timebase now %0d", tb_now));
       end
       for (int i = levels.size() - 1; i >= 0; i--) begin
@@ -1284,6 +1287,24 @@ module lane_tb;
       fail($sformatf("burst gave %0d strobes", burst_seen));
     end
     end_test(c + 65610);
+
+    // The lower half of the cycle count is moved to 8 below its carry, so the upper half steps
+    // within the test. Every cycle the count must still follow the testbench's own. The timebase's
+    // own check of a steady count is off across the jump.
+    begin_test("timebase_carry");
+    $assertoff(0, u_timebase);
+    @(negedge clk);
+    now_shift = longint'(24'hFF_FFF8) - longint'(tb_now);
+    force u_timebase.now_low_q = 24'hFF_FFF8;
+    #0.1 release u_timebase.now_low_q;
+    repeat (2) @(negedge clk);
+    $asserton(0, u_timebase);
+    c = cycle + 20;
+    wait_cycle(c);
+    if (tb_now[47:24] != 24'd1 || tb_now[23:0] > 24'd64) begin
+      fail($sformatf("timebase now %0h after the carry", tb_now));
+    end
+    end_test(c + 2);
   endtask
 
   // A host write while the lane waits for its strobe is refused and leaves the fetched word

@@ -71,6 +71,8 @@ def main():
     add((1 << 32) - 12345, "negative")
     add(0x40000001, "quarter")
     add(0x00400000, "step")
+    # One fine step a sample reads each of the 2**18 phases that reach the LO exactly once
+    add(1 << 14, "sweep", cycles=1 << 16, phase=0)
 
     # Random words, odd ones give the longest pattern of the truncated bits
     for number in range(args.random):

@@ -868,6 +868,37 @@ module lane_tb;
     end_test(held_at + 60);
   endtask
 
+  // A strobe held for 2^24 cycles or more leaves every timestamp of its shot behind, so the play
+  // after the WAIT acts late at the first cycle it can. The held count is moved close to its
+  // stop instead of waiting that long.
+  task automatic test_held_strobe_expired();
+    instr_t image[int];
+    longint s;
+    longint held_at;
+    longint take_at;
+    begin_test("held_strobe_expired");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(10, 8'h61);
+    image[2] = op_wait(20, 1'b0);
+    image[3] = op_play(40, 8'h62);
+    image[4] = op_wait(50, 1'b1);
+    load(image);
+    begin_run(s, 32'd20);
+    held_at = s + 15;
+    plan_strobe[held_at] = 32'd21;
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'h61));
+    expect_event(EV_END, s + 20 + DrainGap + 1, 0);
+    take_at = s + 20 + DrainGap + 2;
+    expect_event(EV_START, take_at, 21);
+    expect_event(EV_PLAY, take_at + StrobeGap + Issue, play_data(8'h62));
+    expect_event(EV_LATE, take_at + StrobeGap + Issue, 0);
+    expect_stop(take_at + StrobeGap + 1);
+    wait_cycle(held_at + 2);
+    force u_dut.u_shot.held_offset_q = 25'h0FF_FFFE;
+    #0.1 release u_dut.u_shot.held_offset_q;
+    end_test(take_at + 30);
+  endtask
+
   task automatic test_lost_strobe();
     instr_t image[int];
     longint s;
@@ -1783,6 +1814,7 @@ module lane_tb;
     test_loop();
     test_late();
     test_held_strobe();
+    test_held_strobe_expired();
     test_lost_strobe();
     test_branches();
     test_illegal();

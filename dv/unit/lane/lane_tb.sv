@@ -331,6 +331,9 @@ module lane_tb;
   qstate_e result_state[int];
   int accepted;
 
+  // The timebase's cycle count runs this far ahead of the testbench's once it has been moved
+  longint now_shift = 0;
+
   // A burst of timebase strobes numbered from 0, one per cycle, checked without the scoreboard
   longint burst_first = -1;
   longint burst_last = -1;
@@ -520,7 +523,7 @@ module lane_tb;
       end else if (tb_strobe) begin
         observe(EV_TB_STROBE, longint'(tb_number));
       end
-      if (tb_now != time_t'(cycle)) begin
+      if (tb_now != time_t'(cycle + now_shift)) begin
         fail($sformatf("timebase now %0d", tb_now));
       end
       for (int i = levels.size() - 1; i >= 0; i--) begin
@@ -863,6 +866,37 @@ module lane_tb;
     expect_event(EV_PLAY, held_at + 40 + Issue, play_data(8'h42));
     expect_stop(held_at + 50);
     end_test(held_at + 60);
+  endtask
+
+  // A strobe held for 2^24 cycles or more leaves every timestamp of its shot behind, so the play
+  // after the WAIT acts late at the first cycle it can. The held count is moved close to its
+  // stop instead of waiting that long.
+  task automatic test_held_strobe_expired();
+    instr_t image[int];
+    longint s;
+    longint held_at;
+    longint take_at;
+    begin_test("held_strobe_expired");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(10, 8'h61);
+    image[2] = op_wait(20, 1'b0);
+    image[3] = op_play(40, 8'h62);
+    image[4] = op_wait(50, 1'b1);
+    load(image);
+    begin_run(s, 32'd20);
+    held_at = s + 15;
+    plan_strobe[held_at] = 32'd21;
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'h61));
+    expect_event(EV_END, s + 20 + DrainGap + 1, 0);
+    take_at = s + 20 + DrainGap + 2;
+    expect_event(EV_START, take_at, 21);
+    expect_event(EV_PLAY, take_at + StrobeGap + Issue, play_data(8'h62));
+    expect_event(EV_LATE, take_at + StrobeGap + Issue, 0);
+    expect_stop(take_at + StrobeGap + 1);
+    wait_cycle(held_at + 2);
+    force u_dut.u_shot.held_offset_q = 25'h0FF_FFFE;
+    #0.1 release u_dut.u_shot.held_offset_q;
+    end_test(take_at + 30);
   endtask
 
   task automatic test_lost_strobe();
@@ -1284,6 +1318,24 @@ module lane_tb;
       fail($sformatf("burst gave %0d strobes", burst_seen));
     end
     end_test(c + 65610);
+
+    // The lower half of the cycle count is moved to 8 below its carry, so the upper half steps
+    // within the test. Every cycle the count must still follow the testbench's own. The timebase's
+    // own check of a steady count is off across the jump.
+    begin_test("timebase_carry");
+    $assertoff(0, u_timebase);
+    @(negedge clk);
+    now_shift = longint'(24'hFF_FFF8) - longint'(tb_now);
+    force u_timebase.now_low_q = 24'hFF_FFF8;
+    #0.1 release u_timebase.now_low_q;
+    repeat (2) @(negedge clk);
+    $asserton(0, u_timebase);
+    c = cycle + 20;
+    wait_cycle(c);
+    if (tb_now[47:24] != 24'd1 || tb_now[23:0] > 24'd64) begin
+      fail($sformatf("timebase now %0h after the carry", tb_now));
+    end
+    end_test(c + 2);
   endtask
 
   // A host write while the lane waits for its strobe is refused and leaves the fetched word
@@ -1762,6 +1814,7 @@ module lane_tb;
     test_loop();
     test_late();
     test_held_strobe();
+    test_held_strobe_expired();
     test_lost_strobe();
     test_branches();
     test_illegal();

@@ -1053,8 +1053,10 @@ def qubit_setups(case):
                                           -32768, 32767)
         shift = int(cfg.get("shift", 17))
         threshold_shift = cfg.get("threshold_shift")
-        if "boundaries" in cfg:
-            coef_a, coef_b, coef_c = (tuple(int(v) for v in row) for row in cfg["boundaries"])
+        # Rows a, b and c of the three boundaries, where a null keeps the fitted coefficient
+        rows = cfg.get("boundaries")
+        if rows and None not in sum(rows, []):
+            coef_a, coef_b, coef_c = (tuple(int(v) for v in row) for row in rows)
             threshold_shift = int(threshold_shift or 0)
         else:
             centres = calibrate(freq, phase, tone_phase, points[:3], kernel_i, kernel_q, shift,
@@ -1062,6 +1064,10 @@ def qubit_setups(case):
             fit = sig.fit_boundaries(centres, threshold_shift)
             coef_a, coef_b, coef_c = fit[:3]
             threshold_shift = int(fit[3]) if len(fit) > 3 else int(threshold_shift or 0)
+            if rows:
+                coef_a, coef_b, coef_c = (tuple(int(fitted) if given is None else int(given)
+                                                for given, fitted in zip(row, fit[k]))
+                                          for k, row in enumerate(rows))
         setups.append(QubitSetup(
             index=q, feedline=q // per_feedline, freq=freq, phase=phase, shift=shift,
             coef_a=tuple(coef_a), coef_b=tuple(coef_b), coef_c=tuple(coef_c),
@@ -1480,6 +1486,26 @@ def host_actions(model, case, script, strobe_cycles):
             line = f"rd {name} {index} {element} {value & 0xFFFFFFFF:08x} {int(mask):08x} {resp}"
         elif op == "irq":
             line = f"irq {int(args[0])}"
+        elif op == "race" and timed:
+            # A write and a read offered at once, the write's address, data and the read's address
+            # each some cycles after the given one. A group command of the write acts as usual
+            # from the later of its two handshakes
+            (name, index, element, value, resp), (read_name, read_index, read_element, read_value,
+                                                  mask, read_resp), (aw, w, ar) = args
+            value = resolve(value, index, element)
+            read_value = resolve(read_value, read_index, read_element)
+            line = (f"race {name} {index} {element} {value & 0xFFFFFFFF:08x} {resp} {read_name} "
+                    f"{read_index} {read_element} {read_value & 0xFFFFFFFF:08x} {int(mask):08x} "
+                    f"{read_resp} {int(aw)} {int(w)} {int(ar)}")
+            start = strobe_cycles[int(shot)] + int(offset)
+            exact(start, line)
+            if name == "GROUP_CMD" and int(resp) == 0:
+                for command, bit in commands.items():
+                    if int(value) & bit:
+                        target = int(index) if command == "restart" else model.groups[int(index)].members
+                        model.commands.setdefault(start + max(int(aw), int(w)) + 4, []).append(
+                            (command, target))
+            continue
         else:
             raise ModelError(f"unknown host action {op}")
         if timed:

@@ -33,6 +33,15 @@ MAX_MEASURES = 14
 # Margin between the last lane waiting for a strobe and the next strobe
 STROBE_MARGIN = 40
 
+# Instruction RAM words of the shipped builds
+DEPTH = 512
+
+# Time the software recovery of a failed stream burst may take after shot 0, kept free of timed writes
+RECOVERY_SPAN = 3000
+
+# Operand bits of each opcode that must be 0
+RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: range(12, 21), 5: range(0, 21), 6: range(12, 21)}
+
 
 class Qubit:
     """Fixed settings of one qubit for the whole case."""
@@ -299,6 +308,40 @@ class LaneWriter:
         return end
 
 
+def emit_illegal(rng, lane, kind):
+    """One illegal word of the given kind at the lane's next timestamp. A run-off is a COUNT that
+    jumps to the last two words of the RAM, which play and fall off the end."""
+    ts = lane.stamp(8)
+    if kind == "opcode":
+        lane.emit(ts, "illegal", 7)
+    elif kind == "reserved":
+        opcode = rng.choice((0, 1, 2, 4, 5, 6))
+        if opcode == 4:
+            operands = (rng.randrange(DEPTH) << 12) | rng.randint(0, 3)
+        else:
+            operands = 1 << rng.choice(RESERVED_BITS[opcode])
+            if opcode == 1:
+                operands |= rng.randint(0, 511)
+            elif opcode == 2:
+                operands |= rng.randint(4, 1024) | (rng.randint(0, 1) << 11)
+            elif opcode == 6:
+                operands |= rng.randint(0, 4095)
+        lane.emit(ts, "raw", opcode, operands)
+    elif kind == "window":
+        length = rng.choice((rng.randint(0, 3), rng.randint(1025, 2047)))
+        operands = length | (rng.randint(0, 1) << 11)
+        # Now and then a reserved bit as well, which the lane checks first
+        if rng.random() < 0.2:
+            operands |= 1 << rng.choice(RESERVED_BITS[2])
+        lane.emit(ts, "raw", 2, operands)
+    else:
+        lane.emit(ts, "count", 0, 2, DEPTH - 2)
+        lane.tail = {DEPTH - 2: [max(0, ts - rng.randint(0, 4)), "play", rng.randint(0, 255)],
+                     DEPTH - 1: [ts + rng.randint(1, 3), "play", rng.randint(0, 255)]}
+    lane.earliest = ts + 1
+    return ts
+
+
 def partition_groups(rng, count):
     """Random groups of two to four qubits, the rest alone."""
     groups = [q for q in range(count)]
@@ -336,6 +379,7 @@ def generate(seed, build=None):
     if shot_count > 2 and rng.random() < 0.3:
         illegal = {"shot": rng.randrange(shot_count - 2), "group": rng.choice(sorted(groups))}
         illegal["qubit"] = rng.choice(groups[illegal["group"]])
+        illegal["kind"] = rng.choice(("opcode", "opcode", "reserved", "window", "runoff"))
     durations = []
     drive_low = []
     for shot in range(shot_count):
@@ -357,11 +401,8 @@ def generate(seed, build=None):
                         lane.begin_segment(start, RELEASE_GAP)
                     if illegal and illegal["shot"] == shot and q == illegal["qubit"] \
                             and segment == 0:
-                        ts = lane.stamp(8)
                         illegal["pc"] = len(lane.words)
-                        illegal["ts"] = ts
-                        lane.emit(ts, "illegal", 7)
-                        lane.earliest = ts + 1
+                        illegal["ts"] = emit_illegal(rng, lane, illegal["kind"])
                     sources = [a for other in lanes if other is not lane
                                and getattr(other, "written", -1) == shot for a in other.anchors]
                     lane.block(sources if segment == 0 else [])
@@ -390,17 +431,27 @@ def generate(seed, build=None):
     for duration in durations[:-1]:
         offsets.append(offsets[-1] + duration)
 
+    # Strobes come from the trigger input, from soft shot commands or from the periodic source,
+    # whose period is the longest shot
+    source = rng.choice(("external", "external", "software", "periodic"))
+    if source == "periodic":
+        period = max(durations)
+        offsets = [period * n for n in range(shot_count)]
+        durations = [period] * shot_count
+
     # Now and then a strobe comes while lanes still run, and they hold it. Every shot after it
     # starts no later than planned, so only that one strobe moves
-    if shot_count > 1 and rng.random() < 0.3:
+    if source != "periodic" and shot_count > 1 and rng.random() < 0.3:
         shot = rng.randrange(1, shot_count)
         offsets[shot] -= rng.randint(1, durations[shot - 1] // 3)
 
         # A second strobe a few cycles later finds the first one still held and is lost, and
-        # the lanes that lose it mark their next shot late
+        # the lanes that lose it mark their next shot late. A soft shot is a timed write, so it
+        # keeps further from the one before
         if rng.random() < 0.5:
             extra = shot + 1
-            offsets.insert(extra, offsets[shot] + rng.randint(2, 12))
+            offsets.insert(extra, offsets[shot] + (rng.randint(2, 12) if source == "external"
+                                                   else rng.randint(10, 14)))
             durations.insert(extra, max(100, offsets[extra + 1] - offsets[extra])
                              if extra < len(offsets) - 1 else durations[shot])
             moved = lambda s: s + 1 if s >= extra else s
@@ -408,6 +459,20 @@ def generate(seed, build=None):
             if illegal:
                 illegal["shot"] = moved(illegal["shot"])
             shot_count += 1
+
+    # The consumer may stay off the bus until every shot is done, so records past the ring's room
+    # can drop. Otherwise the first write burst may fail, and software recovers the stream from
+    # shot 0 on. Timed writes keep clear of the recovery, so the later shots move out by
+    # RECOVERY_SPAN
+    pick = rng.random()
+    pause = pick < 0.25
+    recover = not pause and pick < 0.65 and first_measures >= 4
+    if recover:
+        offsets = offsets[:1] + [offset + RECOVERY_SPAN for offset in offsets[1:]]
+        if source == "periodic":
+            period += RECOVERY_SPAN // (shot_count - 1) + 1
+            offsets = [period * n for n in range(shot_count)]
+            durations = [period] * shot_count
 
     case = {"build": build, "seed": seed}
     case["stream"] = {"mode": rng.choice(("full", "states")), "size_log2": rng.choice((12, 13))}
@@ -424,8 +489,25 @@ def generate(seed, build=None):
         longest = max(lengths.get(qubit.index, 4), qubit.herald_length if qubit.herald else 4)
         fields["kernel_words"] = longest
         case["qubits"][qubit.index] = fields
-    case["programs"] = {lane.qubit.index: lane.words for lane in lanes}
-    case["shots"] = {"offsets": offsets}
+
+    # A run-off lane keeps its program by PC, with the two words at the end of the RAM
+    case["programs"] = {}
+    for lane in lanes:
+        tail = getattr(lane, "tail", None)
+        if tail and len(lane.words) < DEPTH - 2:
+            words = dict(enumerate(lane.words))
+            words.update(tail)
+            case["programs"][lane.qubit.index] = words
+        else:
+            if tail:
+                lane.words[illegal["pc"]] = [illegal["ts"], "illegal", 7]
+            case["programs"][lane.qubit.index] = lane.words
+    if source == "periodic":
+        case["shots"] = {"source": "periodic", "period": period, "count": shot_count}
+    elif source == "software":
+        case["shots"] = {"source": "software", "offsets": offsets}
+    else:
+        case["shots"] = {"offsets": offsets}
     # A group that lost a strobe or was restarted runs an earlier shot's program after the last
     # strobe, so the case lasts for the longest shot
     case["shot_cycles"] = max(durations) + 400
@@ -443,16 +525,31 @@ def generate(seed, build=None):
         total = sum(weights)
         case["draw"][qubit.index] = {name: round(w / total, 3) for name, w in zip(STATES, weights)}
 
-    # One qubit may read ambiguous throughout. Its first two boundaries always vote and the third
-    # only far out on -(I + Q), so the point halfway between ground and excited, near the origin,
-    # votes cyclically
+    # One qubit may read ambiguous throughout. Its boundaries are constant votes, excited over
+    # ground and leakage over excited but not leakage over ground, which is a cycle
+    chosen = []
     if rng.random() < 0.35:
         qubit = rng.randrange(count)
+        chosen.append(qubit)
         case["qubits"][qubit]["boundaries"] = [[0, 0, 0], [0, 0, 0], [-1, -1, 100]]
         case["draw"][qubit] = {"ambiguous": 1.0}
-    case["drive"] = {"ready_percent": rng.randint(40, 100), "low": drive_low}
+
+    # Another may mix ambiguous results with ground and leakage. Its boundary between ground and
+    # excited never votes for excited, so the excited tone, which is nearer leakage than ground and
+    # nearer excited than leakage, votes cyclically. The two fitted boundaries keep the margins
+    # of every other qubit's leakage
     if rng.random() < 0.4:
-        shot = rng.randrange(shot_count)
+        qubit = rng.choice([q for q in range(count) if q not in chosen])
+        case["qubits"][qubit].update(angles=[0.0, 180.0, 90.0, 180.0],
+                                     boundaries=[[0, None, None], [0, None, None], [1, None, None]])
+        weights = [rng.uniform(0.2, 1.0), 0.0, rng.uniform(0.1, 0.5), rng.uniform(0.2, 1.0)]
+        total = sum(weights)
+        case["draw"][qubit] = {name: round(w / total, 3) for name, w in zip(STATES, weights)}
+    case["drive"] = {"ready_percent": rng.randint(40, 100), "low": drive_low}
+
+    # A global reset, after the recovery span when the stream fails
+    if rng.random() < 0.4:
+        shot = rng.randrange(1, shot_count) if recover else rng.randrange(shot_count)
         case["reset"] = {"shot": shot, "offset": rng.randint(10, max(11, durations[shot] - 20)),
                          "hold": rng.randint(2, 8)}
 
@@ -472,13 +569,13 @@ def generate(seed, build=None):
         if rng.random() < chance:
             shot = rng.randrange(shot_count)
             group = rng.choice(sorted(groups))
-            if illegal and group == illegal["group"]:
+            if illegal and group == illegal["group"] or recover and shot == 0:
                 continue
             commands.append([shot, rng.randint(5, durations[shot] - 5), group, name])
 
-    # Timed writes keep apart on the bus, and none comes near the global reset, whose run drops
-    # the first run's traffic from the cut on
-    cycles = []
+    # Timed writes keep apart on the bus, soft shots among them, and none comes near the global
+    # reset, whose run drops the first run's traffic from the cut on
+    cycles = [offset - 4 for offset in offsets] if source == "software" else []
     kept = []
     for command in commands:
         cycle = offsets[command[0]] + command[1]
@@ -493,17 +590,16 @@ def generate(seed, build=None):
     if kept:
         case["group_commands"] = kept
 
-    # The consumer may stay off the bus until every shot is done, so records past the ring's room
-    # can drop. Otherwise the first write burst may fail, and software recovers the stream at once
-    # from shot 0 on. The recovery switches the consumer, so it keeps apart from timed writes
-    # and from the global reset
-    last = len(offsets) - 1
+    # A failed burst that a global reset follows is never recovered: the reset clears the stream's
+    # error and the second run streams as usual. The error must then come in the first run's
+    # first burst
     stream = case["stream"]
-    pick = rng.random()
-    if pick < 0.25:
+    last = len(offsets) - 1
+    if pause:
         stream.update(size_log2=12, pause=[last, durations[last] + 400], drops=True)
-    elif pick < 0.65 and first_measures >= 4 and "group_commands" not in case \
-            and "reset" not in case:
+    elif recover and "reset" in case:
+        case["memory"]["error_burst"] = 0
+    elif recover:
         stream["recover"] = [0, 0]
         case["memory"]["error_burst"] = rng.randint(0, 1)
 

@@ -64,7 +64,9 @@ module lane_tb;
     longint value;
   } level_t;
 
-  // Clock, reset and the cycle count that drives now_i
+  // Clock, reset and the cycle count that drives now_i. cycle_jump collects the cycles that
+  // jump_time skipped, so the watchdog counts simulated cycles
+  longint cycle_jump = 0;
   logic   clk;
   /* verilator lint_off SYNCASYNCNET */  // the design's assertions disable on this reset
   logic   rst_n;
@@ -538,7 +540,7 @@ module lane_tb;
           levels.delete(i);
         end
       end
-      if (cycle > CycleLimit) begin
+      if (cycle - cycle_jump > CycleLimit) begin
         fail("watchdog: cycle limit reached");
         $finish;
       end
@@ -1752,6 +1754,66 @@ module lane_tb;
     check_ram(image);
   endtask
 
+  // No register preloads the cycle count, so this test deposits it. At a falling edge, with
+  // both lanes stopped and idle, the testbench's count and the timebase's two counter halves
+  // jump to the same value, and from there both count on as usual. The jump is the one place
+  // where now_i does not step by one, which a stopped lane does not use. The design's own checks
+  // that the count steps by one are switched off over the two edges that see the jump.
+  task automatic jump_time(longint to);
+    @(negedge clk);
+    if (running || !idle || peer_running) fail("lanes not stopped and idle at a time jump");
+    $assertoff;
+    cycle_jump += to - cycle;
+    cycle = to;
+    {u_timebase.now_high_q, u_timebase.now_low_q} = time_t'(to);
+    repeat (2) @(negedge clk);
+    $asserton;
+  endtask
+
+  // Carries of the 48-bit cycle count into bits 24, 32 and 40, and its wrap past 2^48 - 1. The
+  // timebase's count is compared with the testbench's own in every cycle, a periodic run sends
+  // its strobes across each carry, and at each carry but the wrap a lane's strobe comes 20
+  // cycles before it and a COUNT loop plays on both sides of it.
+  task automatic test_time_carries();
+    instr_t image[int];
+    longint carries[4] = '{longint'(1) << 24, longint'(1) << 32, longint'(1) << 40, longint'(1) << 48};
+    longint s;
+    longint t0;
+    longint c;
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(19, 8'h61);
+    image[2] = op_play(20, 8'h62);
+    image[3] = op_play(21, 8'h63);
+    image[4] = op_count(24, 0, 3, 1);
+    image[5] = op_wait(40, 1'b1);
+    load(image);
+    foreach (carries[k]) begin
+      begin_test($sformatf("time_carry_%0d", k < 3 ? 24 + 8 * k : 48));
+      jump_time(carries[k] - 37);
+
+      // Periodic strobes, four before the carry and four after it
+      tb_cfg = '{source: SHOT_PERIODIC, period: 32'd7, repetitions: 32'd8};
+      c = carries[k] - 25;
+      plan_tb_start[c] = 1'b1;
+      for (int n = 0; n < 8; n++) expect_event(EV_TB_STROBE, c + 1 + 7 * n, n);
+      expect_level(LV_TB_DONE, c + 1 + 7 * 7 + 1, 1);
+
+      // Lane plays at the carry minus 1, the carry and the carry plus 1, three times over
+      if (k < 3) begin
+        begin_run(s, shot_t'(k));
+        if (s + 20 != carries[k]) fail($sformatf("strobe in %0d, not 20 cycles before the carry", s));
+        for (int pass = 0; pass < 3; pass++) begin
+          t0 = s + 11 * pass;
+          expect_event(EV_PLAY, t0 + 19 + Issue, play_data(8'h61));
+          expect_event(EV_PLAY, t0 + 20 + Issue, play_data(8'h62));
+          expect_event(EV_PLAY, t0 + 21 + Issue, play_data(8'h63));
+        end
+        expect_stop(s + 22 + 40);
+      end
+      end_test(c + 100);
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -1778,6 +1840,7 @@ module lane_tb;
     test_group_strobe_waiting();
     test_take_cycle_strobe();
     test_host_refused();
+    test_time_carries();
     $display("lane_tb: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) begin
       $fatal(1, "lane_tb: %0d errors", errors);

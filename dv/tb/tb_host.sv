@@ -72,7 +72,7 @@ module tb_host
     arprot_o = '0;
   end
 
-  // Bus access, one transaction at a time
+  // Bus access, one transaction at a time, or a write and a read at once by race
 
   task automatic lock_bus();
     while (bus_busy) @(posedge clk_i);
@@ -144,6 +144,74 @@ module tb_host
       end
       if (++waited > ResponseLimit) begin
         fail($sformatf("no response to the read of %h", addr));
+        arvalid_o <= 1'b0;
+        break;
+      end
+    end
+    unlock_bus();
+  endtask
+
+  // A write and a read at once, as a master may issue them. AW, W and AR are offered aw, w and ar
+  // cycles after the cycle the task starts in, and each must be taken in the cycle it is offered,
+  // since the slave is idle. Both responses are awaited.
+  task automatic race(input longint write_addr, input logic [31:0] write_data, input longint read_addr,
+                      input int aw, input int w, input int ar, output logic [1:0] write_resp,
+                      output logic [31:0] read_data, output logic [1:0] read_resp);
+    bit write_done;
+    bit read_done;
+    int unsigned step;
+    step = 0;
+    write_done = 0;
+    read_done = 0;
+    write_resp = 2'bxx;
+    read_resp = 2'bxx;
+    read_data = 'x;
+    lock_bus();
+    forever begin
+      if (step == aw) begin
+        awvalid_o <= 1'b1;
+        awaddr_o <= REG_ADDR_WIDTH'(write_addr);
+      end
+      if (step == w) begin
+        wvalid_o <= 1'b1;
+        wdata_o <= write_data;
+        wstrb_o <= '1;
+      end
+      if (step == ar) begin
+        arvalid_o <= 1'b1;
+        araddr_o <= REG_ADDR_WIDTH'(read_addr);
+      end
+      @(posedge clk_i);
+
+      // Handshakes of the cycle that just ended, which is cycle `step` of the task
+      if (awvalid_o) begin
+        if (!awready_i || step != aw) fail($sformatf("race: write address of %h not taken when offered", write_addr));
+        awvalid_o <= 1'b0;
+      end
+      if (wvalid_o) begin
+        if (!wready_i || step != w) fail($sformatf("race: write data of %h not taken when offered", write_addr));
+        wvalid_o <= 1'b0;
+      end
+      if (arvalid_o) begin
+        if (!arready_i || step != ar) fail($sformatf("race: read address of %h not taken when offered", read_addr));
+        arvalid_o <= 1'b0;
+      end
+      if (bvalid_i && bready_o && !write_done) begin
+        if (step < aw || step < w) fail($sformatf("write response to %h before its request", write_addr));
+        write_resp = bresp_i;
+        write_done = 1;
+      end
+      if (rvalid_i && rready_o && !read_done) begin
+        if (step < ar) fail($sformatf("read data of %h before its address", read_addr));
+        read_data = rdata_i;
+        read_resp = rresp_i;
+        read_done = 1;
+      end
+      if (write_done && read_done) break;
+      if (++step > ResponseLimit) begin
+        fail($sformatf("race: no response to the write of %h or the read of %h", write_addr, read_addr));
+        awvalid_o <= 1'b0;
+        wvalid_o <= 1'b0;
         arvalid_o <= 1'b0;
         break;
       end
@@ -227,6 +295,31 @@ module tb_host
           else if (((data ^ value[31:0]) & mask[31:0]) !== 0)
             fail($sformatf("script line %0d: read %s[%0d][%0d] = %h, expected %h under mask %h", line,
                            name, index, element, data, value[31:0], mask[31:0]));
+        end
+        "race": begin
+          string read_name;
+          int read_index;
+          int read_element;
+          longint read_value;
+          int read_resp_expected;
+          int aw;
+          int w;
+          int ar;
+          logic [1:0] read_resp;
+          void'($fscanf(fd, "%s %d %d %h %d %s %d %d %h %h %d %d %d %d\n", name, index, element, value,
+                        resp_expected, read_name, read_index, read_element, read_value, mask,
+                        read_resp_expected, aw, w, ar));
+          race(address(name, index, element), value[31:0], address(read_name, read_index, read_element),
+               aw, w, ar, resp, data, read_resp);
+          if (resp !== 2'(resp_expected))
+            fail($sformatf("script line %0d: write %s[%0d][%0d] = %h answered %0d, expected %0d", line,
+                           name, index, element, value[31:0], resp, resp_expected));
+          if (read_resp !== 2'(read_resp_expected))
+            fail($sformatf("script line %0d: read %s[%0d][%0d] answered %0d, expected %0d", line,
+                           read_name, read_index, read_element, read_resp, read_resp_expected));
+          else if (((data ^ read_value[31:0]) & mask[31:0]) !== 0)
+            fail($sformatf("script line %0d: read %s[%0d][%0d] = %h, expected %h under mask %h", line,
+                           read_name, read_index, read_element, data, read_value[31:0], mask[31:0]));
         end
         "poll": begin
           void'($fscanf(fd, "%s %d %d %h %h %d\n", name, index, element, value, mask, limit));

@@ -610,6 +610,52 @@ def generate(seed, build=None):
     return case
 
 
+def features(case):
+    """Names of the draws a case holds, for picking seeds that cover all of them."""
+    found = set()
+    source = case["shots"].get("source", "external")
+    found.add(f"source {source}")
+    for words in case["programs"].values():
+        entries = words.values() if isinstance(words, dict) else words
+        for entry in entries:
+            if entry[1] == "illegal":
+                found.add("illegal opcode")
+            elif entry[1] == "raw":
+                opcode, operands = entry[2], entry[3]
+                reserved = any(operands >> bit & 1 for bit in RESERVED_BITS.get(opcode, ()))
+                if reserved or opcode == 4:
+                    found.add("illegal reserved")
+                else:
+                    found.add("illegal window")
+            elif entry[1] == "count" and entry[4] == DEPTH - 2:
+                found.add("illegal runoff")
+    for q, draw in case["draw"].items():
+        if draw.get("ambiguous") == 1.0:
+            found.add("ambiguous only")
+        elif draw.get("ambiguous"):
+            found.add("ambiguous mixed")
+    error = "error_burst" in case["memory"]
+    names = {command[3] for command in case.get("group_commands", [])}
+    if error and "recover" in case["stream"]:
+        found.add("stream error recovered")
+        found.update(f"stream error with {name}" for name in names)
+        if "patches" in case:
+            found.add("stream error with halt")
+    if error and "reset" in case:
+        found.add("stream error with reset")
+    if case["stream"].get("pause"):
+        found.add("stream pause")
+    if "reset" in case:
+        found.add("reset")
+    if "watchdog" in case:
+        found.add("watchdog")
+    if len(case["shots"].get("offsets", [])) > 1 and \
+            min(b - a for a, b in zip(case["shots"]["offsets"], case["shots"]["offsets"][1:])) < 20:
+        found.add("lost strobe")
+    found.update(f"group {name}" for name in names)
+    return sorted(found)
+
+
 def write_case(case, path):
     lines = [f"# Random case of seed {case['seed']}, from aq_random.py"]
     text = yaml.safe_dump(case, default_flow_style=None, sort_keys=False, width=100)
@@ -621,8 +667,14 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--build", choices=("2x8", "1x4"),
                         help="build to write for, by default 1x4 for odd seeds and 2x8 for even")
-    parser.add_argument("--out", required=True, help="case file to write")
+    parser.add_argument("--out", help="case file to write")
+    parser.add_argument("--features", action="store_true", help="list the draws of the case")
     args = parser.parse_args(argv)
+    if args.features:
+        print(f"{args.seed}: " + ", ".join(features(generate(args.seed, args.build))))
+        return 0
+    if not args.out:
+        parser.error("--out is needed to write a case")
     path = pathlib.Path(args.out)
     path.parent.mkdir(parents=True, exist_ok=True)
     write_case(generate(args.seed, args.build), path)

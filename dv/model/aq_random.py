@@ -470,7 +470,7 @@ def generate(seed, build=None):
     if recover:
         offsets = offsets[:1] + [offset + RECOVERY_SPAN for offset in offsets[1:]]
         if source == "periodic":
-            period += RECOVERY_SPAN // (shot_count - 1) + 1
+            period += RECOVERY_SPAN
             offsets = [period * n for n in range(shot_count)]
             durations = [period] * shot_count
 

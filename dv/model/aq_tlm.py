@@ -730,10 +730,13 @@ class Lane:
         self.engine.shot_start(cycle, 0)
 
     def stop(self, cycle):
-        # A waiting lane stops at once and takes no strobe of this cycle
+        # A waiting lane stops at once and takes no strobe of this cycle. A draining lane is at
+        # the end of its shot, so its WAIT stops
         if self.state == WAITING:
             self.state = STOPPED
             self.held = None
+        elif self.state == DRAINING:
+            self.wait_stops = True
         elif self.running:
             self.stop_requested = True
 

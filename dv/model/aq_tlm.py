@@ -694,6 +694,7 @@ class Lane:
         self.stop_requested = False
         self.waiting_from = None
         self.arrive_from = None
+        self.stopped_from = -1
 
     @property
     def engine(self):
@@ -702,6 +703,10 @@ class Lane:
     @property
     def running(self):
         return self.state not in (STOPPED, HALTED)
+
+    def running_in(self, cycle):
+        """A WAIT that stops leaves the lane running up to the cycle of its shot end."""
+        return self.running or self.state == STOPPED and cycle < self.stopped_from
 
     def arrived(self, now):
         if not self.running:
@@ -713,7 +718,7 @@ class Lane:
 
     # Group commands
     def run(self, cycle):
-        if self.state != STOPPED:
+        if self.state != STOPPED or cycle < self.stopped_from:
             return
         self.state = RUNNING
         self.pc = 0
@@ -816,6 +821,7 @@ class Lane:
                 self.model.shot_ends.append((self.qubit, now + 1))
                 if self.wait_stops:
                     self.state = STOPPED
+                    self.stopped_from = now + 2
                 else:
                     self.state = WAITING
                     self.waiting_from = now + 2
@@ -991,7 +997,8 @@ class Group:
         # A halt request or watchdog trip in the command's cycle wins
         if self.halt_due == cycle:
             return
-        running = any(self.model.lanes[q].running for q in self.members)
+        # Members as they were in the command's own cycle, one before they see it
+        running = any(self.model.lanes[q].running_in(cycle - 1) for q in self.members)
         if self.halted_at is None and running:
             self.flushed_at = cycle
             self.model.restart_flushes.append((cycle, tuple(self.members)))

@@ -590,6 +590,19 @@ def generate(seed, build=None):
     if kept:
         case["group_commands"] = kept
 
+    # The patch goes out on the bus as two loose writes, which must be done before the next
+    # timed write. It moves later while the group is halted, or is left out
+    if "patches" in case:
+        patch = case["patches"][0]
+        shot, offset = patch[0], patch[1]
+        run = next((c[1] for c in kept if c[0] == shot and c[3] == "run"), offset + 100)
+        free = [o for o in range(offset, max(offset, run - 40) + 1, 4)
+                if not any(0 <= other - (offsets[shot] + o) < 70 for other in cycles)]
+        if free:
+            patch[1] = free[0]
+        else:
+            del case["patches"]
+
     # A failed burst that a global reset follows is never recovered: the reset clears the stream's
     # error and the second run streams as usual. The error must then come in the first run's
     # first burst

@@ -1952,7 +1952,8 @@ def write_groups(path, phases, case):
 def write_records(path, records, full):
     """Expected records of every qubit in emission order, with the double-model I/Q."""
     lines = []
-    for r in sorted(records, key=lambda r: (r.cycle, r.qubit)):
+    # A run cut by a reset comes first, so the consumer drops what is left of it at the reset
+    for r in sorted(records, key=lambda r: (not r.cut, r.cycle, r.qubit)):
         w = r.window if r.kind <= KIND_RESET else None
         i, q = (r.i, r.q) if full else (0, 0)
         i_double, q_double = (w.i_double, w.q_double) if w and full else (0.0, 0.0)

@@ -613,8 +613,11 @@ def generate(seed, build=None):
     elif recover and "reset" in case:
         case["memory"]["error_burst"] = 0
     elif recover:
+        # A group that halts in shot 0 may leave too few records there for a second burst
         stream["recover"] = [0, 0]
         case["memory"]["error_burst"] = rng.randint(0, 1)
+        if illegal and illegal["shot"] == 0:
+            case["memory"]["error_burst"] = 0
 
     # A barrier watchdog on a group of several lanes, which may or may not run out
     shared = [group for group, members in groups.items() if len(members) > 1]

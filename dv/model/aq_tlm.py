@@ -696,6 +696,7 @@ class Lane:
         self.stop_requested = False
         self.waiting_from = None
         self.arrive_from = None
+        self.stopped_from = -1
 
     @property
     def engine(self):
@@ -704,6 +705,10 @@ class Lane:
     @property
     def running(self):
         return self.state not in (STOPPED, HALTED)
+
+    def running_in(self, cycle):
+        """A WAIT that stops leaves the lane running up to the cycle of its shot end."""
+        return self.running or self.state == STOPPED and cycle < self.stopped_from
 
     def arrived(self, now):
         if not self.running:
@@ -715,7 +720,7 @@ class Lane:
 
     # Group commands
     def run(self, cycle):
-        if self.state != STOPPED:
+        if self.state != STOPPED or cycle < self.stopped_from:
             return
         self.state = RUNNING
         self.pc = 0
@@ -732,10 +737,13 @@ class Lane:
         self.engine.shot_start(cycle, 0)
 
     def stop(self, cycle):
-        # A waiting lane stops at once and takes no strobe of this cycle
+        # A waiting lane stops at once and takes no strobe of this cycle. A draining lane is at
+        # the end of its shot, so its WAIT stops
         if self.state == WAITING:
             self.state = STOPPED
             self.held = None
+        elif self.state == DRAINING:
+            self.wait_stops = True
         elif self.running:
             self.stop_requested = True
 
@@ -815,6 +823,7 @@ class Lane:
                 self.model.shot_ends.append((self.qubit, now + 1))
                 if self.wait_stops:
                     self.state = STOPPED
+                    self.stopped_from = now + 2
                 else:
                     self.state = WAITING
                     self.waiting_from = now + 2
@@ -992,7 +1001,8 @@ class Group:
         # A halt request or watchdog trip in the command's cycle wins
         if self.halt_due == cycle:
             return
-        running = any(self.model.lanes[q].running for q in self.members)
+        # Members as they were in the command's own cycle, one before they see it
+        running = any(self.model.lanes[q].running_in(cycle - 1) for q in self.members)
         if self.halted_at is None and running:
             self.flushed_at = cycle
             self.model.restart_flushes.append((cycle, tuple(self.members)))
@@ -1057,8 +1067,10 @@ def qubit_setups(case):
                                           -32768, 32767)
         shift = int(cfg.get("shift", 17))
         threshold_shift = cfg.get("threshold_shift")
-        if "boundaries" in cfg:
-            coef_a, coef_b, coef_c = (tuple(int(v) for v in row) for row in cfg["boundaries"])
+        # Rows a, b and c of the three boundaries, where a null keeps the fitted coefficient
+        rows = cfg.get("boundaries")
+        if rows and None not in sum(rows, []):
+            coef_a, coef_b, coef_c = (tuple(int(v) for v in row) for row in rows)
             threshold_shift = int(threshold_shift or 0)
         else:
             centres = calibrate(freq, phase, tone_phase, points[:3], kernel_i, kernel_q, shift,
@@ -1066,6 +1078,10 @@ def qubit_setups(case):
             fit = sig.fit_boundaries(centres, threshold_shift)
             coef_a, coef_b, coef_c = fit[:3]
             threshold_shift = int(fit[3]) if len(fit) > 3 else int(threshold_shift or 0)
+            if rows:
+                coef_a, coef_b, coef_c = (tuple(int(fitted) if given is None else int(given)
+                                                for given, fitted in zip(row, fit[k]))
+                                          for k, row in enumerate(rows))
         setups.append(QubitSetup(
             index=q, feedline=q // per_feedline, freq=freq, phase=phase, shift=shift,
             coef_a=tuple(coef_a), coef_b=tuple(coef_b), coef_c=tuple(coef_c),
@@ -1485,6 +1501,26 @@ def host_actions(model, case, script, strobe_cycles):
             line = f"rd {name} {index} {element} {value & 0xFFFFFFFF:08x} {int(mask):08x} {resp}"
         elif op == "irq":
             line = f"irq {int(args[0])}"
+        elif op == "race" and timed:
+            # A write and a read offered at once, the write's address, data and the read's address
+            # each some cycles after the given one. A group command of the write acts as usual
+            # from the later of its two handshakes
+            (name, index, element, value, resp), (read_name, read_index, read_element, read_value,
+                                                  mask, read_resp), (aw, w, ar) = args
+            value = resolve(value, index, element)
+            read_value = resolve(read_value, read_index, read_element)
+            line = (f"race {name} {index} {element} {value & 0xFFFFFFFF:08x} {resp} {read_name} "
+                    f"{read_index} {read_element} {read_value & 0xFFFFFFFF:08x} {int(mask):08x} "
+                    f"{read_resp} {int(aw)} {int(w)} {int(ar)}")
+            start = strobe_cycles[int(shot)] + int(offset)
+            exact(start, line)
+            if name == "GROUP_CMD" and int(resp) == 0:
+                for command, bit in commands.items():
+                    if int(value) & bit:
+                        target = int(index) if command == "restart" else model.groups[int(index)].members
+                        model.commands.setdefault(start + max(int(aw), int(w)) + 4, []).append(
+                            (command, target))
+            continue
         else:
             raise ModelError(f"unknown host action {op}")
         if timed:
@@ -1958,7 +1994,8 @@ def write_records(path, records, full):
     """Expected records of every qubit in emission order, with the double-model I/Q, the last
     window word of a measure record and the cycle of the descriptor."""
     lines = []
-    for r in sorted(records, key=lambda r: (r.cycle, r.qubit)):
+    # A run cut by a reset comes first, so the consumer drops what is left of it at the reset
+    for r in sorted(records, key=lambda r: (not r.cut, r.cycle, r.qubit)):
         w = r.window if r.kind <= KIND_RESET else None
         i, q = (r.i, r.q) if full else (0, 0)
         i_double, q_double = (w.i_double, w.q_double) if w and full else (0.0, 0.0)

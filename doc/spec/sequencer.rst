@@ -272,7 +272,8 @@ cycle of ``run_i``. The shot number, the measure index, the measure bases and th
 at 0. ``run_i`` in any other state is ignored.
 
 ``stop_i`` asks the lane to stop at the end of its shot. The next WAIT for the strobe acts as a WAIT that
-stops. A lane that already waits for a strobe stops in the next cycle, and a strobe in the same cycle as
+stops, and a ``stop_i`` that reaches the lane while it drains after a WAIT for the strobe turns that WAIT
+into one that stops. A lane that already waits for a strobe stops in the next cycle, and a strobe in the same cycle as
 ``stop_i`` is not taken. A WAIT that stops drains like any WAIT, raises ``shot_end_o`` in t + 1 and is
 stopped from t + 2.
 

@@ -25,7 +25,7 @@ SLANG ?= slang
 
 .PHONY: ci lint elab test synth doc clean
 
-ci: lint elab doc test mutants formal
+ci: lint elab doc test coverage mutants formal
 
 # Lint: Verilator and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))

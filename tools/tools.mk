@@ -57,3 +57,18 @@ equiv_run = rm -rf $(4) && mkdir -p $(4)/in && \
     "golden_x: free" "budget_wall_s: $(EQUIV_BUDGET_S)" > $(4)/job.yaml && \
   cd $(4) && { $(EQUIV_CHECK) --config job.yaml > check.log 2>&1; status=$$?; \
     grep -m1 'Verdict:' check.log | sed 's/.*Verdict: //' | cut -c1-160; exit $$status; }
+
+# ---------------------------------------------------------------------------------------------
+# Netlist simulation with the platform's cell models, untimed
+
+NETLIST_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_CELLS ?= $(addprefix $(NETLIST_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+# sim_define(name): a macro defined for every source
+sim_define = -D$(1)
+# netlist_sim_flags(module, start): start is x for unknown values, or random:N for random two-state
+# values in every instance of module, drawn from seed N
+netlist_sim_flags = -nospecify $(addprefix -v ,$(NETLIST_CELLS)) \
+  $(if $(filter random:%,$(2)),--two-state=$(2) --two-state-module $(1), \
+  $(if $(filter x,$(2)),,$(error netlist start $(2) is neither x nor random:N)))

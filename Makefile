@@ -55,6 +55,7 @@ synth:
 	TMPDIR=/tmp $(call synth_run,tools/synth.tcl,$(BUILD)/syn) | tee $(BUILD)/syn/synth.log
 
 include dv/tests.mk
+include dv/netlist.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 

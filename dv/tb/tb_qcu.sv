@@ -79,10 +79,14 @@ module tb_qcu #(
   int qubit_checked;
   int port_errors = 0;
 
+`ifdef NETLIST
+  aq_qcu dut (
+`else
   aq_qcu #(
       .NUM_FEEDLINES(NumFeedlines),
       .QUBITS_PER_FEEDLINE(QubitsPerFeedline)
   ) dut (
+`endif
       .clk_i(clk),
       .rst_ni(rst_n),
       .s_axil_awvalid_i(s_axil_awvalid),
@@ -266,6 +270,17 @@ module tb_qcu #(
                  cycle, outputs[5:1], m_axi_awvalid, m_axi_wvalid, drive_valid, irq);
       end
     end
+`ifdef NETLIST
+    // Control outputs known from the first cycle out of reset
+    if (!in_reset && $isunknown({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
+                                 s_axil_rvalid, m_axi_awvalid, m_axi_wvalid, m_axi_bready, drive_valid, irq})) begin
+      port_errors++;
+      if (port_errors <= 20)
+        $display("ERROR: unknown control output at cycle %0d: axil %b%b%b%b%b axi %b%b%b drive %b irq %b",
+                 cycle, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
+                 m_axi_awvalid, m_axi_wvalid, m_axi_bready, drive_valid, irq);
+    end
+`endif
   end
 
   // Settings file: one name and value a line

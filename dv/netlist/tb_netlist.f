@@ -1,0 +1,11 @@
+-Idv/tb
+rtl/pkg/aq_pkg.sv
+dv/tb/tb_adc_phy.sv
+dv/tb/tb_drive.sv
+dv/tb/tb_qubit.sv
+dv/tb/tb_axi_mem.sv
+dv/tb/tb_host.sv
+dv/tb/tb_qcu.sv
+rtl/models/fakeram7_256x32.sv
+rtl/models/fakeram_256x64.sv
+rtl/models/fakeregfile_64x64.sv

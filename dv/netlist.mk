@@ -27,13 +27,12 @@ define netlist_rules
 
 test-netlist-$(1)-$(2): netlist-present gen-netlist
 	mkdir -p $(NETLIST_DIR)/runs
-	start=$$$$(date +%s); \
-	$$(call sim_run,tb_qcu,$(SEED),$(NETLIST_FILES) $$(call netlist_sim_flags,aq_qcu,$$(call netlist_start,$(2))),\
-	  +case=$(NETLIST_DIR)/cases/$(1)) > $(NETLIST_DIR)/runs/$(1)-$(2).log 2>&1 \
-	  || { tail -40 $(NETLIST_DIR)/runs/$(1)-$(2).log; exit 1; }; \
-	grep -q '^PASS ' $(NETLIST_DIR)/runs/$(1)-$(2).log \
-	  || { echo "ERROR: no PASS line in $(NETLIST_DIR)/runs/$(1)-$(2).log" >&2; exit 1; }; \
-	echo "netlist $(1) from $(2): pass in $$$$(( $$$$(date +%s) - start )) s"
+	TIMEFORMAT='netlist $(1) from $(2): %0R s, CPU %0U s'; time { \
+	  $$(call sim_run,tb_qcu,$(SEED),$(NETLIST_FILES) $$(call netlist_sim_flags,aq_qcu,$$(call netlist_start,$(2))),\
+	    +case=$(NETLIST_DIR)/cases/$(1)) > $(NETLIST_DIR)/runs/$(1)-$(2).log 2>&1 \
+	    || { tail -40 $(NETLIST_DIR)/runs/$(1)-$(2).log; exit 1; }; \
+	  grep -q '^PASS ' $(NETLIST_DIR)/runs/$(1)-$(2).log \
+	    || { echo "ERROR: no PASS line in $(NETLIST_DIR)/runs/$(1)-$(2).log" >&2; exit 1; }; }
 endef
 
 $(foreach c,$(NETLIST_CASES),$(foreach s,$(NETLIST_STARTS),$(eval $(call netlist_rules,$(c),$(s)))))

@@ -46,4 +46,4 @@ synth-netlist:
 	mkdir -p $(NETLIST_DIR)/synth
 	SYNTH_THREADS=$(SYNTH_THREADS) TMPDIR=/tmp $(call synth_run,tools/synth.tcl,$(NETLIST_DIR)/synth,\
 	  NUM_FEEDLINES=$(call feedlines,$(NETLIST_BUILD)) QUBITS_PER_FEEDLINE=$(call qubits,$(NETLIST_BUILD))) \
-	  > $(NETLIST_DIR)/synth/synth.log
+	  > $(NETLIST_DIR)/synth/synth.log 2>&1

@@ -9,7 +9,7 @@ NETLIST_FILES := $(call sim_define,NETLIST) -f dv/netlist/tb_netlist.f dv/tb/tb_
   $(call top_sim_params,$(NETLIST_BUILD))
 netlist_start = $(if $(filter random,$(1)),random:$(SEED),$(1))
 
-.PHONY: netlist-present gen-netlist synth-netlist test-netlist
+.PHONY: netlist-present gen-netlist synth-netlist test-netlist test-netlist-x test-netlist-random
 
 # A missing netlist fails the target rather than skipping it
 netlist-present:
@@ -37,7 +37,10 @@ endef
 
 $(foreach c,$(NETLIST_CASES),$(foreach s,$(NETLIST_STARTS),$(eval $(call netlist_rules,$(c),$(s)))))
 
-test-netlist: $(foreach c,$(NETLIST_CASES),$(addprefix test-netlist-$(c)-,$(NETLIST_STARTS)))
+# Each start on its own: the runs from X take seconds, those from random values minutes
+$(foreach s,$(NETLIST_STARTS),$(eval test-netlist-$(s): $(foreach c,$(NETLIST_CASES),test-netlist-$(c)-$(s))))
+
+test-netlist: $(addprefix test-netlist-,$(NETLIST_STARTS))
 
 # A 1 x 4 netlist from synthesis, to run before the layout exists:
 # make synth-netlist, then make test-netlist NETLIST=build/netlist/synth/aq_qcu.v

@@ -54,6 +54,15 @@ synth:
 	mkdir -p $(BUILD)/syn
 	TMPDIR=/tmp $(call synth_run,tools/synth.tcl,$(BUILD)/syn) | tee $(BUILD)/syn/synth.log
 
+# Layout of the 1 x 4 build and its equivalence checks, not part of CI
+include tools/layout.mk
+
+.PHONY: pnr equiv
+pnr: pnr-flow
+	$(PYTHON) syn/report.py $(PNR_DIR) | tee $(PNR_DIR)/summary.txt
+
+equiv: equiv-synth equiv-routed
+
 include dv/tests.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk

@@ -1,0 +1,39 @@
+# Layout of the 1 x 4 build on ASAP7, for the OpenROAD flow scripts
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = aq_qcu
+export DESIGN_NICKNAME = aq_qcu
+
+# Netlist from synthesis, made ahead of the flow from the same RTL and SDC
+export SYNTH_NETLIST_FILES ?= $(REPO_DIR)/build/pnr/synth/aq_qcu.v
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+# RAM macros behind the wrappers in rtl/lib
+RAM_MACROS = fakeram7_256x32 fakeram_256x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners: slow for setup, fast for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Repair every violating endpoint, not only the worst few
+export TNS_END_PERCENT = 100
+
+# Timing at each corner after the final report
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corners.tcl
+
+export NUM_CORES ?= 4

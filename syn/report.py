@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+"""Summary of a finished layout, read from the flow's reports and metrics."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SLACK_LINE = re.compile(r"\s(-?\d+(?:\.\d+)?)\s+\((MET|VIOLATED)\)\s*$")
+NO_PATHS = "No paths found."
+
+
+class Missing(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise Missing(f"{path}: no such report")
+    return path.read_text()
+
+
+def endpoint_slacks(path):
+    text = read_text(path)
+    slacks = [float(match.group(1)) for line in text.splitlines()
+              if (match := SLACK_LINE.search(line))]
+    if not slacks and NO_PATHS not in text:
+        raise Missing(f"{path}: no endpoint slack found")
+    return slacks
+
+
+def worst_slack(path):
+    slacks = endpoint_slacks(path)
+    if not slacks:
+        raise Missing(f"{path}: no path timed")
+    return min(slacks)
+
+
+def total_negative_slack(path):
+    return sum(slack for slack in endpoint_slacks(path) if slack < 0)
+
+
+def metric(metrics, path, key):
+    if key not in metrics:
+        raise Missing(f"{path}: no metric {key}")
+    value = metrics[key]
+    if not isinstance(value, (int, float)):
+        raise Missing(f"{path}: metric {key} is {value!r}")
+    return value
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", type=Path, help="work folder of the flow (WORK_HOME)")
+    parser.add_argument("--design", default="aq_qcu")
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--variant", default="base")
+    args = parser.parse_args()
+
+    tail = Path(args.platform, args.design, args.variant)
+    reports = args.work / "reports" / tail
+    logs = args.work / "logs" / tail
+    rows = []
+    failures = []
+
+    try:
+        # Timing at each corner
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                stem = reports / f"6_{check}_{corner}"
+                worst = worst_slack(Path(f"{stem}_worst.rpt"))
+                total = total_negative_slack(Path(f"{stem}_failing.rpt"))
+                rows.append((f"{check} worst slack {corner} (ps)", f"{worst:.2f}"))
+                rows.append((f"{check} total negative slack {corner} (ps)", f"{total:.2f}"))
+                if (check, corner) in (("setup", "WC"), ("hold", "BC")) and worst < 0:
+                    failures.append(f"{check} slack at {corner} is {worst:.2f} ps")
+
+        # Design rules after detailed route
+        route_path = logs / "5_2_route.json"
+        route = json.loads(read_text(route_path))
+        drc = metric(route, route_path, "detailedroute__route__drc_errors")
+        rows.append(("DRC errors after detailed route", f"{drc}"))
+        if drc != 0:
+            failures.append(f"{drc} DRC errors after detailed route")
+
+        # Size of the finished design
+        final_path = logs / "6_report.json"
+        final = json.loads(read_text(final_path))
+        count = metric(final, final_path, "finish__design__instance__count")
+        area = metric(final, final_path, "finish__design__instance__area")
+        utilization = metric(final, final_path, "finish__design__instance__utilization")
+        rows.append(("cell count", f"{count}"))
+        rows.append(("cell area (um^2)", f"{area:.1f}"))
+        rows.append(("utilization (%)", f"{100 * utilization:.1f}"))
+    except (Missing, json.JSONDecodeError) as error:
+        print(f"layout report incomplete: {error}", file=sys.stderr)
+        return 2
+
+    width = max(len(name) for name, _ in rows)
+    for name, value in rows:
+        print(f"{name:<{width}}  {value}")
+    for failure in failures:
+        print(f"target missed: {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -33,6 +33,10 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # Repair every violating endpoint, not only the worst few
 export TNS_END_PERCENT = 100
 
+# Hold is repaired with 20 ps to spare at the clock tree and after global route, because routed
+# wires took up to 5 ps of hold slack at the fast corner from the macros' data pins
+export HOLD_SLACK_MARGIN = 20
+
 # Timing at each corner after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corners.tcl
 

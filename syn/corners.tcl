@@ -17,4 +17,8 @@ foreach corner $::env(CORNERS) {
     report_checks -corner $corner -path_delay $delay -group_count 20 -endpoint_count 1 \
       -fields {slew capacitance fanout} > ${stem}_paths.rpt
   }
+
+  # Worst paths between registers, which the port budgets do not hide
+  report_checks -corner $corner -path_delay max -from [all_registers -clock_pins] \
+    -to [all_registers -data_pins] -group_count 20 -endpoint_count 1 > $reports/6_setup_${corner}_internal.rpt
 }

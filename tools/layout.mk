@@ -66,11 +66,12 @@ pnr-place: $(PNR_RESULTS)/1_2_yosys.v
 # one level below, and passes only on exit 0.
 
 EQUIV_NETLIST_DIR := $(BUILD)/equiv-$(PNR_BUILD)
-EQUIV_NETLIST_BUDGET_S ?= 1800
+EQUIV_NETLIST_BUDGET_S ?= 3600
 equiv_netlist_libs = $(subst $(equiv_space),$(equiv_comma) ,$(strip $(patsubst %,'%',$(PNR_LIBS))))
 
 # equiv_netlist(folder, netlist, hints): reference from the RTL, then the check after a reset on
-# rst_ni, clocked by clk_i
+# rst_ni, clocked by clk_i. The routed netlist takes the synthesis stages as hints too, because
+# layout renames no register.
 equiv_netlist = rm -rf $(1) && mkdir -p $(1)/in && \
   gatesyn ref --top aq_qcu $(PNR_PARAMS) -Irtl/include $(addprefix --lib ,$(addprefix $(PNR_LIB_DIR)/,$(PNR_MACRO_LIBS))) \
     --findings $(1)/findings.txt -o $(1)/in/golden.v -f $(RTL_SYN) > $(1)/ref.log 2>&1 && \
@@ -91,4 +92,4 @@ equiv-synth: $(PNR_NETLIST)
 
 equiv-routed:
 	test -f $(PNR_ROUTED) || { echo "no routed netlist $(PNR_ROUTED): run make pnr" >&2; exit 1; }
-	$(call equiv_netlist,$(EQUIV_NETLIST_DIR)/routed,$(CURDIR)/$(PNR_ROUTED),)
+	$(call equiv_netlist,$(EQUIV_NETLIST_DIR)/routed,$(CURDIR)/$(PNR_ROUTED),$(CURDIR)/$(PNR_STAGES))

@@ -88,10 +88,12 @@ def main():
         # Size of the finished design
         final_path = logs / "6_report.json"
         final = json.loads(read_text(final_path))
-        count = metric(final, final_path, "finish__design__instance__count")
+        count = metric(final, final_path, "finish__design__instance__count__stdcell")
+        macros = metric(final, final_path, "finish__design__instance__count__macros")
         area = metric(final, final_path, "finish__design__instance__area")
         utilization = metric(final, final_path, "finish__design__instance__utilization")
-        rows.append(("cell count", f"{count}"))
+        rows.append(("standard cells, fill left out", f"{count}"))
+        rows.append(("macros", f"{macros}"))
         rows.append(("cell area (um^2)", f"{area:.1f}"))
         rows.append(("utilization (%)", f"{100 * utilization:.1f}"))
     except (Missing, json.JSONDecodeError) as error:

@@ -1808,7 +1808,8 @@ module lane_tb;
 
   // No register preloads the cycle count, so this test deposits it. At a falling edge, with
   // both lanes stopped and idle, the testbench's count and the timebase's two counter halves
-  // jump to the same value, and from there both count on as usual. The jump is the one place
+  // jump to the same value, and from there both count on as usual. The jump also ends any shift
+  // that an earlier test put between the two counts. The jump is the one place
   // where now_i does not step by one, which a stopped lane does not use. The design's own checks
   // that the count steps by one are switched off over the two edges that see the jump.
   task automatic jump_time(longint to);
@@ -1817,6 +1818,7 @@ module lane_tb;
     $assertoff;
     cycle_jump += to - cycle;
     cycle = to;
+    now_shift = 0;
     {u_timebase.now_high_q, u_timebase.now_low_q} = time_t'(to);
     repeat (2) @(negedge clk);
     $asserton;

@@ -80,7 +80,7 @@ equiv_netlist = rm -rf $(1) && mkdir -p $(1)/in && \
   printf '%s\n' "input_paths:" "  - ['in/golden.v', 'in/golden.v.boxes']" "  - ['in/netlist.v', 'in/golden.v.boxes']" \
     "verilog_design1_top: 'aq_qcu'" "verilog_design2_top: 'aq_qcu'" "liberty_files: [$(equiv_netlist_libs)]" \
     "mode: reset" "reset: {rst_ni: 0}" "reset_cycles: 2" "coarse_cells: true" "clock: ['clk_i']" \
-    "golden_x: free" $(if $(3),"hints: ['in/hints']") "threads: $(PNR_THREADS)" \
+    "golden_x: free" "control_rule: off" $(if $(3),"hints: ['in/hints']") "threads: $(PNR_THREADS)" \
     "budget_wall_s: $(EQUIV_NETLIST_BUDGET_S)" > $(1)/job.yaml && \
   cd $(1) && { eqcheck --config job.yaml > check.log 2>&1; status=$$?; \
     grep -m1 'Verdict:' check.log | sed 's/.*Verdict: //' | cut -c1-160; \

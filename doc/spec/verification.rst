@@ -96,10 +96,23 @@ property 5. With FORMAL_JOBS=3 on an 8-core machine shared with other jobs (load
 proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided fails
 the run.
 
-Property 4 stays bounded because its harness compares the low 8 bits of the sequence numbers, which are
-exact only while the numbers stay below 128. The step of k-induction starts from any numbers and fails
-at once on the gap check (``a_seq_step``), and an inductive version needs the numbers of the FIFO, the
-writer and the harness's chain related modulo 2^8, which we have not written.
+Property 4 stays bounded, and helper invariants cannot make it unbounded as it is written. The gap
+check (``a_seq_step``) compares the step to the previous record with the drops that the chain has not
+yet accounted for (``drops_q - chain_gap_q + 1``), in 8 bits. That budget keeps growing while records
+are dropped and earlier records wait in the FIFO or the writer, for example while the memory holds
+``wready`` low, and once it reaches 256 the check fails for a correct design. Two qubits can drop that
+many records in 128 cycles, so the check is false on long traces and no invariant can make it
+inductive. A copy of the harness that compares 3 bits fails the bounded check in 15 cycles: the record
+numbered 2 leaves after 7 drops, and its step of 1 is compared with a budget of 8, which is 0 in 3 bits.
+Within 22 cycles at most 44 drops are counted, so the bounded proof is not affected.
+
+An unbounded proof needs the check restated as an equality in 8 bits, which stays exact when the
+numbers wrap. The step between two records in the chain would equal 1 plus the drops counted between
+their writes, and the harness would keep the drop count at every write per FIFO slot. The helper
+invariants would then relate these counts to the numbers held in the FIFO's RAM, its prefetch buffer,
+the writer's data register and the harness's bursts, and relate the FIFO's pointers and reserved count
+to the writer's burst pointers and available records. We have not written them. Without them,
+k-induction with yices fails the step on ``a_seq_step`` within 5 seconds at k = 8.
 
 Depths and constants
 ~~~~~~~~~~~~~~~~~~~~

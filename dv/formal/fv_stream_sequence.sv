@@ -19,7 +19,8 @@ module fv_stream_sequence
   localparam int unsigned BurstIndexWidth = $clog2(MaxBursts);
   localparam int unsigned BeatBytes = AXI_DATA_WIDTH / 8;
   // The counter moves by at most NUM_QUBITS + 1 per cycle, so within the proof depth the low bits
-  // of every number and count are exact
+  // of every number and count are exact. The gap check also needs the drop budget below 2^SeqBits,
+  // which long traces exceed (256 drops while records wait), so it only holds bounded.
   localparam int unsigned SeqBits = 8;
 
   typedef logic [SeqBits-1:0] seq_t;

@@ -108,11 +108,18 @@ Within 22 cycles at most 44 drops are counted, so the bounded proof is not affec
 
 An unbounded proof needs the check restated as an equality in 8 bits, which stays exact when the
 numbers wrap. The step between two records in the chain would equal 1 plus the drops counted between
-their writes, and the harness would keep the drop count at every write per FIFO slot. The helper
-invariants would then relate these counts to the numbers held in the FIFO's RAM, its prefetch buffer,
-the writer's data register and the harness's bursts, and relate the FIFO's pointers and reserved count
-to the writer's burst pointers and available records. We have not written them. Without them,
-k-induction with yices fails the step on ``a_seq_step`` within 5 seconds at k = 8.
+their writes, and the harness would keep the drop count of every write per FIFO slot. We tried this
+version with about 45 helper invariants. They relate the FIFO's counter to the harness's counts of
+writes and drops, the numbers held in the RAM, the read register, the prefetch buffer and the data
+register to the slot counts, the chain to the FIFO's pop pointer, and the bursts in flight to the
+release pointer, each as a distance from the last record in the ring. With them the base case holds
+for 4 cycles and the early counterexamples to the step are gone, but neither yices nor bitwuzla decided
+the step at k = 4 within 10 minutes on the loaded machine, so property 4 keeps its bounded proof.
+
+The abstract memory of this harness takes the smaller of its address and data counts, which are 5 bits
+wide and free running. After 32 bursts one of them can wrap before the other, and the memory would then
+answer a burst whose last beat it has not taken. Within 22 cycles fewer than 32 bursts are sent, so the
+bounded proof is not affected, but an unbounded proof must compare the counts modulo 32.
 
 Depths and constants
 ~~~~~~~~~~~~~~~~~~~~

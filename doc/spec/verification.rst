@@ -96,10 +96,30 @@ property 5. With FORMAL_JOBS=3 on an 8-core machine shared with other jobs (load
 proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided fails
 the run.
 
-Property 4 stays bounded because its harness compares the low 8 bits of the sequence numbers, which are
-exact only while the numbers stay below 128. The step of k-induction starts from any numbers and fails
-at once on the gap check (``a_seq_step``), and an inductive version needs the numbers of the FIFO, the
-writer and the harness's chain related modulo 2^8, which we have not written.
+Property 4 stays bounded, and helper invariants cannot make it unbounded as it is written. The gap
+check (``a_seq_step``) compares the step to the previous record with the drops that the chain has not
+yet accounted for (``drops_q - chain_gap_q + 1``), in 8 bits. That budget keeps growing while records
+are dropped and earlier records wait in the FIFO or the writer, for example while the memory holds
+``wready`` low, and once it reaches 256 the check fails for a correct design. Two qubits can drop that
+many records in 128 cycles, so the check is false on long traces and no invariant can make it
+inductive. A copy of the harness that compares 3 bits fails the bounded check in 15 cycles: the record
+numbered 2 leaves after 7 drops, and its step of 1 is compared with a budget of 8, which is 0 in 3 bits.
+Within 22 cycles at most 44 drops are counted, so the bounded proof is not affected.
+
+An unbounded proof needs the check restated as an equality in 8 bits, which stays exact when the
+numbers wrap. The step between two records in the chain would equal 1 plus the drops counted between
+their writes, and the harness would keep the drop count of every write per FIFO slot. We tried this
+version with about 45 helper invariants. They relate the FIFO's counter to the harness's counts of
+writes and drops, the numbers held in the RAM, the read register, the prefetch buffer and the data
+register to the slot counts, the chain to the FIFO's pop pointer, and the bursts in flight to the
+release pointer, each as a distance from the last record in the ring. With them the base case holds
+for 4 cycles and the early counterexamples to the step are gone, but neither yices nor bitwuzla decided
+the step at k = 4 within 10 minutes on the loaded machine, so property 4 keeps its bounded proof.
+
+The abstract memory of this harness takes the smaller of its address and data counts, which are 5 bits
+wide and free running. After 32 bursts one of them can wrap before the other, and the memory would then
+answer a burst whose last beat it has not taken. Within 22 cycles fewer than 32 bursts are sent, so the
+bounded proof is not affected, but an unbounded proof must compare the counts modulo 32.
 
 Depths and constants
 ~~~~~~~~~~~~~~~~~~~~

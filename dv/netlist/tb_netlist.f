@@ -5,7 +5,8 @@ dv/tb/tb_drive.sv
 dv/tb/tb_qubit.sv
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_host.sv
+dv/tb/tb_cover.sv
 dv/tb/tb_qcu.sv
 rtl/models/fakeram7_256x32.sv
 rtl/models/fakeram_256x64.sv
-rtl/models/fakeregfile_64x64.sv
+rtl/models/fakeregfile_128x64.sv

@@ -339,12 +339,15 @@ module tb_qcu #(
     $fclose(fd);
   endtask
 
-  // Records held in the record FIFO, for the printed figures only
+  // Records held in the record FIFO, for the printed figures only. A netlist has no such name,
+  // so its runs print no occupancy.
   int fifo_worst = 0;
+`ifndef NETLIST
   always @(posedge clk) begin
     if (!in_reset && int'(dut.u_result_stream.u_fifo.reserved_q) > fifo_worst)
       fifo_worst = int'(dut.u_result_stream.u_fifo.reserved_q);
   end
+`endif
 
   // Cycle watchdog
   always @(posedge clk) begin

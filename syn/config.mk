@@ -27,7 +27,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # Repair every violating endpoint, not only the worst few

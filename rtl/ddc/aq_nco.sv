@@ -71,31 +71,41 @@ module aq_nco
   // and the running window ignores later changes of either input.
   phase_t                        freq_q;
   phase_t                        phase_q;
-  phase_t [  SAMPLES_PER_WORD:0] multiple_q;
+  phase_t [  SAMPLES_PER_WORD:0] odd_part_q;
+  phase_t [  SAMPLES_PER_WORD:0] even_part_q;
   phase_t [SAMPLES_PER_WORD-1:0] restart_q;
   phase_t                        step_q;
 
-  // The restart sum is split in halves over two cycles, because a 32-bit carry chain from the
-  // multiples does not fit one cycle at the slow corner
+  // Each multiple k*F is kept as its odd part (k & 1)*F and its even part (k & ~1)*F, which for
+  // four samples a word are only shifts of F, and the restart sum adds both. A 32-bit adder for 3*F
+  // between freq_q and the multiples missed the clock after placement at full size.
+  `AQ_STATIC_ASSERT(g_multiple_check, SAMPLES_PER_WORD == 4)
+
+  // The restart sum is split in halves over two cycles, because a 32-bit carry chain does not fit
+  // one cycle at the slow corner. Three low halves carry up to 2 into the high half.
   localparam int unsigned HalfPhase = PHASE_WIDTH / 2;
-  logic   [SAMPLES_PER_WORD-1:0][HalfPhase:0] restart_low_q;
-  phase_t                                     advance_q;
+  localparam int unsigned LowWidth = HalfPhase + 2;
+  logic   [SAMPLES_PER_WORD-1:0][LowWidth-1:0] restart_low_q;
+  phase_t                                      advance_q;
 
   always_ff @(posedge clk_i) begin
     freq_q  <= freq_i;
     phase_q <= phase_i;
     for (int k = 0; k <= SAMPLES_PER_WORD; k++) begin
-      multiple_q[k] <= freq_q * phase_t'(k);
+      odd_part_q[k]  <= (k & 1) != 0 ? freq_q : '0;
+      even_part_q[k] <= freq_q * phase_t'(k & ~1);
     end
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-      restart_low_q[k] <= {1'b0, phase_q[HalfPhase-1:0]} + {1'b0, multiple_q[k][HalfPhase-1:0]};
+      restart_low_q[k] <= LowWidth'(phase_q[HalfPhase-1:0])
+          + LowWidth'(odd_part_q[k][HalfPhase-1:0]) + LowWidth'(even_part_q[k][HalfPhase-1:0]);
       restart_q[k] <= {
-        phase_q[PHASE_WIDTH-1:HalfPhase] + multiple_q[k][PHASE_WIDTH-1:HalfPhase]
-            + HalfPhase'(restart_low_q[k][HalfPhase]),
+        phase_q[PHASE_WIDTH-1:HalfPhase] + odd_part_q[k][PHASE_WIDTH-1:HalfPhase]
+            + even_part_q[k][PHASE_WIDTH-1:HalfPhase]
+            + HalfPhase'(restart_low_q[k][LowWidth-1:HalfPhase]),
         restart_low_q[k][HalfPhase-1:0]
       };
     end
-    step_q <= multiple_q[SAMPLES_PER_WORD];
+    step_q <= even_part_q[SAMPLES_PER_WORD];
     if (start_i) begin
       advance_q <= step_q;
     end

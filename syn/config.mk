@@ -30,6 +30,11 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# The stock floorplan and post-place repair steps set no dont-use cells of their own, and the
+# repair at the floorplan put about 23,000 of them in
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/dont_use.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SYN_DIR)/dont_use.tcl
+
 # Repair every violating endpoint, not only the worst few
 export TNS_END_PERCENT = 100
 

@@ -2,14 +2,19 @@
 """Summary of a finished layout, read from the flow's reports and metrics."""
 
 import argparse
+import fnmatch
 import json
 import re
 import sys
+from collections import Counter
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SLACK_LINE = re.compile(r"\s(-?\d+(?:\.\d+)?)\s+\((MET|VIOLATED)\)\s*$")
 NO_PATHS = "No paths found."
+INSTANCE_LINE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+NOT_CELLS = {"module", "input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1",
+             "tri"}
 
 
 class Missing(Exception):
@@ -42,6 +47,21 @@ def total_negative_slack(path):
     return sum(slack for slack in endpoint_slacks(path) if slack < 0)
 
 
+def cell_counts(path):
+    counts = Counter(match.group(1) for line in read_text(path).splitlines()
+                     if (match := INSTANCE_LINE.match(line)) and match.group(1) not in NOT_CELLS)
+    if not counts:
+        raise Missing(f"{path}: no cell instance found")
+    return counts
+
+
+def dont_use_patterns(path):
+    patterns = read_text(path).split()
+    if not patterns:
+        raise Missing(f"{path}: no dont-use pattern")
+    return patterns
+
+
 def metric(metrics, path, key):
     if key not in metrics:
         raise Missing(f"{path}: no metric {key}")
@@ -62,6 +82,7 @@ def main():
     tail = Path(args.platform, args.design, args.variant)
     reports = args.work / "reports" / tail
     logs = args.work / "logs" / tail
+    results = args.work / "results" / tail
     rows = []
     failures = []
 
@@ -96,6 +117,17 @@ def main():
         rows.append(("macros", f"{macros}"))
         rows.append(("cell area (um^2)", f"{area:.1f}"))
         rows.append(("utilization (%)", f"{100 * utilization:.1f}"))
+
+        # Platform dont-use cells left in the routed netlist
+        patterns = dont_use_patterns(reports / "dont_use_cells.txt")
+        cells = cell_counts(results / "6_final.v")
+        barred = Counter({name: number for name, number in cells.items()
+                          if any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns)})
+        total = sum(barred.values())
+        rows.append(("dont-use cells in the routed netlist", f"{total}"))
+        if total:
+            commonest = ", ".join(f"{name} {number}" for name, number in barred.most_common(4))
+            failures.append(f"{total} dont-use cells in the routed netlist ({commonest})")
     except (Missing, json.JSONDecodeError) as error:
         print(f"layout report incomplete: {error}", file=sys.stderr)
         return 2

@@ -22,3 +22,23 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay max -from [all_registers -clock_pins] \
     -to [all_registers -data_pins] -group_count 20 -endpoint_count 1 > $reports/6_setup_${corner}_internal.rpt
 }
+
+# Hold through XOR2 and XNOR2 cells. Besides the two conditional arcs from each input, the
+# fast-corner Liberty has a default arc that the slow one lacks, and the router drops it when it
+# links the corners, so we keep the worst hold paths through these cells in view.
+set xor_cells [get_cells -quiet -hier -filter "ref_name =~ XOR2* || ref_name =~ XNOR2*"]
+foreach corner $::env(CORNERS) {
+  set stem $reports/6_hold_${corner}_xor
+  if { [llength $xor_cells] == 0 } {
+    set report [open $stem.rpt w]
+    puts $report "No paths found."
+    close $report
+    file copy -force $stem.rpt ${stem}_paths.rpt
+    continue
+  }
+  set xor_inputs [get_pins -of_objects $xor_cells -filter "direction == input"]
+  report_checks -corner $corner -path_delay min -through $xor_inputs -format end -group_count 10 \
+    -endpoint_count 1 > $stem.rpt
+  report_checks -corner $corner -path_delay min -through $xor_inputs -group_count 10 \
+    -endpoint_count 1 -fields {slew capacitance} > ${stem}_paths.rpt
+}

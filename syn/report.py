@@ -98,6 +98,12 @@ def main():
                 if (check, corner) in (("setup", "WC"), ("hold", "BC")) and worst < 0:
                     failures.append(f"{check} slack at {corner} is {worst:.2f} ps")
 
+        # Hold through XOR2 and XNOR2 cells, whose default arcs the fast corner drops
+        for corner in CORNERS:
+            slacks = endpoint_slacks(reports / f"6_hold_{corner}_xor.rpt")
+            worst = f"{min(slacks):.2f}" if slacks else "no path"
+            rows.append((f"hold worst slack through XOR2/XNOR2 {corner} (ps)", worst))
+
         # Design rules after detailed route
         route_path = logs / "5_2_route.json"
         route = json.loads(read_text(route_path))

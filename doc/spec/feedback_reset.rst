@@ -232,6 +232,95 @@ herald k = limit + 1 excited                  E(k) + 19        E(k) + 19        
 A reset that gives up at its first result sends no trigger and has attempts 0. Every reset that gives up
 has discard set in its record.
 
+Leakage-reduction pulses
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A qubit that leaks out of the computational subspace can be returned to it by a leakage-reduction pulse
+(LRU), whose pulse ID is the qubit's ``lru_pulse``. A MEASURE with the LRU flag asks the engine to play
+it on a leakage result, in both modes. The engine takes the result from its own tap of the feedback
+network, as it does for heralds, so the lane's capture port stays free for the lane's own branches. The
+trigger reaches the drive port at the same fixed latency as a conditional trigger, E + FEEDBACK_LATENCY,
+where E is the port cycle of the last word of the window whose result decides it. The lru pulse must fit
+into the pulse slot P of a round. This is software's duty, and the hardware does not stretch a round for
+it.
+
+Leakage stays an error. A result reading leakage still marks the shot with cause state, sets leakage seen
+in a reset record and counts in the LEAKAGE counter, and its record has discard set. The LRU pulse only
+returns the qubit to the computational subspace for the rest of the shot.
+
+**Plain measure.** A plain measure with the LRU flag triggers in every case, so its slot is visible at
+the port whatever the outcome:
+
+============================================ ==================
+result due in E + 19                         trigger
+============================================ ==================
+leakage (with or without an ADC fault)       ``lru_pulse``
+ground, excited or ambiguous                 ``identity_pulse``
+missing                                      ``identity_pulse``
+============================================ ==================
+
+The lane does not wait for the slot. The slot is a fixed-latency path from the result to the trigger
+beside the retry state machine, so a later measure of the lane, a conditional reset among them, can be
+accepted while earlier slots are pending. With back-to-back 4-sample windows up to six slots are pending
+at once. The record of the measure waits for the drive channel's report on the trigger, so its causes and
+its LRU count are final:
+
+============================= ======================
+event                         cycle
+============================= ======================
+result at the engine          E + 19
+trigger request (trig_valid)  E + 21
+trigger at the drive port     E + 23
+drive fault or played report  E + 24
+measure record                E + 25
+============================= ======================
+
+The record's LRU count is 1 when the lru pulse was taken at the port (``drive_ready_i`` high) and 0
+otherwise. A lane's WAIT and stop drain until the record has appeared, because ``busy`` stays high until
+then.
+
+A plain measure without the flag keeps its record in E + 20. Records of one engine appear in the order
+of their windows, so a record due in E + 20 while the record of an earlier LRU measure has not yet
+appeared is deferred to the cycle after that record. This happens only when the windows are less than
+six cycles apart, and it defers one record at most. For example, with 4-sample windows ending in 100
+(LRU) and 104 (no LRU), the first record appears in 125 and the second, due in 124, in 126.
+
+**Conditional reset.** With the LRU flag a leakage decision no longer ends the attempts. The round plays
+``lru_pulse`` in place of ``pi_pulse`` and goes on to its herald, and a leakage herald retries with
+``lru_pulse`` while rounds remain. Rounds keep their length R, so the group completion bound is the same.
+The tables of the conditional reset change as follows, and every other row stays:
+
+================================== ====================== ============================================
+result                             trigger                outcome
+================================== ====================== ============================================
+first result leakage               ``lru_pulse``          herald when heralding is on, else success
+herald leakage, rounds left        ``lru_pulse``          retry, trigger at the port in E(k) + 23
+herald leakage, limit+1 rounds     none                   gives up (cause exhausted)
+done
+ambiguous (first or herald)        none                   gives up (cause state)
+================================== ====================== ============================================
+
+Each of these leakage results also marks cause state, so the record has discard set even when a later
+herald reads ground. A result with an ADC fault gives up with cause adc as before, whatever its state,
+and so plays no lru pulse. A leakage herald is a failed herald and counts in HERALD_FAIL, and every lru
+trigger counts in ATTEMPTS like any conditional trigger. Without the LRU flag nothing changes: leakage
+ends the attempts with cause state. The reset record's LRU count is the number of its lru pulses taken
+at the port, 0 to 8.
+
+For example, with heralding on, a limit of 1 and E(0) = 1000, R = 44: a first result of leakage in 1019
+sends lru to the port in 1023. The herald ends in 1044 and reads leakage in 1063, so a round is left and
+lru goes to the port in 1067. The second herald ends in 1088 and reads ground in 1107. The member
+arrives in 1109 and the record appears in 1113 with attempts 2, LRU count 2, herald state ground,
+leakage seen, cause state and discard. Had the second herald read leakage, the member would give up with
+exhausted in 1107.
+
+**Meeting triggers.** An engine trigger and a lane trigger can be due at the drive port in the same
+cycle, for example a PLAY that lands in a plain measure's LRU slot. The engine's trigger goes out, the
+lane's is dropped, and the shot is marked with cause drive, as for a channel that is not ready (see
+Drive channels). Inside the engine a conditional trigger would win over a plain measure's slot. Both
+follow their own window's result by the same two cycles, and the windows of one qubit end in different
+cycles, so the two never meet in practice. The engine asserts that they don't.
+
 Records
 ~~~~~~~
 
@@ -241,7 +330,8 @@ The result stream takes it unconditionally, and the engine emits at most one per
 ================ ===========================================================================
 kind             emitted
 ================ ===========================================================================
-REC_MEASURE      in E0 + 20 for every plain measure, also when its result is missing
+REC_MEASURE      in E0 + 20 for every plain measure, also when its result is missing, in E0 + 25
+                 with the LRU flag, one cycle later when deferred (see Leakage-reduction pulses)
 REC_RESET        in E_last + 25 for every conditional reset
 REC_SHOT_ERROR   in the cycle after shot_end, if the shot has causes no record carried yet
 REC_HALT         in the cycle after halt, once per halt
@@ -261,6 +351,7 @@ attempts       0               triggers sent  0              0
 heralded       0               note 1         0              0
 herald_state   0               note 2         0              0
 leakage_seen   0               note 3         0              0
+lru_count      note 6          note 6         0              0
 causes         accumulated     accumulated    not reported   not reported, halt
 discard        note 4          note 5         1              1
 ============== =============== ============== ============== ==============
@@ -270,6 +361,7 @@ discard        note 4          note 5         1              1
 3. Set when any result of the reset read leakage or ambiguous.
 4. Set when any cause is set.
 5. Set when the reset gave up or any cause is set.
+6. The lru pulses of the measure taken at the drive port, 0 without the LRU flag.
 
 The shot number is the lane's 32-bit ``shot`` latched at the shot's start, which is 0 between a run or a
 restart and the first shot start. The timestamp of a measure or reset is the port cycle of its first
@@ -320,10 +412,12 @@ Counter events
 ============== ======================================================================
 event          strobe
 ============== ======================================================================
-attempt        with every trigger request (E(k-1) + 21)
+attempt        with every conditional-reset trigger request (E(k-1) + 21), lru included, but not
+               with the trigger of a plain measure's LRU slot
 herald_fail    the cycle after a failed herald result (E(k) + 20)
 leakage        the cycle after any result reading leakage or ambiguous
 discard        with every record that has discard set
+lru            two cycles after the port cycle of an lru pulse taken at the port
 ============== ======================================================================
 
 Groups and barriers
@@ -416,8 +510,8 @@ reset engine    every window, result and reset in flight is abandoned without a 
 
 A lane in another group can still branch on the flushed qubit, and it misses from h + 1. After a halt the
 engine ignores its inputs until ``restart``, which clears its causes and its reset state. The engine is
-ready again in the cycle after the restart. A record that appears in h itself was decided in h - 1 and
-is kept, for example the measure record of a result that arrived in h - 1. Records already handed to the
+ready again in the cycle after the restart. A record or counter strobe that appears in h itself was
+decided in h - 1 and is kept, for example the measure record of a result that arrived in h - 1. Records already handed to the
 result stream are never withdrawn.
 
 Restart
@@ -467,6 +561,24 @@ conditional triggers alike. ``drive_valid_o`` comes straight from a register and
 ``drive_ready_i``.
 
 A channel is busy from the cycle of a request to the cycle of its fault report (c to c + 3), so a lane
-that sees the channel idle knows that every fault of its triggers has been reported. A lane and its engine
-never request in the same cycle. Should it happen anyway, the engine's trigger is sent and a fault is
-reported. In reset ``drive_valid_o`` is low.
+that sees the channel idle knows that every fault of its triggers has been reported. In reset
+``drive_valid_o`` is low.
+
+A lane and its engine can request in the same cycle, for example a PLAY that lands in an LRU slot. The
+engine's trigger goes to the port and the lane's is dropped, because an engine trigger is part of a
+fixed feedback latency. The channel reports a fault in c + 3 for the dropped play, so the lane's shot is
+marked with cause drive, and the engine's trigger is taken or not by ``drive_ready_i`` as usual. A low
+ready in that port cycle gives the same single fault report. The channel also reports ``played`` in
+c + 3 when an engine trigger was taken at the port, which the engine needs for its LRU count. Two lane
+triggers never meet in one port cycle, since a lane acts at most one PLAY per cycle and every lane trigger
+has the same latency.
+
+============================================= =========================================================
+port cycle                                    outcome
+============================================= =========================================================
+lane trigger only, ready high                 taken
+engine trigger only, ready high               taken, played reported
+engine and lane trigger, ready high           engine trigger taken and played reported, lane trigger
+                                              dropped, fault reported (cause drive)
+any trigger, ready low                        dropped, one fault reported (cause drive)
+============================================= =========================================================

@@ -59,9 +59,18 @@ word   bits    field
 ====== ======= =================================================================================
 0      31:0    I, two's complement
 1      31:0    Q, two's complement
-2      31:0    reserved, 0
+2      3:0     LRU pulses taken at the drive port for this record (0 to 8)
+2      4       shelved, reserved (0)
+2      7:5     reserved, 0
+2      15:8    boundary epoch, reserved (0)
+2      16      tracking alarm, reserved (0)
+2      31:17   reserved, 0
 3      31:0    reserved, 0
 ====== ======= =================================================================================
+
+Words 2 and 3 of beat 1 carry the extensions of the later features. A field whose feature this release
+does not contain reads 0. States-only records have no beat 1 and carry none of the extensions, so
+software that needs the LRU count runs the stream in full mode.
 
 The record type tells what built the record:
 

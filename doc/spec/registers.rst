@@ -19,7 +19,7 @@ base        stride   instances    contents
 0x00000                           global registers
 0x01000     0x100    N qubits     configuration shadows, APPLY, APPLIED_SHOT
 0x03000     0x20     N groups     group commands, halt status, barrier watchdog
-0x04000     0x10     N qubits     counters
+0x04000     0x20     N qubits     counters
 0x05000     0x10     N qubits     sticky error status and lane status
 0x10000     0x1000   N qubits     instruction RAM window (512 instructions)
 0x20000     0x1000   N qubits     kernel RAM window (1,024 weights)
@@ -119,7 +119,7 @@ Registers marked as input show the named port of the block.
 offset  name             type   reset        fields
 ======= ================ ====== ============ ====================================================
 0x000   ID               RO     0x41514355   "AQCU"
-0x004   VERSION          RO     0x00010000   [31:16] major, [15:0] minor
+0x004   VERSION          RO     0x00010001   [31:16] major, [15:0] minor
 0x008   CONFIG           RO     0x00100802   [7:0] feedlines, [15:8] qubits per feedline,
                                              [23:16] qubits (value of the 2 x 8 build)
 0x00C   SCRATCH          RW     0            free for software
@@ -240,7 +240,8 @@ offset  name               type   reset   fields
 0x00    NCO_FREQ           RW     0       NCO frequency word
 0x04    NCO_PHASE          RW     0       NCO phase offset
 0x08    SHIFT              RW     0       [5:0] integrator shift, [12:8] discriminator shift
-0x0C    PULSE              RW     0       [7:0] pi pulse ID, [15:8] identity pulse ID
+0x0C    PULSE              RW     0       [7:0] pi pulse ID, [15:8] identity pulse ID,
+                                          [23:16] lru pulse ID
 0x10    BOUNDARY0_AB       RW     0       [15:0] a0, [31:16] b0 (signed)
 0x14    BOUNDARY0_C        RW     0       [15:0] c0 (signed)
 0x18    BOUNDARY1_AB       RW     0       [15:0] a1, [31:16] b1
@@ -299,7 +300,7 @@ The halt cause is ``halt_cause_e``: 0 none, 1 opcode, 2 reserved field, 3 window
 Counters
 ~~~~~~~~
 
-Block base 0x04000 + q x 0x10. Each counter is 32 bits, counts one per cycle in which its bit of
+Block base 0x04000 + q x 0x20. Each counter is 32 bits, counts one per cycle in which its bit of
 ``counter_event_i[q]`` is high and stops at 0xFFFFFFFF.
 
 ======= ================ ====== ======= ===========================================
@@ -309,10 +310,11 @@ offset  name             type   reset   event
 0x4     HERALD_FAIL      RW     0       ``counter_event_i[q].herald_fail``
 0x8     LEAKAGE          RW     0       ``counter_event_i[q].leakage``
 0xC     DISCARD          RW     0       ``counter_event_i[q].discard``
+0x10    LRU              RW     0       ``counter_event_i[q].lru``
 ======= ================ ====== ======= ===========================================
 
 A write loads the counter with any 32-bit value, so writing 0 clears one counter and a value near
-0xFFFFFFFF lets software check the saturation. The COUNTER_CLEAR command clears all of them and
+0xFFFFFFFF lets software check the saturation. The COUNTER_CLEAR command clears all five of every qubit and
 DROP_COUNT, which counts ``drop_i`` in the same way. An event that acts in the same cycle as a load or a
 clear is counted on top, so no event is ever lost, and the sum stops at 0xFFFFFFFF as well. A clear that
 meets an event leaves 1, a load of 0x100 that meets one leaves 0x101, and a load of 0xFFFFFFFF that meets

@@ -35,7 +35,10 @@ opcode   name    bits      operand
                  20:9      reserved
 2        MEASURE 10:0      window length, 4 to 1,024
                  11        mode: 0 plain, 1 conditional reset
-                 20:12     reserved
+                 12        LRU: leakage-reduction pulse (see Leakage-reduction pulses)
+                 13        SHELVE, reserved (not built)
+                 14        DEPLETE, reserved (not built)
+                 20:15     reserved
 3        BRANCH  3:0       source qubit
                  7:4       measure index of the source's measure, counted from the lane's
                            measure base of that source
@@ -47,11 +50,16 @@ opcode   name    bits      operand
 5        BARRIER 20:0      reserved
 6        ADVANCE 3:0       source qubit
                  11:4      count, 0 to 255, added to the lane's measure base of the source
-                 20:12     reserved
-7        none              undefined
+                 12        table form, reserved (not built)
+                 20:13     reserved
+7        EXT     20:18     sub-opcode: 0 FEEDFORWARD (not built), 1 to 7 undefined
+                 17:0      operands of the sub-opcode
 ======== ======= ========= ================================================================
 
-Reserved bits must be 0. The state numbers of a state set are those of ``qstate_e`` (0 ground, 1
+Reserved bits must be 0. The SHELVE and DEPLETE flags of MEASURE and the table form of ADVANCE belong to
+features that this release does not contain, so they are reserved bits and halt the group with
+HALT_RESERVED, and every EXT instruction halts it with HALT_OPCODE. A program therefore never runs with
+an instruction that the lane does not carry out. The state numbers of a state set are those of ``qstate_e`` (0 ground, 1
 excited, 2 leakage, 3 ambiguous), so a state set of 0010 branches on an excited result. For example,
 PLAY of pulse 0x11 at ts 10 is 0x2000_0140_0011, a BRANCH at ts 10 on source 3, index 2, state set
 0010 with target 5 is 0x6000_0140_5223, and an ADVANCE at ts 12 of source 0 by 1 is 0xC000_0180_0010.
@@ -88,7 +96,7 @@ instruction requests in A + 1                                  later
 PLAY        ``play_valid_o``, ``play_o`` = {pulse, phase   trigger at the drive port in A + PLAY_LATENCY
             reset}                                         (A + 3)
 MEASURE     ``meas_valid_o``, ``meas_o`` = {length, mode,  first window word at the ADC port in
-            index}, held until ``meas_ready_i``            A + MEAS_LEAD (A + 6) if accepted in A + 1
+            lru, index}, held until ``meas_ready_i``       A + MEAS_LEAD (A + 6) if accepted in A + 1
 BRANCH      ``capture_valid_o``, ``capture_o`` = {source,  answer in A + 2
             ``shot_o``, base + index}
 BARRIER     ``arrive_o`` rises                             held until the release
@@ -294,8 +302,9 @@ gives the cause:
 ================= ==================================================================================
 cause             instruction
 ================= ==================================================================================
-HALT_OPCODE       opcode 7
-HALT_RESERVED     a reserved bit set (ADVANCE bits 20:12 among them), or COUNT with 0 iterations
+HALT_OPCODE       opcode 7 (EXT), whatever its sub-opcode
+HALT_RESERVED     a reserved bit set (MEASURE bits 20:13 and ADVANCE bits 20:12 among them), or COUNT
+                  with 0 iterations
 HALT_WINDOW       MEASURE with a length below 4 or above 1,024
 HALT_TARGET       BRANCH or COUNT with a target of DEPTH or more, whether it would be taken or not
 HALT_RUNOFF       the lane ran past PC DEPTH - 1

@@ -59,10 +59,19 @@ package aq_pkg;
   localparam int unsigned NUM_LOOP_COUNTERS = 4;
   localparam int unsigned LOOP_COUNT_WIDTH = 10;
 
+  // Operand bits of the later features. A flag whose feature is not built is a reserved bit.
+  localparam int unsigned MEASURE_LRU_BIT = 12;
+  localparam int unsigned MEASURE_SHELVE_BIT = 13;
+  localparam int unsigned MEASURE_DEPLETE_BIT = 14;
+  localparam int unsigned ADVANCE_TABLE_BIT = 12;
+  localparam int unsigned EXT_SUBOP_LSB = 18;
+  localparam int unsigned EXT_SUBOP_WIDTH = 3;
+
   // Conditional reset
   localparam int unsigned RETRY_WIDTH = 3;
   localparam int unsigned ATTEMPT_WIDTH = 4;
   localparam int unsigned SLOT_WIDTH = 16;
+  localparam int unsigned LRU_COUNT_WIDTH = 4;
 
   // Host side
   localparam int unsigned REG_ADDR_WIDTH = 18;
@@ -231,8 +240,14 @@ package aq_pkg;
     OP_BRANCH = 3'd3,
     OP_COUNT = 3'd4,
     OP_BARRIER = 3'd5,
-    OP_ADVANCE = 3'd6
+    OP_ADVANCE = 3'd6,
+    OP_EXT = 3'd7
   } opcode_e;
+
+  // Sub-opcodes of OP_EXT in operand bits 20:18
+  typedef enum logic [EXT_SUBOP_WIDTH-1:0] {
+    EXT_FEEDFORWARD = 3'd0
+  } ext_subop_e;
 
   typedef struct packed {
     logic [OPCODE_WIDTH-1:0] opcode;
@@ -249,8 +264,23 @@ package aq_pkg;
   typedef struct packed {
     window_len_t length;
     meas_mode_e mode;
+    logic lru;
     logic [MEAS_INDEX_WIDTH-1:0] index;
   } meas_req_t;
+
+  // Window kinds of a reset engine
+  typedef enum logic [1:0] {
+    WINDOW_PLAIN  = 2'd0,
+    WINDOW_RESET  = 2'd1,
+    WINDOW_HERALD = 2'd2
+  } window_kind_e;
+
+  // A window in a reset engine's in-flight list, apart from its due cycle
+  typedef struct packed {
+    window_kind_e kind;
+    logic lru;
+    meas_tag_t tag;
+  } engine_window_t;
 
   // Lane capture request to the feedback network
   typedef struct packed {
@@ -293,10 +323,12 @@ package aq_pkg;
     logic discard;
     iq_t i;
     iq_t q;
+    logic [LRU_COUNT_WIDTH-1:0] lru_count;
   } record_desc_t;
 
   // Counter events per qubit
   typedef struct packed {
+    logic lru;
     logic discard;
     logic leakage;
     logic herald_fail;
@@ -314,6 +346,7 @@ package aq_pkg;
     logic [THRESHOLD_SHIFT_WIDTH-1:0] disc_shift;
     pulse_id_t pi_pulse;
     pulse_id_t identity_pulse;
+    pulse_id_t lru_pulse;
     logic [SLOT_WIDTH-1:0] pulse_slot;
     logic [SLOT_WIDTH-1:0] settle;
     window_len_t herald_length;

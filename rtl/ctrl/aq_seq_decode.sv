@@ -1,5 +1,7 @@
 // Instruction decode of a sequencer lane
 
+`include "aq_assert.svh"
+
 // We check every word as it leaves the fetch queue and tell whether it makes the lane wait after
 // acting. The checks run in a fixed order, and the first that fails gives the halt cause. The
 // lane passes its operand layouts down as parameters.
@@ -22,6 +24,16 @@ module aq_seq_decode
   localparam int unsigned CounterWidth = $clog2(NUM_LOOP_COUNTERS);
   localparam int unsigned TargetLsb = OPERAND_WIDTH - PC_WIDTH;
   localparam logic [PC_WIDTH:0] Depth = (PC_WIDTH + 1)'(DEPTH);
+
+  // Reserved operand bits: everything above the fields, and the flags of features not built
+  typedef logic [OPERAND_WIDTH-1:0] operands_t;
+  localparam operands_t MeasureReserved = (operands_t'('1) << MEASURE_BITS)
+      | (operands_t'(1) << MEASURE_SHELVE_BIT) | (operands_t'(1) << MEASURE_DEPLETE_BIT);
+  localparam operands_t AdvanceReserved = (operands_t'('1) << ADVANCE_BITS)
+      | (operands_t'(1) << ADVANCE_TABLE_BIT);
+
+  `AQ_STATIC_ASSERT(lru_in_fields, MEASURE_LRU_BIT < MEASURE_BITS)
+  `AQ_STATIC_ASSERT(ext_subop_on_top, EXT_SUBOP_LSB + EXT_SUBOP_WIDTH == OPERAND_WIDTH)
 
   // Illegal instruction checks
   function automatic halt_cause_e check(logic [OPCODE_WIDTH-1:0] opcode,
@@ -46,7 +58,7 @@ module aq_seq_decode
         end
       end
       OP_MEASURE: begin
-        if (operands[OPERAND_WIDTH-1:MEASURE_BITS] != '0) begin
+        if ((operands & MeasureReserved) != '0) begin
           cause = HALT_RESERVED;
         end else if (length < window_len_t'(MIN_WINDOW) || length > window_len_t'(MAX_WINDOW)) begin
           cause = HALT_WINDOW;
@@ -70,11 +82,11 @@ module aq_seq_decode
         end
       end
       OP_ADVANCE: begin
-        if (operands[OPERAND_WIDTH-1:ADVANCE_BITS] != '0) begin
+        if ((operands & AdvanceReserved) != '0) begin
           cause = HALT_RESERVED;
         end
       end
-      default: cause = HALT_OPCODE;
+      OP_EXT: cause = HALT_OPCODE;
     endcase
     return cause;
   endfunction

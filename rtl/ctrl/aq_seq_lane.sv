@@ -78,6 +78,7 @@ module aq_seq_lane
   } play_ops_t;
 
   typedef struct packed {
+    logic        lru;
     meas_mode_e  mode;
     window_len_t length;
   } measure_ops_t;
@@ -134,6 +135,7 @@ module aq_seq_lane
   `AQ_STATIC_ASSERT(branch_layout, $bits(branch_ops_t) == OPERAND_WIDTH)
   `AQ_STATIC_ASSERT(count_layout, $bits(count_ops_t) == OPERAND_WIDTH)
   `AQ_STATIC_ASSERT(state_set_width, NumStates == 2 ** $bits(qstate_e))
+  `AQ_STATIC_ASSERT(measure_lru_bit, $bits(measure_ops_t) == MEASURE_LRU_BIT + 1)
 
   localparam int unsigned PlayBits = $bits(play_ops_t);
   localparam int unsigned MeasureBits = $bits(measure_ops_t);
@@ -634,7 +636,12 @@ module aq_seq_lane
       play_q <= '{pulse: head_play.pulse, phase_reset: head_play.phase_reset};
     end
     if (act_measure) begin
-      meas_q <= '{length: head_measure.length, mode: head_measure.mode, index: meas_index};
+      meas_q <= '{
+          length: head_measure.length,
+          mode: head_measure.mode,
+          lru: head_measure.lru,
+          index: meas_index
+      };
     end
     if (act_branch) begin
       capture_q <= '{source: head_branch.source, shot: current_shot, index: branch_index};
@@ -685,6 +692,13 @@ module aq_seq_lane
              rst_ni)
   `AQ_ASSERT(capture_asked, capture_rsp_valid_i |-> $past(capture_valid_o), clk_i, rst_ni)
   `AQ_ASSERT(halt_req_single, halt_req_o |=> !halt_req_o, clk_i, rst_ni)
+  `AQ_ASSERT(acted_measure_clean,
+             act_measure |-> head_q.instr.operands[OPERAND_WIDTH-1:MeasureBits] == '0, clk_i,
+             rst_ni)
+  `AQ_ASSERT(acted_advance_clean,
+             act_advance |-> head_q.instr.operands[OPERAND_WIDTH-1:AdvanceBits] == '0, clk_i,
+             rst_ni)
+  `AQ_ASSERT(ext_never_acts, head_legal |-> head_q.instr.opcode != OP_EXT, clk_i, rst_ni)
   `AQ_ASSERT(shot_edges_apart, !(shot_start_o && shot_end_o), clk_i, rst_ni)
   `AQ_ASSERT(
       quiet_when_halted,
@@ -705,6 +719,9 @@ module aq_seq_lane
   `AQ_COVER(jump_keeps_t0, prep_load && queue_target && !retime, clk_i, rst_ni)
   `AQ_COVER(ran_off, head_fault && head_q.fault == HALT_RUNOFF, clk_i, rst_ni)
   `AQ_COVER(meas_refused, meas_valid_o && !meas_ready_i, clk_i, rst_ni)
+  `AQ_COVER(lru_requested, meas_valid_o && meas_o.lru, clk_i, rst_ni)
+  `AQ_COVER(lru_reset_requested, meas_valid_o && meas_o.lru && meas_o.mode == MEAS_RESET, clk_i,
+            rst_ni)
   `AQ_COVER(host_refused, host_req_i && !host_grant, clk_i, rst_ni)
 
 endmodule

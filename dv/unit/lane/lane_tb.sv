@@ -571,9 +571,29 @@ module lane_tb;
     return encode(OP_PLAY, ts, OPERAND_WIDTH'({phase_reset, pulse}));
   endfunction
 
-  function automatic instr_t op_measure(longint ts, int length, meas_mode_e mode = MEAS_PLAIN);
+  function automatic instr_t op_measure(longint ts, int length, meas_mode_e mode = MEAS_PLAIN,
+                                        bit lru = 1'b0);
+    logic [OPERAND_WIDTH-1:0] operands;
     check_field("length", longint'(length), WINDOW_LEN_WIDTH);
-    return encode(OP_MEASURE, ts, OPERAND_WIDTH'({mode, window_len_t'(length)}));
+    operands = OPERAND_WIDTH'({mode, window_len_t'(length)});
+    operands[MEASURE_LRU_BIT] = lru;
+    return encode(OP_MEASURE, ts, operands);
+  endfunction
+
+  // Operand bit n alone
+  function automatic logic [OPERAND_WIDTH-1:0] bit_at(int n);
+    return OPERAND_WIDTH'(1) << n;
+  endfunction
+
+  // MEASURE at ts 15, the place of the illegal word, with any operand bits set
+  function automatic instr_t raw_measure(logic [OPERAND_WIDTH-1:0] flags, int length);
+    return encode(OP_MEASURE, 15, flags | OPERAND_WIDTH'(length));
+  endfunction
+
+  function automatic instr_t op_ext(longint ts, int subop, int operands);
+    check_field("sub-opcode", longint'(subop), EXT_SUBOP_WIDTH);
+    check_field("operands", longint'(operands), EXT_SUBOP_LSB);
+    return encode(OP_EXT, ts, {EXT_SUBOP_WIDTH'(subop), EXT_SUBOP_LSB'(operands)});
   endfunction
 
   function automatic instr_t op_branch(longint ts, int source, int index, logic [3:0] states,
@@ -613,11 +633,16 @@ module lane_tb;
     return longint'(request);
   endfunction
 
-  function automatic longint meas_data(int length, meas_mode_e mode, int index);
+  function automatic longint meas_data(int length, meas_mode_e mode, int index, bit lru = 1'b0);
     meas_req_t request;
     check_field("length", longint'(length), WINDOW_LEN_WIDTH);
     check_field("index", longint'(index), MEAS_INDEX_WIDTH);
-    request = '{length: window_len_t'(length), mode: mode, index: MEAS_INDEX_WIDTH'(index)};
+    request = '{
+        length: window_len_t'(length),
+        mode: mode,
+        lru: lru,
+        index: MEAS_INDEX_WIDTH'(index)
+    };
     return longint'(request);
   endfunction
 
@@ -1090,6 +1115,7 @@ module lane_tb;
   endtask
 
   task automatic test_illegal();
+    logic [OPERAND_WIDTH-1:0] flags;
     illegal_run("illegal_opcode_7", encode(3'd7, 15, 21'h1), HALT_OPCODE);
     illegal_run("illegal_opcode_7_zero", encode(3'd7, 15, '0), HALT_OPCODE);
     illegal_run("reserved_advance_low", encode(OP_ADVANCE, 15, 21'h1000 | 21'h0ff3), HALT_RESERVED);
@@ -1097,7 +1123,24 @@ module lane_tb;
     illegal_run("reserved_play", encode(OP_PLAY, 15, 21'h0200), HALT_RESERVED);
     illegal_run("reserved_wait", encode(OP_WAIT, 15, 21'h0020), HALT_RESERVED);
     illegal_run("reserved_barrier", encode(OP_BARRIER, 15, 21'h100000), HALT_RESERVED);
-    illegal_run("reserved_measure", encode(OP_MEASURE, 15, 21'h1000 | 21'd64), HALT_RESERVED);
+    illegal_run("reserved_measure", raw_measure(bit_at(15), 64), HALT_RESERVED);
+    illegal_run("reserved_measure_top", raw_measure(bit_at(20), 64), HALT_RESERVED);
+    illegal_run("measure_shelve", raw_measure(bit_at(MEASURE_SHELVE_BIT), 64), HALT_RESERVED);
+    illegal_run("measure_deplete", raw_measure(bit_at(MEASURE_DEPLETE_BIT), 64), HALT_RESERVED);
+    flags = bit_at(MEASURE_LRU_BIT) | bit_at(MEASURE_SHELVE_BIT);
+    illegal_run("measure_lru_shelve", raw_measure(flags, 64), HALT_RESERVED);
+    // A reserved flag is found before the window length, and the LRU flag leaves the length check
+    illegal_run("measure_shelve_window_3", raw_measure(bit_at(MEASURE_SHELVE_BIT), 3),
+                HALT_RESERVED);
+    illegal_run("measure_lru_window_3", op_measure(15, 3, MEAS_PLAIN, 1'b1), HALT_WINDOW);
+    illegal_run("measure_lru_reset_window_1025", op_measure(15, 1025, MEAS_RESET, 1'b1),
+                HALT_WINDOW);
+    illegal_run("advance_table_form", encode(OP_ADVANCE, 15, bit_at(ADVANCE_TABLE_BIT) | 21'h0013),
+                HALT_RESERVED);
+    for (int subop = 0; subop < 2 ** EXT_SUBOP_WIDTH; subop++) begin
+      illegal_run($sformatf("ext_subop_%0d", subop), op_ext(15, subop, 'h2_a5a5), HALT_OPCODE);
+    end
+    illegal_run("ext_feedforward_zero", op_ext(15, EXT_FEEDFORWARD, 0), HALT_OPCODE);
     illegal_run("count_zero_iterations", op_count(15, 0, 0, 0), HALT_RESERVED);
     illegal_run("window_3", op_measure(15, 3), HALT_WINDOW);
     illegal_run("window_1025", op_measure(15, 1025), HALT_WINDOW);
@@ -1215,6 +1258,39 @@ module lane_tb;
     expect_event(EV_MEAS, second + 4 + Issue, meas_data(10, MEAS_PLAIN, 1));
     expect_stop(second + 20);
     end_test(second + 30);
+  endtask
+
+  // LRU measures go out at their timestamps, back to back and while the engine is busy, and the
+  // flag reaches the request in both modes
+  task automatic test_lru();
+    instr_t image[int];
+    longint s;
+    longint released;
+    begin_test("lru_measures");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_measure(10, 4, MEAS_PLAIN, 1'b1);
+    image[2] = op_measure(11, 4, MEAS_PLAIN, 1'b1);
+    image[3] = op_measure(12, 4);
+    image[4] = op_measure(20, 8, MEAS_RESET, 1'b1);
+    image[5] = op_play(3, 8'hd1);
+    image[6] = op_measure(4, 1024, MEAS_PLAIN, 1'b1);
+    image[7] = op_wait(10, 1'b1);
+    load(image);
+    begin_run(s, 32'd21);
+    for (longint c = s + 11; c <= s + 45; c++) begin
+      plan_engine_busy[c] = 1'b1;
+    end
+    expect_event(EV_MEAS, s + 10 + Issue, meas_data(4, MEAS_PLAIN, 0, 1'b1));
+    expect_event(EV_MEAS, s + 11 + Issue, meas_data(4, MEAS_PLAIN, 1, 1'b1));
+    expect_event(EV_MEAS, s + 12 + Issue, meas_data(4, MEAS_PLAIN, 2));
+    expect_event(EV_MEAS, s + 20 + Issue, meas_data(8, MEAS_RESET, 3, 1'b1));
+    expect_level(LV_ARRIVE, s + 20 + Issue + 1, 0);
+    released = s + 50;
+    plan_release[released] = 1'b1;
+    expect_event(EV_PLAY, released + 3 + Issue, play_data(8'hd1));
+    expect_event(EV_MEAS, released + 4 + Issue, meas_data(1024, MEAS_PLAIN, 4, 1'b1));
+    expect_stop(released + 10);
+    end_test(released + 30);
   endtask
 
   task automatic test_timebase();
@@ -1885,6 +1961,7 @@ module lane_tb;
     test_drain();
     test_stop();
     test_barrier();
+    test_lru();
     test_rewrite();
     test_outside_halt();
     test_index();

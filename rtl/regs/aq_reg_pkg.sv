@@ -23,7 +23,7 @@ package aq_reg_pkg;
   localparam reg_addr_t KERNEL_BASE = 18'h20000;
   localparam int unsigned QCFG_STRIDE = 'h100;
   localparam int unsigned GROUP_STRIDE = 'h20;
-  localparam int unsigned COUNTER_STRIDE = 'h10;
+  localparam int unsigned COUNTER_STRIDE = 'h20;
   localparam int unsigned QSTATUS_STRIDE = 'h10;
   localparam int unsigned WINDOW_STRIDE = 'h1000;
 
@@ -85,6 +85,7 @@ package aq_reg_pkg;
   localparam reg_offset_t COUNTER_HERALD_FAIL = 12'h004;
   localparam reg_offset_t COUNTER_LEAKAGE = 12'h008;
   localparam reg_offset_t COUNTER_DISCARD = 12'h00C;
+  localparam reg_offset_t COUNTER_LRU = 12'h010;
 
   // Per-qubit status block
   localparam reg_offset_t QSTATUS_ERROR = 12'h000;
@@ -92,7 +93,7 @@ package aq_reg_pkg;
 
   // Constant registers
   localparam reg_data_t ID_VALUE = 32'h4151_4355;
-  localparam reg_data_t VERSION_VALUE = 32'h0001_0000;
+  localparam reg_data_t VERSION_VALUE = 32'h0001_0001;
 
   // Fields
   localparam int unsigned CMD_COUNTER_CLEAR = 0;
@@ -110,6 +111,7 @@ package aq_reg_pkg;
   localparam int unsigned RING_SIZE_MAX = 24;
   localparam int unsigned SHIFT_DISC_LSB = 8;
   localparam int unsigned PULSE_IDENTITY_LSB = 8;
+  localparam int unsigned PULSE_LRU_LSB = 16;
   localparam int unsigned BOUNDARY_B_LSB = 16;
   localparam int unsigned TIMING_SETTLE_LSB = 16;
   localparam int unsigned HERALD_ENABLE_BIT = 16;
@@ -262,7 +264,7 @@ package aq_reg_pkg;
       access.region = REGION_COUNTER;
       number = block_number(addr[11:0], COUNTER_STRIDE);
       access.offset = block_offset(addr[11:0], COUNTER_STRIDE);
-      mapped = access.offset <= COUNTER_DISCARD;
+      mapped = access.offset <= COUNTER_LRU;
     end else if (addr[17:12] == QSTATUS_BASE[17:12]) begin
       access.region = REGION_QSTATUS;
       number = block_number(addr[11:0], QSTATUS_STRIDE);

@@ -47,7 +47,8 @@ module aq_regs_qubit
       COUNTER_ATTEMPTS,
       COUNTER_HERALD_FAIL,
       COUNTER_LEAKAGE,
-      COUNTER_DISCARD
+      COUNTER_DISCARD,
+      COUNTER_LRU
   };
 
   localparam qubit_cfg_t ResetCfg = '{
@@ -60,6 +61,7 @@ module aq_regs_qubit
       disc_shift: '0,
       pi_pulse: '0,
       identity_pulse: '0,
+      lru_pulse: '0,
       pulse_slot: '0,
       settle: '0,
       herald_length: '0,
@@ -153,6 +155,7 @@ module aq_regs_qubit
       if (shadow_select_q[word(QCFG_PULSE)]) begin
         shadow_q.pi_pulse <= wr_data_i[PULSE_ID_WIDTH-1:0];
         shadow_q.identity_pulse <= wr_data_i[PULSE_IDENTITY_LSB+:PULSE_ID_WIDTH];
+        shadow_q.lru_pulse <= wr_data_i[PULSE_LRU_LSB+:PULSE_ID_WIDTH];
       end
       if (shadow_select_q[word(QCFG_BOUNDARY0_AB)]) begin
         shadow_q.disc_a[0] <= wr_data_i[COEF_WIDTH-1:0];
@@ -245,6 +248,29 @@ module aq_regs_qubit
         );
       end
     end
+
+`ifdef AQ_ASSERTIONS_ON
+    // The checks compare registered copies of the terms. Written as |=> on the combinational
+    // load and clear, they failed in Verilator on plain counter loads whose results were right.
+    reg_data_t count_before_q;
+    logic counted_q;
+    logic rested_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_before_q <= '0;
+        counted_q <= 1'b0;
+        rested_q <= 1'b0;
+      end else begin
+        count_before_q <= count_q[c];
+        counted_q <= counter_event_i[c] && !load && !clear && !(&count_q[c]);
+        rested_q <= !counter_event_i[c] && !load && !clear;
+      end
+    end
+
+    `AQ_ASSERT(a_event_counted, counted_q |-> count_q[c] == count_before_q + 1'b1, clk_i, rst_ni)
+    `AQ_ASSERT(a_quiet_holds, rested_q |-> count_q[c] == count_before_q, clk_i, rst_ni)
+`endif
   end
 
   // Sticky errors
@@ -290,6 +316,7 @@ module aq_regs_qubit
       QCFG_PULSE: begin
         cfg_value[PULSE_ID_WIDTH-1:0] = shadow_q.pi_pulse;
         cfg_value[PULSE_IDENTITY_LSB+:PULSE_ID_WIDTH] = shadow_q.identity_pulse;
+        cfg_value[PULSE_LRU_LSB+:PULSE_ID_WIDTH] = shadow_q.lru_pulse;
       end
       QCFG_BOUNDARY0_AB: cfg_value = {shadow_q.disc_b[0], shadow_q.disc_a[0]};
       QCFG_BOUNDARY0_C: cfg_value[COEF_WIDTH-1:0] = shadow_q.disc_c[0];
@@ -344,7 +371,9 @@ module aq_regs_qubit
   assign rd_word_o = rd_word_q;
 
   // Invariants
-  `AQ_STATIC_ASSERT(s_counters, NumCounters == 4)
+  `AQ_STATIC_ASSERT(s_counters, NumCounters == 5)
+  `AQ_STATIC_ASSERT(s_counter_block,
+                    int'(COUNTER_LRU) < COUNTER_STRIDE && MAX_QUBITS * COUNTER_STRIDE <= 'h1000)
   `AQ_STATIC_ASSERT(s_own_group, INDEX < NUM_GROUPS)
   `AQ_ASSERT(a_active_only_on_apply, !apply_now |=> $stable(active_q), clk_i, rst_ni)
   `AQ_ASSERT(a_apply_clears, apply_now |=> !apply_pending_q, clk_i, rst_ni)

@@ -8,6 +8,7 @@ module regs_tb;
   localparam int unsigned NumQubits = NUM_FEEDLINES * QUBITS_PER_FEEDLINE;
   localparam int unsigned NumGroups = NumQubits;
   localparam int unsigned MaxCycles = 400_000;
+  localparam int unsigned NumCounters = $bits(counter_event_t);
 
   // Access kinds of regs_dpi.c
   localparam int AccessRo = 0;
@@ -433,6 +434,8 @@ module regs_tb;
           "PULSE_PI_SHIFT"
       )) | (data_t'(cfg.identity_pulse) << aq_const(
           "PULSE_IDENTITY_SHIFT"
+      )) | (data_t'(cfg.lru_pulse) << aq_const(
+          "PULSE_LRU_SHIFT"
       ));
       "QCFG_BOUNDARY0_AB", "QCFG_BOUNDARY1_AB", "QCFG_BOUNDARY2_AB": begin
         int k = name.substr(13, 13).atoi();
@@ -507,6 +510,7 @@ module regs_tb;
     cfg.disc_shift = THRESHOLD_SHIFT_WIDTH'($urandom);
     cfg.pi_pulse = pulse_id_t'($urandom);
     cfg.identity_pulse = pulse_id_t'($urandom);
+    cfg.lru_pulse = pulse_id_t'($urandom);
     cfg.pulse_slot = SLOT_WIDTH'($urandom);
     cfg.settle = SLOT_WIDTH'($urandom);
     cfg.herald_length = window_len_t'($urandom);
@@ -745,6 +749,8 @@ module regs_tb;
     read_expect(reg_addr("QCFG_APPLIED_SHOT", 0) + 4, '0, decerr);
     read_expect(reg_addr("GROUP_WATCHDOG", 0) + 4, '0, decerr);
     read_expect(reg_addr("QSTATUS_LANE", 0) + 4, '0, decerr);
+    read_expect(reg_addr("COUNTER_LRU", 0) + 4, '0, decerr);
+    write_expect(reg_addr("COUNTER_LRU", NumQubits - 1) + 'hC, '1, decerr);
     read_expect(18'h30000, '0, decerr);
     write_expect(18'h3FFFC, '1, decerr);
     if (NumQubits < MAX_QUBITS) begin
@@ -752,6 +758,8 @@ module regs_tb;
       read_expect(addr_t'(aq_instr_lo(NumQubits, 0)), '0, decerr);
       write_expect(addr_t'(aq_kernel(NumQubits, 0)), '0, decerr);
       read_expect(reg_addr("GROUP_STATUS", 0) + addr_t'(NumQubits * 'h20), '0, decerr);
+      read_expect(reg_addr("COUNTER_ATTEMPTS", 0) + addr_t'(NumQubits * 'h20), '0, decerr);
+      write_expect(reg_addr("COUNTER_LRU", 0) + addr_t'(NumQubits * 'h20), '1, decerr);
     end
     read_ok(reg_addr("SCRATCH"), 32'h600D_600D);
     finish_test("decode_errors", errors_at_start);
@@ -1007,19 +1015,23 @@ module regs_tb;
     counter_event[q][c] <= 1'b0;
   endtask
 
+  // Counter registers in the order of their counter_event_t bits
+  string counter_names[NumCounters] = '{
+      "COUNTER_ATTEMPTS",
+      "COUNTER_HERALD_FAIL",
+      "COUNTER_LEAKAGE",
+      "COUNTER_DISCARD",
+      "COUNTER_LRU"
+  };
+
   task automatic test_counters(input int q);
     int unsigned errors_at_start = errors;
-    string names[4] = '{
-        "COUNTER_ATTEMPTS",
-        "COUNTER_HERALD_FAIL",
-        "COUNTER_LEAKAGE",
-        "COUNTER_DISCARD"
-    };
+    string names[NumCounters] = counter_names;
     data_t max = data_t'(aq_const("COUNTER_MAX"));
     int high_cycles;
     int length;
 
-    for (int c = 0; c < 4; c++) begin
+    for (int c = 0; c < NumCounters; c++) begin
       addr_t addr = reg_addr(names[c], q);
       int events = $urandom_range(1, 20);
 
@@ -1071,19 +1083,68 @@ module regs_tb;
       read_ok(addr, high_cycles);
     end
 
-    // The clear command meets an event on one counter
-    for (int c = 0; c < 4; c++) write_ok(reg_addr(names[c], q), 32'h55);
-    fork
-      write_ok(reg_addr("CMD"), aq_const("CMD_COUNTER_CLEAR"));
-      begin
-        at_write_cycle(1);
-        counter_event[q][2] <= 1'b1;
-        @(posedge clk);
-        counter_event[q][2] <= 1'b0;
-      end
-    join
-    for (int c = 0; c < 4; c++) read_ok(reg_addr(names[c], q), (c == 2) ? 1 : 0);
+    // The clear command meets an event on each counter in turn
+    for (int hit = 0; hit < NumCounters; hit++) begin
+      for (int c = 0; c < NumCounters; c++) write_ok(reg_addr(names[c], q), 32'h55);
+      fork
+        write_ok(reg_addr("CMD"), aq_const("CMD_COUNTER_CLEAR"));
+        begin
+          at_write_cycle(1);
+          counter_event[q][hit] <= 1'b1;
+          @(posedge clk);
+          counter_event[q][hit] <= 1'b0;
+        end
+      join
+      for (int c = 0; c < NumCounters; c++) read_ok(reg_addr(names[c], q), (c == hit) ? 1 : 0);
+    end
     finish_test($sformatf("counters q%0d", q), errors_at_start);
+  endtask
+
+  // Counter block layout and the PULSE field against the numbers of the register map, not the
+  // header: base 0x04000, 0x20 per qubit, counters 4 bytes apart in counter_event_t bit order
+  task automatic test_counter_layout();
+    int unsigned errors_at_start = errors;
+    addr_t literal;
+    data_t value;
+    int ends[2] = '{0, NumQubits - 1};
+
+    check(aq_const("COUNTER_STRIDE") == 'h20, "header counter stride");
+    check(aq_const("PULSE_LRU_SHIFT") == 16, "header lru pulse field");
+    for (int q = 0; q < NumQubits; q++) begin
+      for (int c = 0; c < NumCounters; c++) begin
+        literal = addr_t'('h04000 + 'h20 * q + 4 * c);
+        check(reg_addr(counter_names[c], q) == literal, $sformatf(
+              "%s[%0d] at %05h, map says %05h", counter_names[c], q, reg_addr(counter_names[c], q),
+              literal));
+        write_ok(literal, {8'(q), 8'(c), 16'hC0DE});
+      end
+    end
+    for (int q = 0; q < NumQubits; q++) begin
+      for (int c = 0; c < NumCounters; c++) begin
+        read_ok(reg_addr(counter_names[c], q), {8'(q), 8'(c), 16'hC0DE});
+      end
+    end
+
+    // The lru event reaches the LRU counter of its own qubit and nothing else
+    foreach (ends[k]) begin
+      int q = ends[k];
+      counter_event[q].lru <= 1'b1;
+      @(posedge clk);
+      counter_event[q].lru <= 1'b0;
+      wait_cycles(2);
+      for (int n = 0; n < NumQubits; n++) begin
+        for (int c = 0; c < NumCounters; c++) begin
+          value = {8'(n), 8'(c), 16'hC0DE};
+          if (counter_names[c] == "COUNTER_LRU" && (n == q || n == ends[0])) value++;
+          read_ok(reg_addr(counter_names[c], n), value);
+        end
+      end
+    end
+    write_ok(reg_addr("CMD"), aq_const("CMD_COUNTER_CLEAR"));
+    for (int c = 0; c < NumCounters; c++) begin
+      read_ok(reg_addr(counter_names[c], NumQubits - 1), '0);
+    end
+    finish_test("counter_layout", errors_at_start);
   endtask
 
   task automatic pulse_drop(input int q);
@@ -1716,18 +1777,19 @@ module regs_tb;
 
   task automatic test_counter_preload(input int q);
     int unsigned errors_at_start = errors;
-    string names[5] = '{
+    string names[NumCounters+1] = '{
         "COUNTER_ATTEMPTS",
         "COUNTER_HERALD_FAIL",
         "COUNTER_LEAKAGE",
         "COUNTER_DISCARD",
+        "COUNTER_LRU",
         "DROP_COUNT"
     };
     data_t max = data_t'(aq_const("COUNTER_MAX"));
     data_t loads[6] = '{max, max - 1, max - 2, max - 16, 32'h0FFF_FFFF, 32'h7FFF_FFFF};
 
-    for (int c = 0; c < 5; c++) begin
-      addr_t addr = reg_addr(names[c], (c < 4) ? q : 0);
+    for (int c = 0; c <= NumCounters; c++) begin
+      addr_t addr = reg_addr(names[c], (c < NumCounters) ? q : 0);
       foreach (loads[n]) begin
         write_ok(addr, loads[n]);
         read_ok(addr, loads[n]);
@@ -1736,19 +1798,19 @@ module regs_tb;
           write_ok(addr, loads[n]);
           begin
             at_write_cycle(1);
-            if (c < 4) pulse_counter_event(q, c);
+            if (c < NumCounters) pulse_counter_event(q, c);
             else pulse_drop(q);
           end
         join
         read_ok(addr, saturated(loads[n], 1));
 
-        if (c < 4) counter_event[q][c] <= 1'b1;
+        if (c < NumCounters) counter_event[q][c] <= 1'b1;
         else begin
           drop <= 1'b1;
           drop_qubit <= qubit_id_t'(q);
         end
         wait_cycles(16);
-        if (c < 4) counter_event[q][c] <= 1'b0;
+        if (c < NumCounters) counter_event[q][c] <= 1'b0;
         else drop <= 1'b0;
         @(posedge clk);
         read_ok(addr, saturated(loads[n], 17));
@@ -1775,6 +1837,7 @@ module regs_tb;
     test_ram_windows(0);
     test_lane_refusal(NumQubits - 1);
     test_lane_refusal(0);
+    test_counter_layout();
     test_counters(NumQubits / 2);
     test_counter_preload(NumQubits / 2 + 1);
     test_drop_counter();

@@ -55,6 +55,11 @@ module aq_ram_1r1w #(
 
     assign rdata_o = rdata_padded[WIDTH-1:0];
 
+    if (Columns * 64 > WIDTH) begin : g_padding
+      logic unused_padding;
+      assign unused_padding = ^rdata_padded[Columns*64-1:WIDTH];
+    end
+
   end else begin : g_unsupported
     $error("aq_ram_1r1w: no macro for %0d x %0d", DEPTH, WIDTH);
   end

@@ -49,7 +49,7 @@ module aq_result_stream
 
   localparam int unsigned DropCountWidth = $clog2(NUM_QUBITS + 1);
   localparam int unsigned PointerWidth = $clog2(RECORD_FIFO_DEPTH) + 1;
-  localparam int unsigned IqWidth = 2 * IQ_WIDTH;
+  localparam int unsigned SecondWidth = 2 * IQ_WIDTH + LRU_COUNT_WIDTH;
 
   logic                              grant;
   logic                              space;
@@ -63,7 +63,7 @@ module aq_result_stream
   logic         [  PointerWidth-1:0] stored;
   logic                              out_valid;
   logic         [AXI_DATA_WIDTH-1:0] out_beat;
-  logic         [       IqWidth-1:0] out_iq;
+  logic         [   SecondWidth-1:0] out_second;
   logic                              out_pop;
   logic                              release_records;
   logic         [  PointerWidth-1:0] release_count;
@@ -111,7 +111,7 @@ module aq_result_stream
       .restart_i      (restart),
       .out_valid_o    (out_valid),
       .out_beat_o     (out_beat),
-      .out_iq_o       (out_iq),
+      .out_second_o   (out_second),
       .out_pop_i      (out_pop),
       .release_i      (release_records),
       .release_count_i(release_count)
@@ -128,7 +128,7 @@ module aq_result_stream
       .restart_o      (restart),
       .out_valid_i    (out_valid),
       .out_beat_i     (out_beat),
-      .out_iq_i       (out_iq),
+      .out_second_i   (out_second),
       .out_pop_o      (out_pop),
       .release_o      (release_records),
       .release_count_o(release_count),

@@ -14,7 +14,7 @@ module aq_stream_fifo
     parameter int unsigned DROP_COUNT_WIDTH = 5,
     localparam int unsigned Depth = RECORD_FIFO_DEPTH,
     localparam int unsigned PointerWidth = $clog2(Depth) + 1,
-    localparam int unsigned IqWidth = 2 * IQ_WIDTH
+    localparam int unsigned SecondWidth = 2 * IQ_WIDTH + LRU_COUNT_WIDTH
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -29,14 +29,14 @@ module aq_stream_fifo
     input  logic                                restart_i,
     output logic                                out_valid_o,
     output logic         [  AXI_DATA_WIDTH-1:0] out_beat_o,
-    output logic         [         IqWidth-1:0] out_iq_o,
+    output logic         [     SecondWidth-1:0] out_second_o,
     input  logic                                out_pop_i,
     input  logic                                release_i,
     input  logic         [    PointerWidth-1:0] release_count_i
 );
 
   localparam int unsigned AddrWidth = $clog2(Depth);
-  localparam int unsigned EntryWidth = AXI_DATA_WIDTH + IqWidth;
+  localparam int unsigned EntryWidth = AXI_DATA_WIDTH + SecondWidth;
   localparam int unsigned BufferDepth = 3;
 
   typedef logic [PointerWidth-1:0] pointer_t;
@@ -70,7 +70,7 @@ module aq_stream_fifo
 
   // Write
   logic   [AXI_DATA_WIDTH-1:0] write_beat;
-  logic   [       IqWidth-1:0] write_iq;
+  logic   [   SecondWidth-1:0] write_second;
   logic                        fetch;
   entry_t                      fetch_data;
 
@@ -78,7 +78,7 @@ module aq_stream_fifo
       .record_i  (move_record_i),
       .sequence_i(sequence_q),
       .beat_o    (write_beat),
-      .iq_o      (write_iq)
+      .second_o  (write_second)
   );
 
   aq_ram_1r1w #(
@@ -88,7 +88,7 @@ module aq_stream_fifo
       .clk_i  (clk_i),
       .we_i   (move_valid_i),
       .waddr_i(write_ptr_q[AddrWidth-1:0]),
-      .wdata_i({write_iq, write_beat}),
+      .wdata_i({write_second, write_beat}),
       .re_i   (fetch),
       .raddr_i(read_ptr_q[AddrWidth-1:0]),
       .rdata_o(fetch_data)
@@ -164,8 +164,8 @@ module aq_stream_fifo
 
   assign out_valid_o = buffer_count_q != 2'd0;
   // Pick the slot by its three legal values, so that no read can pass the end
-  assign {out_iq_o, out_beat_o} = (buffer_head_q == 2'd2) ? buffer_q[2]
-                                : buffer_head_q[0] ? buffer_q[1] : buffer_q[0];
+  assign {out_second_o, out_beat_o} = (buffer_head_q == 2'd2) ? buffer_q[2]
+                                    : buffer_head_q[0] ? buffer_q[1] : buffer_q[0];
 
   // Checks
   `AQ_ASSERT(a_no_overflow, move_valid_i |-> stored_o != pointer_t'(Depth), clk_i, rst_ni)
@@ -176,7 +176,7 @@ module aq_stream_fifo
              release_i |-> release_count_i <= pointer_t'(read_ptr_q - release_ptr_q), clk_i, rst_ni)
   `AQ_ASSERT(a_read_behind_write, pointer_t'(write_ptr_q - read_ptr_q) <= pointer_t'(Depth), clk_i,
              rst_ni)
-  `AQ_ASSERT(a_out_known, out_valid_o |-> !$isunknown(out_beat_o), clk_i, rst_ni)
+  `AQ_ASSERT(a_out_known, out_valid_o |-> !$isunknown({out_second_o, out_beat_o}), clk_i, rst_ni)
 
   // Every written number follows the previous one plus the drops counted in between
 `ifdef AQ_ASSERTIONS_ON

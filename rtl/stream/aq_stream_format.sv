@@ -1,14 +1,14 @@
-// Host layout of a record, first beat and the I/Q half of the second
+// Host layout of a record, the first beat and the stored part of the second
 
 `include "aq_assert.svh"
 
 module aq_stream_format
   import aq_pkg::*;
 (
-    input  record_desc_t                      record_i,
-    input  logic         [     SEQ_WIDTH-1:0] sequence_i,
-    output logic         [AXI_DATA_WIDTH-1:0] beat_o,
-    output logic         [    2*IQ_WIDTH-1:0] iq_o
+    input  record_desc_t                                  record_i,
+    input  logic         [                 SEQ_WIDTH-1:0] sequence_i,
+    output logic         [            AXI_DATA_WIDTH-1:0] beat_o,
+    output logic         [2*IQ_WIDTH+LRU_COUNT_WIDTH-1:0] second_o
 );
 
   logic [31:0] word0;
@@ -31,10 +31,14 @@ module aq_stream_format
   };
 
   assign beat_o = {word3, word2, word1, word0};
-  assign iq_o = {record_i.q, record_i.i};
+
+  // Beat 1 is this vector widened with zeros, so the LRU count lands in word 2 [3:0] and every
+  // reserved bit of words 2 and 3 is 0
+  assign second_o = {record_i.lru_count, record_i.q, record_i.i};
 
   `AQ_STATIC_ASSERT(s_word0_fits, SEQ_WIDTH + CAUSE_WIDTH + 1 == 32)
   `AQ_STATIC_ASSERT(s_word3_fits, TIME_WIDTH == 48 && QUBIT_ID_WIDTH == 4 && ATTEMPT_WIDTH == 4)
   `AQ_STATIC_ASSERT(s_beat_width, AXI_DATA_WIDTH == 128 && IQ_WIDTH == 32)
+  `AQ_STATIC_ASSERT(s_lru_field, LRU_COUNT_WIDTH == 4)
 
 endmodule

@@ -73,6 +73,22 @@ module aq_stream_stage
     `AQ_ASSERT(a_pop_nonempty, pop |-> count_q != 2'd0, clk_i, rst_ni)
     `AQ_ASSERT(a_qubit_field, record_valid_i[q] |-> record_i[q].qubit == qubit_id_t'(q), clk_i,
                rst_ni)
+
+`ifdef AQ_ASSERTIONS_ON
+    // A reset plays at most one lru pulse in each of its 2^RETRY_WIDTH rounds, and a plain
+    // measure at most one
+    logic lru_count_legal;
+
+    always_comb begin
+      case (record_i[q].kind)
+        REC_RESET: lru_count_legal = 32'(record_i[q].lru_count) <= 2 ** RETRY_WIDTH;
+        REC_MEASURE: lru_count_legal = record_i[q].lru_count <= LRU_COUNT_WIDTH'(1);
+        default: lru_count_legal = record_i[q].lru_count == '0;
+      endcase
+    end
+
+    `AQ_ASSERT(a_lru_count_legal, record_valid_i[q] |-> lru_count_legal, clk_i, rst_ni)
+`endif
     `AQ_ASSERT_KNOWN(a_valid_known, record_valid_i[q], clk_i, rst_ni)
   end
 

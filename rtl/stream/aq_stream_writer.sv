@@ -15,7 +15,7 @@ module aq_stream_writer
   import aq_pkg::*;
 #(
     localparam int unsigned PointerWidth = $clog2(RECORD_FIFO_DEPTH) + 1,
-    localparam int unsigned IqWidth = 2 * IQ_WIDTH
+    localparam int unsigned SecondWidth  = 2 * IQ_WIDTH + LRU_COUNT_WIDTH
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -27,7 +27,7 @@ module aq_stream_writer
     output logic                               restart_o,
     input  logic                               out_valid_i,
     input  logic        [  AXI_DATA_WIDTH-1:0] out_beat_i,
-    input  logic        [         IqWidth-1:0] out_iq_i,
+    input  logic        [     SecondWidth-1:0] out_second_i,
     output logic                               out_pop_o,
     output logic                               release_o,
     output logic        [    PointerWidth-1:0] release_count_o,
@@ -373,7 +373,7 @@ module aq_stream_writer
 
   always_ff @(posedge clk_i) begin
     if (data_load) begin
-      m_axi_wdata_o <= second_half_q ? AXI_DATA_WIDTH'(out_iq_i) : out_beat_i;
+      m_axi_wdata_o <= second_half_q ? AXI_DATA_WIDTH'(out_second_i) : out_beat_i;
       m_axi_wlast_o <= data_last;
     end
   end

@@ -134,6 +134,19 @@ module stream_tb;
   longint              sent_cycle          [NumQubits] [$];
   int unsigned         sent_total = 0;
 
+  // A reset counts up to one lru pulse per round, a plain measure one at most, other records none
+  localparam int unsigned LruCountMax = 2 ** RETRY_WIDTH;
+  int lru_forced = -1;
+
+  function automatic logic [LRU_COUNT_WIDTH-1:0] lru_count_of(record_type_e kind,
+                                                             logic [15:0] bits);
+    case (kind)
+      REC_RESET: return LRU_COUNT_WIDTH'(bits % (LruCountMax + 1));
+      REC_MEASURE: return LRU_COUNT_WIDTH'(bits[0]);
+      default: return '0;
+    endcase
+  endfunction
+
   function automatic record_desc_t random_record(int unsigned qubit);
     record_desc_t r;
     logic [31:0] high;
@@ -153,6 +166,13 @@ module stream_tb;
     r.discard      = 1'(stimulus_random.below(2));
     r.i            = iq_t'(stimulus_random.next());
     r.q            = iq_t'(stimulus_random.next());
+    // The LRU count comes from bits that the timestamp leaves unused, so the draws and with them
+    // the traffic of every phase stay as they were before the field existed
+    r.lru_count    = lru_count_of(r.kind, high[31:16]);
+    if (lru_forced >= 0) begin
+      r.kind      = REC_RESET;
+      r.lru_count = LRU_COUNT_WIDTH'(lru_forced);
+    end
     return r;
   endfunction
 
@@ -266,7 +286,7 @@ module stream_tb;
         && a.timestamp == b.timestamp && a.state == b.state && a.herald_state == b.herald_state
         && a.attempts == b.attempts && a.leakage_seen == b.leakage_seen
         && a.heralded == b.heralded && a.causes == b.causes && a.discard == b.discard
-        && (!full || (a.i == b.i && a.q == b.q));
+        && (!full || (a.i == b.i && a.q == b.q && a.lru_count == b.lru_count));
   endfunction
 
   function automatic void check_record(beat_t first, beat_t second, bit full);
@@ -281,8 +301,10 @@ module stream_tb;
       word[w] = first[32*w+:32];
     end
     sequence_number = word[0][23:0];
-    if (full && second[127:64] != '0) begin
-      fail("reserved words of beat 1 are not 0");
+    // Beat 1 word 2 holds the LRU count in [3:0], and its other bits and word 3 are reserved
+    if (full && (second[127:96] != '0 || second[95:64+LRU_COUNT_WIDTH] != '0)) begin
+      fail($sformatf("reserved bits of beat 1 words 2 and 3 set: %08h %08h", second[127:96],
+                     second[95:64]));
     end
 
     r.causes       = cause_t'(word[0][30:24]);
@@ -298,6 +320,7 @@ module stream_tb;
     r.discard      = word[3][31];
     r.i            = full ? iq_t'(second[31:0]) : '0;
     r.q            = full ? iq_t'(second[63:32]) : '0;
+    r.lru_count    = full ? second[64+:LRU_COUNT_WIDTH] : '0;
 
     // Sequence numbers step by one plus the drops in between
     gap            = sequence_number - next_sequence;
@@ -765,6 +788,29 @@ module stream_tb;
     end
     drive('0);
     finish_phase("pairs", DROPS_NONE);
+  endtask
+
+  // Resets with every LRU count from 0 to 8, in full mode and then in states-only mode, where
+  // each record keeps its 16 bytes and carries no count
+  task automatic phase_lru(input bit full);
+    int unsigned record_bytes;
+    record_bytes = full ? 32 : 16;
+    set_axi(100, 100, 0, 4);
+    start_ring(full, 40'h00_0020_0000, 12);
+    drops_forbidden = 1'b1;
+    for (int count = 0; count <= LruCountMax; count++) begin
+      mask_t mask = '0;
+      mask[count] = 1'b1;
+      lru_forced = count;
+      drive(mask);
+    end
+    lru_forced = -1;
+    drive('0);
+    wait_quiet(full ? "lru_full" : "lru_states");
+    if (head != 32'((LruCountMax + 1) * record_bytes)) begin
+      fail($sformatf("lru: %0d records took 0x%0h bytes of the ring", LruCountMax + 1, head));
+    end
+    finish_phase(full ? "lru_full" : "lru_states", DROPS_NONE);
   endtask
 
   // 16 full records every 266 cycles with wready on a quarter of the cycles
@@ -1265,6 +1311,8 @@ module stream_tb;
     phase_burst_errors("bursts_a_b_fail", RespSlverr, RespDecerr, RespOkay);
     phase_burst_errors("bursts_b_c_fail", RespOkay, RespSlverr, RespSlverr);
     phase_tail_error();
+    phase_lru(1'b1);
+    phase_lru(1'b0);
 
     $display("stream_tb: %0d records sent, %0d errors, %0d cycles", sent_total, errors, cycle);
     if (errors != 0) begin

@@ -1,8 +1,10 @@
-// Drive channel interface: plays and conditional triggers to the drive ports.
+// Drive channel interface: plays and engine triggers to the drive ports.
 //
-// Each channel passes its requests through DRIVE_DEPTH register stages to the port, where the channel
-// samples drive_ready_i in the port cycle. A request that meets a low ready is dropped rather than held,
-// because a late pulse would corrupt the qubit's timeline, and fault_o reports it one cycle later.
+// Each channel passes its requests through DRIVE_DEPTH register stages to the port, where the
+// channel samples drive_ready_i in the port cycle. A request that meets a low ready is dropped
+// rather than held, because a late pulse would corrupt the qubit's timeline, and fault_o reports it
+// one cycle later. When a play and an engine trigger meet, the engine's goes out and the play is
+// reported as a fault. played_o tells the engine that its trigger was taken.
 
 `include "aq_assert.svh"
 
@@ -18,7 +20,7 @@ module aq_drive_if
     // play from the lanes, at the port PLAY_LATENCY after the lane's act cycle
     input  logic       [NUM_QUBITS-1:0] play_valid_i,
     input  drive_req_t [NUM_QUBITS-1:0] play_i,
-    // conditional triggers from the engines
+    // triggers from the engines
     input  logic       [NUM_QUBITS-1:0] trig_valid_i,
     input  drive_req_t [NUM_QUBITS-1:0] trig_i,
     input  logic       [NUM_QUBITS-1:0] flush_i,
@@ -28,6 +30,7 @@ module aq_drive_if
     output logic       [NUM_QUBITS-1:0] drive_phase_reset_o,
     input  logic       [NUM_QUBITS-1:0] drive_ready_i,
     output logic       [NUM_QUBITS-1:0] fault_o,
+    output logic       [NUM_QUBITS-1:0] played_o,
     output logic       [NUM_QUBITS-1:0] busy_o
 );
 
@@ -35,7 +38,7 @@ module aq_drive_if
 
   `AQ_STATIC_ASSERT(g_depth, DRIVE_DEPTH >= 1)
 
-  // Request select, the engine wins a collision
+  // Request select, the engine wins a meeting
   logic       [NUM_QUBITS-1:0] request_valid;
   logic       [NUM_QUBITS-1:0] collision;
   drive_req_t [NUM_QUBITS-1:0] request;
@@ -49,18 +52,22 @@ module aq_drive_if
 
   // Request stages, the last one drives the port
   logic       [DRIVE_DEPTH-1:0][NUM_QUBITS-1:0] stage_valid_q;
+  logic       [DRIVE_DEPTH-1:0][NUM_QUBITS-1:0] stage_engine_q;
   logic       [DRIVE_DEPTH-1:0][NUM_QUBITS-1:0] stage_collision_q;
   drive_req_t [DRIVE_DEPTH-1:0][NUM_QUBITS-1:0] stage_request_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
+      stage_engine_q <= '0;
       stage_collision_q <= '0;
     end else begin
       stage_valid_q[0] <= request_valid & ~flush_i;
+      stage_engine_q[0] <= trig_valid_i & ~flush_i;
       stage_collision_q[0] <= collision & ~flush_i;
       for (int s = 1; s < DRIVE_DEPTH; s++) begin
         stage_valid_q[s] <= stage_valid_q[s-1] & ~flush_i;
+        stage_engine_q[s] <= stage_engine_q[s-1] & ~flush_i;
         stage_collision_q[s] <= stage_collision_q[s-1] & ~flush_i;
       end
     end
@@ -86,16 +93,22 @@ module aq_drive_if
     assign drive_phase_reset_o[q] = stage_request_q[PortStage][q].phase_reset;
   end
 
-  // Fault report one cycle after the port cycle
+  // Fault and played reports one cycle after the port cycle. A flush in the port cycle leaves the
+  // trigger on the port but reports nothing.
   logic [NUM_QUBITS-1:0] check_q;
+  logic [NUM_QUBITS-1:0] engine_taken;
+
+  assign engine_taken = drive_valid_o & ~flush_i & drive_ready_i & stage_engine_q[PortStage];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_q <= '0;
-      fault_o <= '0;
+      check_q  <= '0;
+      fault_o  <= '0;
+      played_o <= '0;
     end else begin
-      check_q <= drive_valid_o & ~flush_i;
-      fault_o <= drive_valid_o & ~flush_i & (~drive_ready_i | stage_collision_q[PortStage]);
+      check_q  <= drive_valid_o & ~flush_i;
+      fault_o  <= drive_valid_o & ~flush_i & (~drive_ready_i | stage_collision_q[PortStage]);
+      played_o <= engine_taken;
     end
   end
 
@@ -110,11 +123,11 @@ module aq_drive_if
   // Assertions
   `AQ_ASSERT_KNOWN(a_drive_valid_known, drive_valid_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_fault_known, fault_o, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_played_known, played_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_play_valid_known, play_valid_i, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_trig_valid_known, trig_valid_i, clk_i, rst_ni)
 
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_assert
-    `AQ_ASSERT(a_no_collision, !(play_valid_i[q] && trig_valid_i[q]), clk_i, rst_ni)
     `AQ_ASSERT(
         a_port_depth,
         request_valid[q] && !flush_i[q] ##1 !flush_i[q] [* DRIVE_DEPTH - 1] |=> drive_valid_o[q],
@@ -126,8 +139,33 @@ module aq_drive_if
     `AQ_ASSERT(a_busy_covers_fault, fault_o[q] |-> busy_o[q], clk_i, rst_ni)
     `AQ_ASSERT(a_drop_reported, drive_valid_o[q] && !drive_ready_i[q] && !flush_i[q] |=> fault_o[q],
                clk_i, rst_ni)
+    `AQ_ASSERT(a_played_after_trigger, played_o[q] |-> $past(trig_valid_i[q], DRIVE_DEPTH + 1),
+               clk_i, rst_ni)
+    `AQ_ASSERT(a_trigger_reported,
+               trig_valid_i[q] && !flush_i[q] ##1 !flush_i[q] [* DRIVE_DEPTH]
+               |=> played_o[q] || fault_o[q],
+               clk_i, rst_ni)
     `AQ_COVER(c_taken, drive_valid_o[q] && drive_ready_i[q], clk_i, rst_ni)
     `AQ_COVER(c_dropped, drive_valid_o[q] && !drive_ready_i[q], clk_i, rst_ni)
+
+    // A play that meets an engine trigger is dropped with one fault report, and the engine's
+    // trigger goes to the port
+    `AQ_ASSERT(a_collision_engine_port,
+               collision[q] && !flush_i[q] ##1 !flush_i[q] [* DRIVE_DEPTH - 1]
+               |=> drive_valid_o[q] && stage_engine_q[PortStage][q]
+               && drive_pulse_o[q] == $past(
+                   trig_i[q].pulse, DRIVE_DEPTH
+               ),
+               clk_i, rst_ni)
+    `AQ_ASSERT(a_collision_fault,
+               drive_valid_o[q] && stage_collision_q[PortStage][q] && !flush_i[q] |=> fault_o[q],
+               clk_i, rst_ni)
+    `AQ_COVER(c_collision_ready,
+              drive_valid_o[q] && stage_collision_q[PortStage][q] && drive_ready_i[q], clk_i,
+              rst_ni)
+    `AQ_COVER(c_collision_not_ready,
+              drive_valid_o[q] && stage_collision_q[PortStage][q] && !drive_ready_i[q], clk_i,
+              rst_ni)
   end
 
 endmodule

@@ -1,10 +1,11 @@
-// Reset engine of one qubit: measurement control, conditional reset and the qubit's records.
+// Reset engine of one qubit: measurement control, conditional reset and LRU pulses.
 //
-// Every window of the qubit, from the lane or from a herald, is issued here and kept in an in-flight
-// list with the cycle its result is due, so each result is checked against its tag and its exact cycle.
-// A conditional reset decides on its result in two register stages and triggers the pi or identity pulse
-// at a fixed latency, then optionally heralds and retries. The engine keeps the shot's cause accumulator
-// and builds every record of its qubit.
+// Every window of the qubit, from the lane or from a herald, is issued here and kept in the
+// in-flight list, so each result is checked against its tag and its exact cycle. A conditional
+// reset decides on its result in two register stages and triggers a pulse at a fixed latency, then
+// optionally heralds and retries. A plain measure with the LRU flag gets a trigger at the same
+// latency from a slot path beside the reset. The causes and records of the qubit are built in
+// aq_engine_records.
 
 `include "aq_assert.svh"
 
@@ -37,10 +38,11 @@ module aq_reset_engine
     // own results from the feedback network
     input  logic           own_valid_i,
     input  result_t        own_result_i,
-    // conditional trigger to drive_if and its fault report
+    // triggers to drive_if and its reports
     output logic           trig_valid_o,
     output drive_req_t     trig_o,
     input  logic           drive_fault_i,
+    input  logic           drive_played_i,
     // group
     output logic           arrive_o,
     input  logic           release_i,
@@ -53,12 +55,6 @@ module aq_reset_engine
     output cause_t         cause_event_o
 );
 
-  // A window issued in cycle c has its first word at c + StampDelay and its result due at
-  // c + length + DueOffset + 1. The list keeps the due cycle minus one, so the due flag is registered.
-  localparam int unsigned StampDelay = ENGINE_REQ_DEPTH + WINDOW_LEAD;
-  localparam int unsigned DueOffset = ENGINE_REQ_DEPTH + WINDOW_LEAD + RESULT_LATENCY - 2;
-  localparam int unsigned DueWidth = 12;
-
   // A herald window is issued HeraldOffset + pulse_slot + settle cycles after the result it follows
   localparam int HeraldOffset =
       int'(FEEDBACK_LATENCY) - int'(RESULT_LATENCY) - int'(ENGINE_REQ_DEPTH) - int'(WINDOW_LEAD) + 1;
@@ -69,26 +65,19 @@ module aq_reset_engine
   localparam int unsigned RecordDelay = ENGINE_DEPTH + DRIVE_DEPTH + 2;
   localparam int unsigned TimerWidth = $clog2(RecordDelay + 1);
 
-  localparam int unsigned PointerWidth = (MEAS_INFLIGHT > 1) ? $clog2(MEAS_INFLIGHT) : 1;
-  localparam int unsigned CountWidth = $clog2(MEAS_INFLIGHT + 1);
+  // The drive channel reports on a trigger ReportDelay cycles after the request
+  localparam int unsigned ReportDelay = DRIVE_DEPTH + 1;
 
-  `AQ_STATIC_ASSERT(g_stamp_delay, StampDelay >= 2 && StampDelay < MIN_WINDOW + RESULT_LATENCY)
-  `AQ_STATIC_ASSERT(g_due_range, MAX_WINDOW + DueOffset + 2 < 2 ** DueWidth)
   `AQ_STATIC_ASSERT(g_herald_offset, HeraldOffset >= 0)
   `AQ_STATIC_ASSERT(g_arrive_delay, ArriveDelay >= 1 && ArriveDelay < RecordDelay)
   `AQ_STATIC_ASSERT(g_engine_depth, ENGINE_DEPTH == 2)
+  `AQ_STATIC_ASSERT(g_report_delay, ReportDelay >= 2)
 
   typedef enum logic [1:0] {
-    WINDOW_PLAIN  = 2'd0,
-    WINDOW_RESET  = 2'd1,
-    WINDOW_HERALD = 2'd2
-  } window_kind_e;
-
-  typedef struct packed {
-    window_kind_e        kind;
-    meas_tag_t           tag;
-    logic [DueWidth-1:0] due;
-  } inflight_t;
+    PULSE_IDENTITY = 2'd0,
+    PULSE_PI       = 2'd1,
+    PULSE_LRU      = 2'd2
+  } pulse_kind_e;
 
   // Control state
   logic        halted_q;
@@ -96,10 +85,17 @@ module aq_reset_engine
   logic        clear;
   logic        meas_ready_q;
   window_len_t hold_q;
-  logic        due_q;
 
   assign halt_now = halt_i && !halted_q;
   assign clear = halt_i || restart_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_q <= 1'b0;
+    end else if (clear) begin
+      halted_q <= halt_i;
+    end
+  end
 
   // Herald delay, precomputed from the configuration. A delay of 0 would issue the herald window in
   // the cycle of the decision, straight from the result compare, so we take it as 1 to keep that path
@@ -133,28 +129,31 @@ module aq_reset_engine
   end
 
   // Window issue, from an accepted measure or from a herald
-  logic         accept;
-  logic         herald_issue;
-  logic         issue;
-  window_kind_e issue_kind;
-  meas_tag_t    issue_tag;
-  window_len_t  issue_length;
-  meas_tag_t    reset_tag_q;
+  logic           accept;
+  logic           herald_issue;
+  logic           issue;
+  logic           push;
+  engine_window_t issue_window;
+  window_len_t    issue_length;
+  meas_tag_t      reset_tag_q;
 
   assign accept = meas_valid_i && meas_ready_q;
   assign issue  = accept || herald_issue;
+  assign push   = issue && !clear;
 
   always_comb begin
     if (herald_issue) begin
-      issue_kind = WINDOW_HERALD;
-      issue_tag = reset_tag_q;
-      issue_tag.herald = 1'b1;
+      issue_window.kind = WINDOW_HERALD;
+      issue_window.lru = 1'b0;
+      issue_window.tag = reset_tag_q;
+      issue_window.tag.herald = 1'b1;
       issue_length = cfg_i.herald_length;
     end else begin
-      issue_kind = (meas_i.mode == MEAS_RESET) ? WINDOW_RESET : WINDOW_PLAIN;
-      issue_tag.herald = 1'b0;
-      issue_tag.shot = shot_i[SHOT_TAG_WIDTH-1:0];
-      issue_tag.index = meas_i.index;
+      issue_window.kind = (meas_i.mode == MEAS_RESET) ? WINDOW_RESET : WINDOW_PLAIN;
+      issue_window.lru = meas_i.lru;
+      issue_window.tag.herald = 1'b0;
+      issue_window.tag.shot = shot_i[SHOT_TAG_WIDTH-1:0];
+      issue_window.tag.index = meas_i.index;
       issue_length = meas_i.length;
     end
   end
@@ -163,130 +162,55 @@ module aq_reset_engine
     if (!rst_ni) begin
       win_req_o <= 1'b0;
     end else begin
-      win_req_o <= issue && !clear;
+      win_req_o <= push;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
       win_req_data_o.length <= issue_length;
-      win_req_data_o.tag <= issue_tag;
+      win_req_data_o.tag <= issue_window.tag;
     end
   end
 
   // In-flight list
-  inflight_t [MEAS_INFLIGHT-1:0] list_q;
-  inflight_t                     head;
-  inflight_t                     issue_entry;
-  logic      [ PointerWidth-1:0] write_pointer_q;
-  logic      [ PointerWidth-1:0] read_pointer_q;
-  logic      [   CountWidth-1:0] count_q;
-  logic      [   CountWidth-1:0] count_next;
-  logic                          push;
-  logic                          pop;
+  logic           pop;
+  engine_window_t due_window;
+  time_t          due_timestamp;
+  logic           list_empty;
+  logic           list_room;
 
-  assign head = list_q[read_pointer_q];
-  assign push = issue && !clear;
-  assign pop = due_q;
-
-  assign issue_entry.kind = issue_kind;
-  assign issue_entry.tag = issue_tag;
-  assign issue_entry.due = now_i[DueWidth-1:0] + DueWidth'(issue_length) + DueWidth'(DueOffset);
-
-  function automatic logic [PointerWidth-1:0] next_pointer(logic [PointerWidth-1:0] pointer);
-    return (32'(pointer) == MEAS_INFLIGHT - 1) ? '0 : pointer + 1'b1;
-  endfunction
-
-  assign count_next = clear ? '0 : count_q + CountWidth'(push) - CountWidth'(pop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_pointer_q <= '0;
-      read_pointer_q <= '0;
-      count_q <= '0;
-    end else begin
-      count_q <= count_next;
-      if (clear) begin
-        write_pointer_q <= '0;
-        read_pointer_q  <= '0;
-      end else begin
-        if (push) write_pointer_q <= next_pointer(write_pointer_q);
-        if (pop) read_pointer_q <= next_pointer(read_pointer_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      list_q[write_pointer_q] <= issue_entry;
-    end
-  end
-
-  // The timestamp is the cycle count in the port cycle of the window's first word, so we write now_i
-  // into the entry StampDelay cycles after the push instead of adding an offset to a 48-bit count.
-  time_t [MEAS_INFLIGHT-1:0]                   stamp_list_q;
-  time_t                                       head_timestamp;
-  logic  [   StampDelay-1:0]                   stamp_valid_q;
-  logic  [   StampDelay-1:0][PointerWidth-1:0] stamp_pointer_q;
-
-  assign head_timestamp = stamp_list_q[read_pointer_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stamp_valid_q <= '0;
-    end else if (clear) begin
-      stamp_valid_q <= '0;
-    end else begin
-      stamp_valid_q <= {stamp_valid_q[StampDelay-2:0], push};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    stamp_pointer_q <= {stamp_pointer_q[StampDelay-2:0], write_pointer_q};
-    if (stamp_valid_q[StampDelay-1]) begin
-      stamp_list_q[stamp_pointer_q[StampDelay-1]] <= now_i;
-    end
-  end
-
-  // Results are due in order, so only the head is compared. The head is copied in the cycle before
-  // its result, which keeps the list read off the decision path.
-  logic         due_next;
-  window_kind_e due_kind_q;
-  meas_tag_t    due_tag_q;
-  time_t        due_timestamp_q;
-
-  assign due_next = count_q != '0 && !pop && !clear && head.due == now_i[DueWidth-1:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      due_q <= 1'b0;
-    end else begin
-      due_q <= due_next;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (due_next) begin
-      due_kind_q <= head.kind;
-      due_tag_q <= head.tag;
-      due_timestamp_q <= head_timestamp;
-    end
-  end
+  aq_engine_inflight u_inflight (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .now_i          (now_i),
+      .clear_i        (clear),
+      .push_i         (push),
+      .push_window_i  (issue_window),
+      .push_length_i  (issue_length),
+      .pop_o          (pop),
+      .due_window_o   (due_window),
+      .due_timestamp_o(due_timestamp),
+      .empty_o        (list_empty),
+      .room_o         (list_room)
+  );
 
   // Result check
-  logic result_match;
-  logic result_ok;
-  logic result_missing;
-  logic result_adc;
-  logic result_bad_state;
-  logic result_usable;
-  logic result_excited;
+  logic    result_match;
+  logic    result_ok;
+  logic    result_missing;
+  logic    result_adc;
+  logic    result_leakage;
+  logic    result_bad_state;
+  logic    result_usable;
+  logic    result_excited;
   qstate_e result_state;
 
-  assign result_match = own_valid_i && own_result_i.tag == due_tag_q;
+  assign result_match = own_valid_i && own_result_i.tag == due_window.tag;
   assign result_ok = pop && result_match;
   assign result_missing = pop && !result_match;
   assign result_adc = result_ok && own_result_i.adc_fault;
+  assign result_leakage = result_ok && own_result_i.state == STATE_LEAKAGE;
   assign result_bad_state = result_ok
       && (own_result_i.state == STATE_LEAKAGE || own_result_i.state == STATE_AMBIGUOUS);
   assign result_usable = result_ok && !result_adc && !result_bad_state;
@@ -297,13 +221,13 @@ module aq_reset_engine
   logic first_done;
   logic herald_done;
 
-  assign plain_done  = pop && due_kind_q == WINDOW_PLAIN;
-  assign first_done  = pop && due_kind_q == WINDOW_RESET;
-  assign herald_done = pop && due_kind_q == WINDOW_HERALD;
+  assign plain_done  = pop && due_window.kind == WINDOW_PLAIN;
+  assign first_done  = pop && due_window.kind == WINDOW_RESET;
+  assign herald_done = pop && due_window.kind == WINDOW_HERALD;
 
   // Causes found in this cycle. A shot error (adc, timeout, drive or late) ends the retries of a
-  // reset in progress. State does not, because a result of the reset that reads leakage gives up by
-  // itself, and exhausted comes from the decision.
+  // reset in progress. State does not, because a result of the reset that reads leakage or
+  // ambiguous decides by itself, and exhausted comes from the decision.
   cause_t errors;
   cause_t events;
   logic   exhausted;
@@ -328,63 +252,120 @@ module aq_reset_engine
     events.exhausted = exhausted && !clear && !halted_q;
   end
 
-  // Conditional reset decision
-  logic                     reset_active_q;
-  logic                     error_q;
-  logic [ATTEMPT_WIDTH-1:0] attempts_q;
-  logic                     error_seen;
-  logic                     rounds_left;
-  logic                     herald_pass;
-  logic                     fire;
-  logic                     schedule_herald;
-  logic                     finish;
-  logic                     give_up;
+  // Conditional reset decision. With the LRU flag a leakage result is usable and asks for the lru
+  // pulse, as excited asks for the pi pulse.
+  logic                            reset_active_q;
+  logic                            reset_lru_q;
+  logic                            error_q;
+  logic        [ATTEMPT_WIDTH-1:0] attempts_q;
+  logic                            error_seen;
+  logic                            rounds_left;
+  logic                            reset_usable;
+  logic                            needs_pulse;
+  logic                            herald_pass;
+  logic                            fire;
+  pulse_kind_e                     fire_pulse;
+  logic                            schedule_herald;
+  logic                            finish;
+  logic                            give_up;
 
   assign error_seen = error_q || shot_error_now;
   assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit);
+  assign reset_usable = result_usable || (reset_lru_q && result_leakage && !result_adc);
+  assign needs_pulse = result_excited || (reset_lru_q && result_leakage);
   assign herald_pass = result_usable && own_result_i.state == STATE_GROUND;
-  assign exhausted = herald_done && result_usable && result_excited && !rounds_left && !error_seen;
+  assign exhausted = herald_done && reset_usable && needs_pulse && !rounds_left && !error_seen;
 
   always_comb begin
     fire = 1'b0;
     finish = 1'b0;
     give_up = 1'b0;
     if (first_done) begin
-      fire = result_usable && !error_seen;
+      fire = reset_usable && !error_seen;
       finish = !(fire && cfg_i.herald_enable);
       give_up = !fire;
     end else if (herald_done) begin
-      fire = result_usable && result_excited && rounds_left && !error_seen;
+      fire = reset_usable && needs_pulse && rounds_left && !error_seen;
       finish = !fire;
       give_up = !(herald_pass && !error_seen);
     end
   end
 
+  always_comb begin
+    if (result_leakage) begin
+      fire_pulse = PULSE_LRU;
+    end else if (result_excited) begin
+      fire_pulse = PULSE_PI;
+    end else begin
+      fire_pulse = PULSE_IDENTITY;
+    end
+  end
+
   assign schedule_herald = fire && cfg_i.herald_enable;
 
-  // Trigger stages: decision, then pulse select
-  logic fire_q;
-  logic fire_excited_q;
+  // Plain LRU slot: every plain measure with the flag triggers, the lru pulse on a leakage result
+  // on time and the identity pulse otherwise
+  logic        slot_fire;
+  pulse_kind_e slot_pulse;
+
+  assign slot_fire  = plain_done && due_window.lru;
+  assign slot_pulse = result_leakage ? PULSE_LRU : PULSE_IDENTITY;
+
+  // Trigger stages: decision, then pulse select. The reset's trigger would win over a slot.
+  logic        fire_q;
+  logic        fire_slot_q;
+  pulse_kind_e fire_pulse_q;
+  logic        trig_slot_q;
+  pulse_kind_e trig_pulse_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fire_q <= 1'b0;
       trig_valid_o <= 1'b0;
+      trig_slot_q <= 1'b0;
     end else begin
-      fire_q <= fire && !clear;
+      fire_q <= (fire || slot_fire) && !clear;
       trig_valid_o <= fire_q && !clear;
+      trig_slot_q <= fire_q && fire_slot_q && !clear;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fire) begin
-      fire_excited_q <= result_excited;
+    if (fire || slot_fire) begin
+      fire_slot_q  <= !fire;
+      fire_pulse_q <= fire ? fire_pulse : slot_pulse;
     end
     if (fire_q) begin
-      trig_o.pulse <= fire_excited_q ? cfg_i.pi_pulse : cfg_i.identity_pulse;
+      trig_pulse_q <= fire_pulse_q;
       trig_o.phase_reset <= 1'b0;
+      case (fire_pulse_q)
+        PULSE_PI:  trig_o.pulse <= cfg_i.pi_pulse;
+        PULSE_LRU: trig_o.pulse <= cfg_i.lru_pulse;
+        default:   trig_o.pulse <= cfg_i.identity_pulse;
+      endcase
     end
   end
+
+  // Trigger owners until the channel's played report
+  logic [ReportDelay-1:0] report_lru_q;
+  logic [ReportDelay-1:0] report_slot_q;
+  logic                   lru_taken;
+  logic                   slot_lru_taken;
+  logic                   reset_lru_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_lru_q  <= '0;
+      report_slot_q <= '0;
+    end else begin
+      report_lru_q  <= {report_lru_q[ReportDelay-2:0], trig_valid_o && trig_pulse_q == PULSE_LRU};
+      report_slot_q <= {report_slot_q[ReportDelay-2:0], trig_valid_o && trig_slot_q};
+    end
+  end
+
+  assign lru_taken = drive_played_i && report_lru_q[ReportDelay-1];
+  assign slot_lru_taken = lru_taken && report_slot_q[ReportDelay-1];
+  assign reset_lru_taken = lru_taken && !report_slot_q[ReportDelay-1];
 
   // Herald window timing, the issue strobe comes from a register
   logic                        herald_pending_q;
@@ -446,38 +427,43 @@ module aq_reset_engine
   end
 
   // Reset context
-  logic    start_reset;
-  time_t   reset_timestamp_q;
-  qstate_e first_state_q;
-  iq_t     first_i_q;
-  iq_t     first_q_q;
-  qstate_e herald_state_q;
-  logic    heralded_q;
-  logic    leakage_seen_q;
-  logic    gave_up_q;
+  logic                          start_reset;
+  time_t                         reset_timestamp_q;
+  qstate_e                       first_state_q;
+  iq_t                           first_i_q;
+  iq_t                           first_q_q;
+  qstate_e                       herald_state_q;
+  logic                          heralded_q;
+  logic                          leakage_seen_q;
+  logic                          gave_up_q;
+  logic    [LRU_COUNT_WIDTH-1:0] lru_count_q;
 
   assign start_reset = accept && meas_i.mode == MEAS_RESET && !clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reset_active_q <= 1'b0;
+      reset_lru_q <= 1'b0;
       error_q <= 1'b0;
       attempts_q <= '0;
       herald_state_q <= STATE_GROUND;
       heralded_q <= 1'b0;
       leakage_seen_q <= 1'b0;
       gave_up_q <= 1'b0;
+      lru_count_q <= '0;
     end else if (clear) begin
       reset_active_q <= 1'b0;
       error_q <= 1'b0;
     end else if (start_reset) begin
       reset_active_q <= 1'b1;
+      reset_lru_q <= meas_i.lru;
       error_q <= shot_error_now;
       attempts_q <= '0;
       herald_state_q <= STATE_GROUND;
       heralded_q <= 1'b0;
       leakage_seen_q <= 1'b0;
       gave_up_q <= 1'b0;
+      lru_count_q <= '0;
     end else begin
       if (record_reset) reset_active_q <= 1'b0;
       if (reset_active_q && shot_error_now) error_q <= 1'b1;
@@ -486,139 +472,107 @@ module aq_reset_engine
       if ((first_done || herald_done) && result_bad_state) leakage_seen_q <= 1'b1;
       if (herald_done && result_ok) herald_state_q <= own_result_i.state;
       if (finish) gave_up_q <= give_up;
+      if (reset_active_q && reset_lru_taken) lru_count_q <= lru_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start_reset) begin
-      reset_tag_q <= issue_tag;
+      reset_tag_q <= issue_window.tag;
     end
     if (first_done) begin
-      reset_timestamp_q <= due_timestamp_q;
+      reset_timestamp_q <= due_timestamp;
       first_state_q <= result_state;
       first_i_q <= result_ok ? own_result_i.i : '0;
       first_q_q <= result_ok ? own_result_i.q : '0;
     end
   end
 
-  // Cause accumulator. It is also cleared at the end of a shot, after the shot error record has taken
-  // what was left, because a run starts the lane without a shot start.
-  cause_t accumulated_q;
-  cause_t reported_q;
-  cause_t causes_now;
-  cause_t unreported;
-
-  // Exhausted is found at a herald result, and no record can appear in that cycle, so it goes into
-  // the accumulator without passing through the record select
-  assign causes_now = accumulated_q | errors;
-  assign unreported = causes_now & ~reported_q;
-
-  logic         record_valid_d;
-  record_desc_t record_d;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      halted_q <= 1'b0;
-      accumulated_q <= '0;
-      reported_q <= '0;
-    end else if (clear) begin
-      halted_q <= halt_i;
-      accumulated_q <= '0;
-      reported_q <= '0;
-    end else if (shot_start_i && !halted_q) begin
-      accumulated_q <= events;
-      reported_q <= '0;
-    end else if (shot_end_i && !halted_q) begin
-      accumulated_q <= '0;
-      reported_q <= '0;
-    end else begin
-      accumulated_q <= causes_now | events;
-      if (record_valid_d) reported_q <= reported_q | record_d.causes;
-    end
-  end
-
-  // Record select, at most one per cycle
-  logic shot_error_record;
-
-  assign shot_error_record = shot_end_i && !halted_q && unreported != '0;
+  // Records and causes. The reset record may come in the cycle of its last trigger's played report.
+  record_desc_t reset_record;
+  record_desc_t measure_record;
+  logic         records_pending;
+  logic         discard_event;
 
   always_comb begin
-    record_valid_d = 1'b0;
-    record_d = '0;
-    record_d.qubit = qubit_id_t'(QUBIT);
-    record_d.shot = shot_i;
-    record_d.state = STATE_GROUND;
-    record_d.herald_state = STATE_GROUND;
-    if (halt_now) begin
-      record_valid_d = 1'b1;
-      record_d.kind = REC_HALT;
-      record_d.timestamp = now_i;
-      record_d.causes = unreported;
-      record_d.causes.halt = 1'b1;
-      record_d.discard = 1'b1;
-    end else if (restart_i) begin
-      record_valid_d = 1'b0;
-    end else if (record_reset) begin
-      record_valid_d = 1'b1;
-      record_d.kind = REC_RESET;
-      record_d.timestamp = reset_timestamp_q;
-      record_d.state = first_state_q;
-      record_d.i = first_i_q;
-      record_d.q = first_q_q;
-      record_d.herald_state = herald_state_q;
-      record_d.attempts = attempts_q;
-      record_d.leakage_seen = leakage_seen_q;
-      record_d.heralded = heralded_q;
-      record_d.causes = causes_now;
-      record_d.discard = gave_up_q || causes_now != '0;
-    end else if (plain_done) begin
-      record_valid_d = 1'b1;
-      record_d.kind = REC_MEASURE;
-      record_d.timestamp = due_timestamp_q;
-      record_d.state = result_state;
-      record_d.i = result_ok ? own_result_i.i : '0;
-      record_d.q = result_ok ? own_result_i.q : '0;
-      record_d.causes = causes_now;
-      record_d.discard = causes_now != '0;
-    end else if (shot_error_record) begin
-      record_valid_d = 1'b1;
-      record_d.kind = REC_SHOT_ERROR;
-      record_d.timestamp = now_i;
-      record_d.causes = unreported;
-      record_d.discard = 1'b1;
-    end
+    reset_record = '0;
+    reset_record.timestamp = reset_timestamp_q;
+    reset_record.state = first_state_q;
+    reset_record.i = first_i_q;
+    reset_record.q = first_q_q;
+    reset_record.herald_state = herald_state_q;
+    reset_record.attempts = attempts_q;
+    reset_record.leakage_seen = leakage_seen_q;
+    reset_record.heralded = heralded_q;
+    reset_record.lru_count = lru_count_q + LRU_COUNT_WIDTH'(reset_active_q && reset_lru_taken);
   end
+
+  always_comb begin
+    measure_record = '0;
+    measure_record.timestamp = due_timestamp;
+    measure_record.state = result_state;
+    measure_record.i = result_ok ? own_result_i.i : '0;
+    measure_record.q = result_ok ? own_result_i.q : '0;
+  end
+
+  aq_engine_records #(
+      .QUBIT(QUBIT)
+  ) u_records (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .now_i              (now_i),
+      .shot_i             (shot_i),
+      .halted_i           (halted_q),
+      .halt_now_i         (halt_now),
+      .restart_i          (restart_i),
+      .clear_i            (clear),
+      .shot_start_i       (shot_start_i),
+      .shot_end_i         (shot_end_i),
+      .errors_i           (errors),
+      .events_i           (events),
+      .reset_record_i     (record_reset),
+      .reset_record_desc_i(reset_record),
+      .reset_gave_up_i    (gave_up_q),
+      .measure_done_i     (plain_done),
+      .measure_lru_i      (due_window.lru),
+      .measure_desc_i     (measure_record),
+      .slot_lru_taken_i   (slot_lru_taken),
+      .record_valid_o     (record_valid_o),
+      .record_o           (record_o),
+      .discard_event_o    (discard_event),
+      .cause_event_o      (cause_event_o),
+      .pending_o          (records_pending)
+  );
+
+  // Counter events
+  logic attempt_event_q;
+  logic herald_fail_event_q;
+  logic leakage_event_q;
+  logic lru_event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_valid_o <= 1'b0;
+      attempt_event_q <= 1'b0;
+      herald_fail_event_q <= 1'b0;
+      leakage_event_q <= 1'b0;
+      lru_event_q <= 1'b0;
     end else begin
-      record_valid_o <= record_valid_d;
+      attempt_event_q <= fire_q && !fire_slot_q && !clear;
+      herald_fail_event_q <= herald_done && !herald_pass && !clear;
+      leakage_event_q <= result_bad_state && !clear;
+      lru_event_q <= lru_taken && !clear && !halted_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (record_valid_d) begin
-      record_o <= record_d;
-    end
-  end
+  assign counter_o = '{
+          lru: lru_event_q,
+          discard: discard_event,
+          leakage: leakage_event_q,
+          herald_fail: herald_fail_event_q,
+          attempt: attempt_event_q
+      };
 
-  // Counter events and sticky causes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counter_o <= '0;
-      cause_event_o <= '0;
-    end else begin
-      counter_o.attempt <= fire_q && !clear;
-      counter_o.herald_fail <= herald_done && !herald_pass && !clear;
-      counter_o.leakage <= result_bad_state && !clear;
-      counter_o.discard <= record_valid_d && record_d.discard;
-      cause_event_o <= events;
-      cause_event_o.halt <= halt_now;
-    end
-  end
-
-  // Ready and busy
+  // Ready and busy. Pending LRU slots do not hold the next measure back.
   logic reset_active_next;
   logic halted_next;
 
@@ -638,12 +592,12 @@ module aq_reset_engine
         hold_q <= hold_q - 1'b1;
       end
       meas_ready_q <= !halted_next && !reset_active_next && !issue && hold_q <= window_len_t'(1)
-          && 32'(count_next) < MEAS_INFLIGHT;
+          && list_room;
     end
   end
 
   assign meas_ready_o = meas_ready_q;
-  assign busy_o = count_q != '0 || reset_active_q;
+  assign busy_o = !list_empty || reset_active_q || records_pending;
 
   // Assertions
   localparam cause_t LaneCauses = '{
@@ -662,28 +616,39 @@ module aq_reset_engine
   `AQ_ASSERT_KNOWN(a_busy_known, busy_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_win_req_known, win_req_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_trig_known, trig_valid_o, clk_i, rst_ni)
-  `AQ_ASSERT_KNOWN(a_record_known, record_valid_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_meas_valid_known, meas_valid_i, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_own_valid_known, own_valid_i, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_played_known, drive_played_i, clk_i, rst_ni)
 
   `AQ_ASSERT(a_meas_payload_known, meas_valid_i |-> !$isunknown(meas_i), clk_i, rst_ni)
   `AQ_ASSERT(a_meas_length, accept |-> length_ok(meas_i.length), clk_i, rst_ni)
   `AQ_ASSERT(a_herald_length, herald_issue |-> length_ok(cfg_i.herald_length), clk_i, rst_ni)
   `AQ_ASSERT(a_issue_single, !(accept && herald_issue), clk_i, rst_ni)
   `AQ_ASSERT(a_window_spacing, issue |-> hold_q <= window_len_t'(1), clk_i, rst_ni)
-  `AQ_ASSERT(a_list_room, push |-> 32'(count_q) < MEAS_INFLIGHT || pop, clk_i, rst_ni)
   `AQ_ASSERT(a_result_expected, own_valid_i && !halted_q && !clear |-> result_ok, clk_i, rst_ni)
-  `AQ_ASSERT(a_window_busy_owned, window_busy_i && !halted_q |-> count_q != '0, clk_i, rst_ni)
+  `AQ_ASSERT(a_window_busy_owned, window_busy_i && !halted_q |-> !list_empty, clk_i, rst_ni)
   `AQ_ASSERT(a_trigger_latency, trig_valid_o |-> $past(pop, ENGINE_DEPTH), clk_i, rst_ni)
-  `AQ_ASSERT(a_record_sources_exclusive, $onehot0({record_reset, plain_done, shot_error_record}),
-             clk_i, rst_ni)
   `AQ_ASSERT(a_shot_start_idle, shot_start_i |-> !busy_o, clk_i, rst_ni)
   `AQ_ASSERT(a_shot_end_idle, shot_end_i |-> !busy_o, clk_i, rst_ni)
   `AQ_ASSERT(a_lane_cause_bits, (lane_cause_i & ~LaneCauses) == '0, clk_i, rst_ni)
   `AQ_ASSERT(a_arrive_held, arrive_o && !release_i && !clear |=> arrive_o, clk_i, rst_ni)
   `AQ_ASSERT(a_reset_alone, reset_active_q |-> !accept, clk_i, rst_ni)
-  `AQ_ASSERT(a_halted_quiet, halted_q |-> !win_req_o && !trig_valid_o && count_q == '0, clk_i,
+  `AQ_ASSERT(a_halted_quiet,
+             halted_q |-> !win_req_o && !trig_valid_o && list_empty && !records_pending, clk_i,
              rst_ni)
+
+  // LRU pulses. A reset's trigger and a slot never meet, because they follow the results of
+  // different windows by the same two cycles.
+  `AQ_ASSERT(a_slot_never_meets_reset, !(fire && slot_fire), clk_i, rst_ni)
+  `AQ_ASSERT(a_slot_trigger_latency,
+             slot_fire && !clear ##1 !clear |=> trig_valid_o && trig_slot_q, clk_i, rst_ni)
+  `AQ_ASSERT(
+      a_slot_trigger_pulse,
+      trig_valid_o && trig_slot_q |-> trig_pulse_q == PULSE_LRU || trig_pulse_q == PULSE_IDENTITY,
+      clk_i, rst_ni)
+  `AQ_ASSERT(a_reset_lru_count, record_reset |-> reset_record.lru_count <= attempts_q, clk_i,
+             rst_ni)
+  `AQ_ASSERT(a_busy_covers_slots, records_pending |-> busy_o, clk_i, rst_ni)
 
   // Completion bound. A reset's member arrives ENGINE_LATENCY after the last result it used, and its
   // herald windows end R apart, so the arrival is exactly rounds x R + 21 cycles after E0 with at
@@ -730,15 +695,32 @@ module aq_reset_engine
   `AQ_ASSERT(a_rounds_bound,
              arrive_o && !arrive_q |-> 32'(heralds_done_q) <= 32'(cfg_i.retry_limit) + 1, clk_i,
              rst_ni)
+
+  // Every played report belongs to a trigger of this engine
+  logic [ReportDelay-1:0] report_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= '0;
+    end else begin
+      report_valid_q <= {report_valid_q[ReportDelay-2:0], trig_valid_o};
+    end
+  end
+
+  `AQ_ASSERT(a_played_has_trigger, drive_played_i |-> report_valid_q[ReportDelay-1], clk_i, rst_ni)
 `endif
 
-  `AQ_COVER(c_trigger_pi, trig_valid_o && fire_excited_q, clk_i, rst_ni)
-  `AQ_COVER(c_trigger_identity, trig_valid_o && !fire_excited_q, clk_i, rst_ni)
+  `AQ_COVER(c_trigger_pi, trig_valid_o && trig_pulse_q == PULSE_PI, clk_i, rst_ni)
+  `AQ_COVER(c_trigger_identity, trig_valid_o && trig_pulse_q == PULSE_IDENTITY, clk_i, rst_ni)
+  `AQ_COVER(c_trigger_lru_reset, trig_valid_o && !trig_slot_q && trig_pulse_q == PULSE_LRU, clk_i,
+            rst_ni)
+  `AQ_COVER(c_trigger_lru_slot, trig_valid_o && trig_slot_q && trig_pulse_q == PULSE_LRU, clk_i,
+            rst_ni)
+  `AQ_COVER(c_reset_over_slots, start_reset && records_pending, clk_i, rst_ni)
   `AQ_COVER(c_retry, herald_done && fire, clk_i, rst_ni)
+  `AQ_COVER(c_retry_lru, herald_done && fire && result_leakage, clk_i, rst_ni)
   `AQ_COVER(c_give_up, finish && give_up, clk_i, rst_ni)
-  `AQ_ASSERT(a_exhausted_no_record, events.exhausted |-> !record_valid_d, clk_i, rst_ni)
   `AQ_COVER(c_exhausted, events.exhausted, clk_i, rst_ni)
-  `AQ_COVER(c_shot_error, shot_error_record, clk_i, rst_ni)
   `AQ_COVER(c_back_to_back, accept && $past(accept, MIN_WINDOW), clk_i, rst_ni)
 
 endmodule

@@ -156,6 +156,7 @@ module aq_qcu
   logic [NumQubits-1:0] trig_valid;
   drive_req_t [NumQubits-1:0] trig;
   logic [NumQubits-1:0] drive_fault;
+  logic [NumQubits-1:0] drive_played;
   logic [NumQubits-1:0] drive_busy;
   logic [NumQubits-1:0] lane_arrive;
   logic [NumQubits-1:0] engine_arrive;
@@ -485,6 +486,7 @@ module aq_qcu
         .trig_valid_o  (trig_valid[q]),
         .trig_o        (trig[q]),
         .drive_fault_i (drive_fault[q]),
+        .drive_played_i(drive_played[q]),
         .arrive_o      (engine_arrive[q]),
         .release_i     (member_release[q]),
         .halt_i        (member_halt[q]),
@@ -544,6 +546,7 @@ module aq_qcu
       .drive_phase_reset_o(drive_phase_reset_o),
       .drive_ready_i      (drive_ready_i),
       .fault_o            (drive_fault),
+      .played_o           (drive_played),
       .busy_o             (drive_busy)
   );
 

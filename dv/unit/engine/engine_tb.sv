@@ -13,6 +13,9 @@ module engine_tb;
   localparam longint Feedback = 23;  // E to the trigger at the drive port
   localparam longint ArriveDelay = 21;  // E of the last window to the member's arrival
   localparam longint ResetRecordDelay = 25;  // E of the last window to the reset record
+  localparam longint MeasureRecordDelay = 20;  // E to a plain record without the LRU flag
+  localparam longint LruRecordDelay = 25;  // E to a plain record with the LRU flag
+  localparam longint PlayLead = 2;  // play request to its trigger at the drive port
   localparam longint ReleaseDelay = 2;  // last arrival to the release
   localparam longint HeraldRequest = 3;  // E(k) - W - 3 is the herald window's request
   localparam longint GroupMargin = 32;
@@ -25,7 +28,8 @@ module engine_tb;
     EV_RELEASE,
     EV_HALT,
     EV_RESTART,
-    EV_BUSY_FALL
+    EV_BUSY_FALL,
+    EV_PLAYED
   } event_kind_e;
 
   typedef struct {
@@ -35,10 +39,15 @@ module engine_tb;
     longint data;
   } event_t;
 
+  // A measure or reset record takes its causes when the whole plan is known, since a later window's
+  // result can come before it
   typedef struct {
     int unit;
     longint cycle;
     record_desc_t record;
+    bit settled;
+    bit gave_up;
+    longint from;
   } record_entry_t;
 
   typedef struct {
@@ -91,6 +100,7 @@ module engine_tb;
   logic           [NumEngines-1:0]       trig_valid;
   drive_req_t     [NumEngines-1:0]       trig;
   logic           [NumEngines-1:0]       drive_fault;
+  logic           [NumEngines-1:0]       drive_played;
   logic           [NumEngines-1:0]       engine_arrive;
   logic           [NumEngines-1:0]       record_valid;
   record_desc_t   [NumEngines-1:0]       record;
@@ -122,6 +132,8 @@ module engine_tb;
   pc_t            [NumMembers-1:0]       status_pc;
 
   // Drive channel ports
+  logic           [NumEngines-1:0]       play_valid;
+  drive_req_t     [NumEngines-1:0]       play;
   logic           [NumEngines-1:0]       drive_valid;
   pulse_id_t      [NumEngines-1:0]       drive_pulse;
   logic           [NumEngines-1:0]       drive_phase_reset;
@@ -152,6 +164,7 @@ module engine_tb;
         .trig_valid_o  (trig_valid[q]),
         .trig_o        (trig[q]),
         .drive_fault_i (drive_fault[q]),
+        .drive_played_i(drive_played[q]),
         .arrive_o      (engine_arrive[q]),
         .release_i     (member_release[q]),
         .halt_i        (member_halt[q]),
@@ -198,8 +211,8 @@ module engine_tb;
   ) u_drive_if (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .play_valid_i       ('0),
-      .play_i             ('0),
+      .play_valid_i       (play_valid),
+      .play_i             (play),
       .trig_valid_i       (trig_valid),
       .trig_i             (trig),
       .flush_i            (member_halt[NumEngines-1:0]),
@@ -208,6 +221,7 @@ module engine_tb;
       .drive_phase_reset_o(drive_phase_reset),
       .drive_ready_i      (drive_ready),
       .fault_o            (drive_fault),
+      .played_o           (drive_played),
       .busy_o             (drive_busy)
   );
 
@@ -216,6 +230,7 @@ module engine_tb;
   outcome_t       outcomes         [NumEngines] [$];
   result_t        pending          [NumEngines] [longint];
   bit             plan_not_ready   [NumEngines] [longint];
+  drive_req_t     plan_play        [NumEngines] [longint];
   cause_t         plan_cause       [NumEngines] [longint];
   shot_t          plan_start       [NumEngines] [longint];
   shot_t          plan_shot        [NumEngines] [longint];
@@ -265,10 +280,46 @@ module engine_tb;
   endfunction
 
   function automatic void expect_record(int unit, longint at, record_desc_t value);
-    expected_records.push_back('{unit: unit, cycle: at, record: value});
+    expected_records.push_back('{unit: unit, cycle: at, record: value, settled: 1'b1,
+                               gave_up: 1'b0, from : 0});
+  endfunction
+
+  // Measure or reset record whose causes and discard are settled later
+  function automatic void expect_window_record(int unit, longint at, record_desc_t value,
+                                               bit gave_up);
+    expected_records.push_back('{unit: unit, cycle: at, record: value, settled: 1'b0,
+                               gave_up: gave_up, from : shot_begin[unit]});
+  endfunction
+
+  // Settles the records of a qubit up to cycle last in their order: each carries the causes found
+  // before its cycle and marks them as reported
+  function automatic void settle(int unit, longint last);
+    forever begin
+      int pick;
+      pick = -1;
+      foreach (expected_records[i]) begin
+        if (expected_records[i].unit == unit && !expected_records[i].settled
+            && expected_records[i].cycle <= last
+            && (pick < 0 || expected_records[i].cycle < expected_records[pick].cycle)) begin
+          pick = i;
+        end
+      end
+      if (pick < 0) break;
+      begin
+        record_entry_t entry;
+        entry = expected_records[pick];
+        entry.record.causes = causes_in(unit, entry.from, entry.cycle - 1);
+        entry.record.discard = entry.gave_up || entry.record.causes != '0;
+        entry.settled = 1'b1;
+        reported[unit] |= entry.record.causes;
+        if (entry.record.discard) expect_count(unit, entry.cycle, '{discard: 1'b1, default: 1'b0});
+        expected_records[pick] = entry;
+      end
+    end
   endfunction
 
   function automatic void observe_record(int unit, record_desc_t value);
+    settle(unit, cycle);
     foreach (expected_records[i]) begin
       if (expected_records[i].unit == unit && expected_records[i].cycle == cycle) begin
         if (expected_records[i].record != value) begin
@@ -376,6 +427,7 @@ module engine_tb;
   endfunction
 
   function automatic void start_shot(int unit, longint at, shot_t number);
+    settle(unit, at);
     plan_start[unit][at] = number;
     shot_begin[unit] = at;
     reported[unit] = '0;
@@ -386,6 +438,7 @@ module engine_tb;
   function automatic void end_shot(int unit, longint at);
     cause_t left;
     record_desc_t value;
+    settle(unit, at);
     plan_end[unit][at] = 1'b1;
     left = accumulated(unit, at + 1) & ~reported[unit];
     if (left != '0) begin
@@ -409,25 +462,48 @@ module engine_tb;
     shot_number[unit]   = '0;
   endfunction
 
-  function automatic void present(int unit, longint at, int length, meas_mode_e mode, int index);
+  function automatic void present(int unit, longint at, int length, meas_mode_e mode, int index,
+                                  bit lru = 1'b0);
     meas_req_t request;
     request.length = window_len_t'(length);
     request.mode   = mode;
+    request.lru    = lru;
     request.index  = index[MEAS_INDEX_WIDTH-1:0];
     meas_plan[unit].push_back('{from : at, request: request});
     expect_event(EV_WINDOW, unit, at + 1, longint'({1'b0, request.length}));
   endfunction
 
-  // Plain measure presented in an idle cycle, so it is accepted in that cycle
-  function automatic longint expect_measure(int unit, longint at, int length, int index);
+  // Trigger of an engine at the drive port: the channel reports a fault or, when it takes the
+  // trigger, played one cycle later, and an lru pulse taken counts one cycle after that. Returns
+  // whether the pulse was taken.
+  function automatic bit expect_trigger(int unit, longint port, pulse_id_t pulse, bit lru);
+    expect_event(EV_TRIGGER, unit, port, longint'(pulse));
+    if (plan_play[unit].exists(port - PlayLead)) add_found(unit, port + 1, cause_bit("drive"));
+    if (plan_not_ready[unit].exists(port)) begin
+      add_found(unit, port + 1, cause_bit("drive"));
+      return 1'b0;
+    end
+    expect_event(EV_PLAYED, unit, port + 1, 0);
+    if (lru) expect_count(unit, port + 2, '{lru: 1'b1, default: 1'b0});
+    return 1'b1;
+  endfunction
+
+  // Plain measure presented in an idle cycle, so it is accepted in that cycle. With the LRU flag it
+  // triggers and its record waits for the drive report. A record_at above 0 gives a record that
+  // waits behind an earlier LRU record. Returns the record's cycle.
+  function automatic longint expect_measure(int unit, longint at, int length, int index,
+                                            bit lru = 1'b0, longint record_at = 0);
     longint last;
     longint arrival;
+    longint done;
     outcome_t result;
     record_desc_t value;
-    present(unit, at, length, MEAS_PLAIN, index);
+    bit leaked;
+    present(unit, at, length, MEAS_PLAIN, index, lru);
     last = at + longint'(length) + WindowEnd;
     arrival = last + ResultDelay;
     result = model_outcomes[unit].pop_front();
+    leaked = !result.missing && result.state == STATE_LEAKAGE;
     if (result.missing) begin
       add_found(unit, arrival, cause_bit("timeout"));
     end else begin
@@ -446,19 +522,25 @@ module engine_tb;
     value.herald_state = STATE_GROUND;
     value.i = result.missing ? '0 : iq_t'(result.i);
     value.q = result.missing ? '0 : iq_t'(result.q);
-    value.causes = accumulated(unit, arrival + 1);
-    value.discard = value.causes != '0;
-    reported[unit] |= value.causes;
-    expect_record(unit, arrival + 1, value);
-    if (value.discard) expect_count(unit, arrival + 1, '{discard: 1'b1, default: 1'b0});
-    expect_event(EV_BUSY_FALL, unit, arrival + 1, 0);
-    return arrival + 1;
+    if (lru) begin
+      bit taken;
+      taken = expect_trigger(unit, last + Feedback,
+                             leaked ? cfg[unit].lru_pulse : cfg[unit].identity_pulse, leaked);
+      value.lru_count = LRU_COUNT_WIDTH'(taken && leaked);
+      done = last + LruRecordDelay;
+    end else begin
+      done = record_at > 0 ? record_at : last + MeasureRecordDelay;
+    end
+    expect_window_record(unit, done, value, 1'b0);
+    expect_event(EV_BUSY_FALL, unit, done, 0);
+    return done;
   endfunction
 
   // Conditional reset presented in an idle cycle. Returns E of its last window. The member is
   // alone in its group unless released is 0, in which case the caller expects the release.
+  // With the LRU flag a leakage result asks for the lru pulse while rounds are left.
   function automatic longint expect_reset(int unit, longint at, int length, int index,
-                                          bit released = 1'b1);
+                                          bit released = 1'b1, bit lru = 1'b0);
     longint last;
     longint arrival;
     longint port;
@@ -469,10 +551,13 @@ module engine_tb;
     bit gave_up;
     bit heralded;
     bit leakage_seen;
+    bit leaked;
     int attempts;
+    int lru_count;
     qstate_e herald_state;
+    pulse_id_t pulse;
     record_desc_t value;
-    present(unit, at, length, MEAS_RESET, index);
+    present(unit, at, length, MEAS_RESET, index, lru);
     round = round_length(unit);
     last = at + longint'(length) + WindowEnd;
     first = model_outcomes[unit].pop_front();
@@ -482,6 +567,7 @@ module engine_tb;
     heralded = 1'b0;
     leakage_seen = 1'b0;
     attempts = 0;
+    lru_count = 0;
     herald_state = STATE_GROUND;
     forever begin
       arrival = last + ResultDelay;
@@ -501,7 +587,12 @@ module engine_tb;
       if (!is_first && (result.adc || result.state != STATE_GROUND)) begin
         expect_count(unit, arrival + 1, '{herald_fail: 1'b1, default: 1'b0});
       end
-      if (result.adc || bad_state(result.state) || error_between(unit, at, arrival)) begin
+      leaked = lru && result.state == STATE_LEAKAGE;
+      if (result.adc || (bad_state(
+              result.state
+          ) && !leaked) || error_between(
+              unit, at, arrival
+          )) begin
         gave_up = 1'b1;
         break;
       end
@@ -513,11 +604,15 @@ module engine_tb;
       end
       attempts++;
       port = last + Feedback;
-      expect_event(
-          EV_TRIGGER, unit, port,
-          longint'(result.state == STATE_EXCITED ? cfg[unit].pi_pulse : cfg[unit].identity_pulse));
+      if (leaked) begin
+        pulse = cfg[unit].lru_pulse;
+      end else if (result.state == STATE_EXCITED) begin
+        pulse = cfg[unit].pi_pulse;
+      end else begin
+        pulse = cfg[unit].identity_pulse;
+      end
       expect_count(unit, port - 2, '{attempt: 1'b1, default: 1'b0});
-      if (plan_not_ready[unit].exists(port)) add_found(unit, port + 1, cause_bit("drive"));
+      if (expect_trigger(unit, port, pulse, leaked) && leaked) lru_count++;
       if (!cfg[unit].herald_enable) break;
       heralded = 1'b1;
       last = last + round;
@@ -540,12 +635,8 @@ module engine_tb;
     value.attempts = ATTEMPT_WIDTH'(attempts);
     value.leakage_seen = leakage_seen;
     value.heralded = heralded;
-    value.causes = accumulated(unit, last + ResetRecordDelay);
-    value.discard = gave_up || value.causes != '0;
-    reported[unit] |= value.causes;
-    expect_record(unit, last + ResetRecordDelay, value);
-    if (value.discard)
-      expect_count(unit, last + ResetRecordDelay, '{discard: 1'b1, default: 1'b0});
+    value.lru_count = LRU_COUNT_WIDTH'(lru_count);
+    expect_window_record(unit, last + ResetRecordDelay, value, gave_up);
     expect_event(EV_BUSY_FALL, unit, last + ResetRecordDelay, 0);
     return last;
   endfunction
@@ -553,6 +644,7 @@ module engine_tb;
   // Halt record of a flush in cycle at
   function automatic void expect_halt_record(int unit, longint at);
     record_desc_t value;
+    settle(unit, at);
     value = '0;
     value.kind = REC_HALT;
     value.qubit = qubit_id_t'(unit);
@@ -580,6 +672,8 @@ module engine_tb;
       own_valid[q] <= pending[q].exists(cycle) && !member_halt[q];
       own_result[q] <= pending[q].exists(cycle) ? pending[q][cycle] : '0;
       drive_ready[q] <= !plan_not_ready[q].exists(cycle);
+      play_valid[q] <= plan_play[q].exists(cycle);
+      play[q] <= plan_play[q].exists(cycle) ? plan_play[q][cycle] : '0;
       lane_cause[q] <= plan_cause[q].exists(cycle) ? plan_cause[q][cycle] : '0;
       shot_start[q] <= plan_start[q].exists(cycle);
       if (!rst_n) begin
@@ -649,6 +743,7 @@ module engine_tb;
         end
         if (engine_arrive[q] && !arrive_q[q]) observe(EV_ARRIVE, q, 0);
         if (busy_q[q] && !busy[q]) observe(EV_BUSY_FALL, q, 0);
+        if (drive_played[q]) observe(EV_PLAYED, q, 0);
         if (record_valid[q]) observe_record(q, record[q]);
         if (cause_event[q] != '0) seen_causes[q][cycle] = cause_event[q];
         if (counter[q] != '0) seen_counts[q][cycle] = counter[q];
@@ -679,6 +774,7 @@ module engine_tb;
       cfg[q] = '0;
       cfg[q].pi_pulse = pulse_id_t'(8'h40 + q);
       cfg[q].identity_pulse = pulse_id_t'(8'h20 + q);
+      cfg[q].lru_pulse = pulse_id_t'(8'h60 + q);
       cfg[q].herald_length = window_len_t'(4);
       cfg[q].group = group_id_t'(q);
       meas_plan[q].delete();
@@ -686,6 +782,7 @@ module engine_tb;
       model_outcomes[q].delete();
       pending[q].delete();
       plan_not_ready[q].delete();
+      plan_play[q].delete();
       plan_cause[q].delete();
       plan_start[q].delete();
       plan_shot[q].delete();
@@ -764,6 +861,7 @@ module engine_tb;
 
   task automatic end_test(longint stop_at);
     wait_cycle(stop_at);
+    for (int q = 0; q < NumEngines; q++) settle(q, stop_at);
     foreach (expected[i]) begin
       fail($sformatf(
            "missing %s of unit %0d at %0d, data 0x%0h",
@@ -1279,6 +1377,346 @@ module engine_tb;
     end_test(40);
   endtask
 
+  // LRU pulses
+
+  function automatic void drop_busy_fall(int unit, longint at);
+    for (int i = expected.size() - 1; i >= 0; i--) begin
+      if (expected[i].kind == EV_BUSY_FALL && expected[i].unit == unit
+          && expected[i].cycle == at) begin
+        expected.delete(i);
+      end
+    end
+  endfunction
+
+  // What a flush in cycle h leaves undone: every expectation of the qubit after h
+  function automatic void abandon_after(int unit, longint h);
+    cause_t causes[longint];
+    counter_event_t counts[longint];
+    for (int i = expected.size() - 1; i >= 0; i--) begin
+      if (expected[i].unit == unit && expected[i].cycle > h) expected.delete(i);
+    end
+    for (int i = expected_records.size() - 1; i >= 0; i--) begin
+      if (expected_records[i].unit == unit && expected_records[i].cycle > h) begin
+        expected_records.delete(i);
+      end
+    end
+    counts = expected_counts[unit];
+    foreach (counts[c]) if (c > h) expected_counts[unit].delete(c);
+    causes = found[unit];
+    foreach (causes[c]) if (c > h) found[unit].delete(c);
+    causes = expected_causes[unit];
+    foreach (causes[c]) if (c > h + 1) expected_causes[unit].delete(c);
+  endfunction
+
+  // Plain measures with the LRU flag, one at a time: the lru pulse only on a leakage result on
+  // time, whatever its ADC flag, and the record five cycles after the usual one
+  task automatic test_lru_plain();
+    longint done;
+    longint last;
+    begin_test("lru_plain_states");
+    start_shot(0, 10, shot_t'(201));
+    give(0, STATE_GROUND);
+    done = expect_measure(0, 20, 8, 0, 1'b1);
+    check_value("record of an 8-sample LRU measure", done, 20 + 8 + WindowEnd + 25);
+    give(0, STATE_EXCITED);
+    done = expect_measure(0, done + 2, 4, 1, 1'b1);
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, done + 2, 6, 2, 1'b1);
+    give(0, STATE_AMBIGUOUS);
+    done = expect_measure(0, done + 2, 4, 3, 1'b1);
+    give(0, STATE_LEAKAGE, 1'b1);
+    done = expect_measure(0, done + 2, 5, 4, 1'b1);
+    give(0, STATE_LEAKAGE, 1'b0, 1'b1);
+    done = expect_measure(0, done + 2, 4, 5, 1'b1);
+    give(0, STATE_GROUND);
+    done = expect_measure(0, done + 2, 4, 6);
+    end_shot(0, done + 2);
+    start_shot(0, done + 4, shot_t'(202));
+    give(0, STATE_EXCITED, 1'b1);
+    done = expect_measure(0, done + 6, 4, 0, 1'b1);
+    end_shot(0, done + 2);
+    end_test(done + 40);
+
+    begin_test("lru_plain_not_ready");
+    start_shot(0, 10, shot_t'(203));
+    last = 20 + 4 + WindowEnd;
+    plan_not_ready[0][last+Feedback] = 1'b1;
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, 20, 4, 0, 1'b1);
+    last = done + 2 + 4 + WindowEnd;
+    plan_not_ready[0][last+Feedback] = 1'b1;
+    give(0, STATE_GROUND);
+    done = expect_measure(0, done + 2, 4, 1, 1'b1);
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, done + 2, 4, 2, 1'b1);
+    end_shot(0, done + 1);
+    end_test(done + 40);
+  endtask
+
+  // Six back-to-back 4-sample LRU measures leave six slots pending, and a conditional reset is
+  // still taken in the cycle after them. Busy stays up until the reset's record.
+  task automatic test_lru_back_to_back();
+    longint at;
+    longint done;
+    longint last;
+    qstate_e states[6] = '{
+        STATE_LEAKAGE,
+        STATE_GROUND,
+        STATE_EXCITED,
+        STATE_LEAKAGE,
+        STATE_AMBIGUOUS,
+        STATE_LEAKAGE
+    };
+    begin_test("lru_back_to_back");
+    start_shot(0, 10, shot_t'(211));
+    at = 20;
+    for (int k = 0; k < 6; k++) begin
+      give(0, states[k], 1'b0, k == 5);
+      done = expect_measure(0, at + 4 * k, 4, k, 1'b1);
+      check_value("record of a back-to-back LRU measure", done, at + 4 * k + 4 + WindowEnd + 25);
+      drop_busy_fall(0, done);
+    end
+    give(0, STATE_EXCITED);
+    last = expect_reset(0, at + 24, 4, 6);
+    end_shot(0, last + ResetRecordDelay + 1);
+
+    // the same with a heralded LRU reset behind the slots
+    wait_cycle(last + ResetRecordDelay + 2);
+    set_herald(0, 2, 4, 0, 4);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(212));
+    at = last + ResetRecordDelay + 10;
+    for (int k = 0; k < 6; k++) begin
+      give(0, STATE_GROUND);
+      done = expect_measure(0, at + 4 * k, 4, k, 1'b1);
+      drop_busy_fall(0, done);
+    end
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, at + 24, 4, 6, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    end_test(last + 80);
+  endtask
+
+  // Records keep window order: a plain record due while an earlier LRU record waits follows it
+  task automatic test_lru_deferral();
+    longint done;
+    longint lru_done;
+    begin_test("lru_deferral_example");
+    start_shot(0, 10, shot_t'(221));
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_AMBIGUOUS);
+    lru_done = expect_measure(0, 100 - 4 - WindowEnd, 4, 0, 1'b1);
+    check_value("LRU record", lru_done, 125);
+    drop_busy_fall(0, lru_done);
+    done = expect_measure(0, 104 - 4 - WindowEnd, 4, 1, 1'b0, lru_done + 1);
+    check_value("deferred record", done, 126);
+    end_shot(0, done + 1);
+    end_test(done + 40);
+
+    begin_test("lru_deferral_gaps");
+    start_shot(0, 10, shot_t'(222));
+    // windows 5 cycles apart: due in the cycle of the LRU record
+    give(0, STATE_GROUND);
+    give(0, STATE_EXCITED, 1'b1);
+    lru_done = expect_measure(0, 20, 4, 0, 1'b1);
+    done = expect_measure(0, 24, 5, 1, 1'b0, lru_done + 1);
+    drop_busy_fall(0, lru_done);
+    // windows 6 cycles apart: no deferral
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_GROUND);
+    lru_done = expect_measure(0, done + 2, 4, 2, 1'b1);
+    done = expect_measure(0, done + 6, 6, 3);
+    check_value("record 6 cycles after an LRU window", done, lru_done + 1);
+    drop_busy_fall(0, lru_done);
+    // two LRU measures, then a plain one behind the second
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_GROUND);
+    lru_done = expect_measure(0, done + 2, 4, 4, 1'b1);
+    drop_busy_fall(0, lru_done);
+    lru_done = expect_measure(0, done + 6, 4, 5, 1'b1);
+    drop_busy_fall(0, lru_done);
+    done = expect_measure(0, done + 10, 4, 6, 1'b0, lru_done + 1);
+    // a plain measure ahead of an LRU one keeps its own cycle
+    give(0, STATE_EXCITED);
+    give(0, STATE_LEAKAGE);
+    lru_done = expect_measure(0, done + 2, 4, 7);
+    drop_busy_fall(0, lru_done);
+    done = expect_measure(0, done + 6, 4, 8, 1'b1);
+    check_value("LRU record behind a plain one", done, lru_done + 9);
+    end_shot(0, done + 1);
+    end_test(done + 40);
+  endtask
+
+  // A lane PLAY that meets an LRU trigger at the port is dropped with cause drive, and the engine's
+  // trigger goes out, taken or not by the channel's ready
+  task automatic test_lru_collision();
+    longint done;
+    longint last;
+    begin_test("lru_collision");
+    start_shot(0, 10, shot_t'(231));
+    last = 20 + 4 + WindowEnd;
+    plan_play[0][last+Feedback-PlayLead] = '{pulse: 8'h77, phase_reset: 1'b1};
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, 20, 4, 0, 1'b1);
+    last = done + 2 + 4 + WindowEnd;
+    plan_play[0][last+Feedback-PlayLead] = '{pulse: 8'h78, phase_reset: 1'b1};
+    give(0, STATE_GROUND);
+    done = expect_measure(0, done + 2, 4, 1, 1'b1);
+    last = done + 2 + 4 + WindowEnd;
+    plan_play[0][last+Feedback-PlayLead] = '{pulse: 8'h79, phase_reset: 1'b1};
+    plan_not_ready[0][last+Feedback] = 1'b1;
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, done + 2, 4, 2, 1'b1);
+    end_shot(0, done + 1);
+    start_shot(0, done + 3, shot_t'(232));
+    // a play on its own is taken and reports nothing
+    plan_play[0][done+10] = '{pulse: 8'h7a, phase_reset: 1'b0};
+    expect_event(EV_TRIGGER, 0, done + 10 + PlayLead, 'h7a);
+    end_shot(0, done + 20);
+    end_test(done + 60);
+  endtask
+
+  // Conditional resets with the LRU flag
+  task automatic test_lru_reset();
+    longint last;
+    longint done;
+    begin_test("lru_reset_single_round");
+    start_shot(0, 10, shot_t'(241));
+    give(0, STATE_LEAKAGE);
+    last = expect_reset(0, 20, 8, 0, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(242));
+    give(0, STATE_AMBIGUOUS);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(243));
+    give(0, STATE_LEAKAGE, 1'b1);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(244));
+    give(0, STATE_GROUND);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    end_test(last + 80);
+
+    // The example of the specification: P = 10, S = 5, W = 6, a limit of 1 and E(0) = 1000
+    begin_test("lru_reset_example");
+    set_herald(0, 1, 10, 5, 6);
+    start_shot(0, 900, shot_t'(245));
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, 1000 - 16 - WindowEnd, 16, 0, 1'b1, 1'b1);
+    check_value("last window end", last, 1088);
+    foreach (expected_records[i]) begin
+      if (expected_records[i].record.kind == REC_RESET) begin
+        check_value("reset record", expected_records[i].cycle, 1113);
+        check_value("attempts", longint'(expected_records[i].record.attempts), 2);
+        check_value("LRU count", longint'(expected_records[i].record.lru_count), 2);
+      end
+    end
+    end_shot(0, last + ResetRecordDelay + 2);
+    end_test(last + 80);
+
+    begin_test("lru_reset_exhausted");
+    set_herald(0, 1, 10, 5, 6);
+    start_shot(0, 900, shot_t'(246));
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_LEAKAGE);
+    last = expect_reset(0, 1000 - 16 - WindowEnd, 16, 0, 1'b1, 1'b1);
+    check_value("exhausted at", last + ResultDelay, 1107);
+    give(0, STATE_GROUND);
+    done = expect_measure(0, last + ResetRecordDelay + 1, 4, 1, 1'b1);
+    end_shot(0, done + 1);
+    end_test(done + 40);
+
+    begin_test("lru_reset_exhausted_limit0");
+    set_herald(0, 0, 3, 0, 4);
+    start_shot(0, 10, shot_t'(247));
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_LEAKAGE);
+    last = expect_reset(0, 20, 8, 0, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    end_test(last + 80);
+
+    begin_test("lru_reset_herald_endings");
+    set_herald(0, 4, 6, 2, 5);
+    start_shot(0, 10, shot_t'(248));
+    give(0, STATE_EXCITED);
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_AMBIGUOUS);
+    last = expect_reset(0, 20, 8, 0, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(249));
+    give(0, STATE_EXCITED);
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(250));
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_LEAKAGE, 1'b1);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(251));
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_LEAKAGE, 1'b0, 1'b1);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    // without the flag a leakage herald gives up
+    start_shot(0, last + ResetRecordDelay + 3, shot_t'(252));
+    give(0, STATE_EXCITED);
+    give(0, STATE_LEAKAGE);
+    last = expect_reset(0, last + ResetRecordDelay + 4, 8, 0);
+    end_shot(0, last + ResetRecordDelay + 1);
+    end_test(last + 80);
+
+    // A drive fault on an lru trigger ends the retries at the next herald, even a ground one
+    begin_test("lru_reset_not_ready");
+    set_herald(0, 3, 6, 0, 8);
+    start_shot(0, 10, shot_t'(253));
+    plan_not_ready[0][20+8+WindowEnd+Feedback] = 1'b1;
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, 20, 8, 0, 1'b1, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+    end_test(last + 80);
+  endtask
+
+  // A halt abandons pending slots and records, and keeps a record that appears in its own cycle
+  task automatic lru_halt(string name, longint flush_offset);
+    longint last;
+    longint done;
+    longint h;
+    begin_test(name);
+    start_shot(0, 10, shot_t'(261));
+    last = 20 + 4 + WindowEnd;
+    h = last + flush_offset;
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, 20, 4, 0, 1'b1);
+    drop_busy_fall(0, done);
+    give(0, STATE_GROUND);
+    void'(expect_measure(0, 24, 4, 1, 1'b0, done + 1));
+    abandon_after(0, h);
+    plan_halt_req[0][h-1] = HALT_WINDOW;
+    expect_event(EV_HALT, 0, h, 0);
+    expect_halt_record(0, h);
+    expect_event(EV_BUSY_FALL, 0, h + 1, 0);
+    wait_cycle(h + 1);
+    lane_running[0] = 1'b0;
+    end_test(h + 60);
+  endtask
+
+  task automatic test_lru_halt();
+    lru_halt("lru_halt_slot_first_stage", Feedback - 1);
+    lru_halt("lru_halt_slot_port_cycle", Feedback);
+    lru_halt("lru_halt_slot_report", Feedback + 1);
+    lru_halt("lru_halt_deferred", LruRecordDelay);
+  endtask
+
   task automatic run_tests();
     test_plain_causes();
     test_single_round();
@@ -1294,6 +1732,12 @@ module engine_tb;
     test_restart_stopped_halted();
     test_watchdog();
     test_strobe_lose();
+    test_lru_plain();
+    test_lru_back_to_back();
+    test_lru_deferral();
+    test_lru_collision();
+    test_lru_reset();
+    test_lru_halt();
   endtask
 
   initial begin

@@ -1,0 +1,39 @@
+// Lane side of the drive collision rule, bound into every lane
+
+`include "aq_assert.svh"
+
+// A lane acts at most one instruction per cycle, and each PLAY becomes a play request exactly
+// LANE_ISSUE_DEPTH later, with no other source of lane triggers. Every lane trigger then reaches
+// the port PLAY_LATENCY after its act, so two of them never meet in one port cycle. Only a meeting
+// with an engine trigger is possible, and the drive channel resolves that one.
+module aq_lane_play_props
+  import aq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic act_play,
+    input logic clear,
+    input logic play_valid_o
+);
+
+`ifdef AQ_ASSERTIONS_ON
+
+  `AQ_STATIC_ASSERT(g_issue_depth, LANE_ISSUE_DEPTH == 1)
+
+  logic act_play_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_play_q <= 1'b0;
+    end else begin
+      act_play_q <= act_play && !clear;
+    end
+  end
+
+  `AQ_ASSERT(a_play_after_act, act_play && !clear |=> play_valid_o, clk_i, rst_ni)
+  `AQ_ASSERT(a_play_from_act, play_valid_o |-> act_play_q, clk_i, rst_ni)
+  `AQ_COVER(c_play_back_to_back, play_valid_o && act_play, clk_i, rst_ni)
+
+`endif
+
+endmodule

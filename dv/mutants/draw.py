@@ -59,6 +59,8 @@ EXCLUDED = [
 # FSMs, handshakes, counters, arbiters, the reset engine, lane and group decisions
 CONTROL_FILES = {
     "rtl/ctrl/aq_drive_if.sv",
+    "rtl/ctrl/aq_engine_inflight.sv",
+    "rtl/ctrl/aq_engine_records.sv",
     "rtl/ctrl/aq_feedback.sv",
     "rtl/ctrl/aq_group_ctrl.sv",
     "rtl/ctrl/aq_reset_engine.sv",
@@ -83,6 +85,8 @@ CONTROL_FILES = {
 TESTS = {
     "rtl/adc/aq_adc_if.sv": "test-top-plain_all-sim",
     "rtl/ctrl/aq_drive_if.sv": "test-top-drive_not_ready-sim",
+    "rtl/ctrl/aq_engine_inflight.sv": "test-top-cond_reset-sim",
+    "rtl/ctrl/aq_engine_records.sv": "test-top-cond_reset-sim",
     "rtl/ctrl/aq_feedback.sv": "test-feedback-sim",
     "rtl/ctrl/aq_group_ctrl.sv": "test-top-group_barrier-sim",
     "rtl/ctrl/aq_reset_engine.sv": "test-top-cond_reset-sim",
@@ -636,7 +640,9 @@ def main():
     header, rows = read_table(args.table) if args.table.exists() else ([], [])
     taken = {(row["file"], row["line"]) for row in rows}
     command = shuf_command(args.count, seed)
-    first = len(rows) + 1
+    # rows that left the table keep their ids, so a later draw goes on from the highest one
+    first = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    next_id = first
     if not args.add:
         header.insert(0, "# Mutant table, written by dv/mutants/draw.py. Only the result and reason "
                          "columns are edited by hand, and the test column only for a stronger test.")
@@ -644,10 +650,11 @@ def main():
     for pool in ("control", "datapath"):
         entries = [e for e in pools[pool] if (e[0], str(e[1])) not in taken]
         picked = sorted(draw(entries, args.count, seed), key=lambda e: (e[0], e[1]))
-        new_rows = rows_for(picked, len(rows) + 1, len(rows))
+        new_rows = rows_for(picked, next_id, next_id - 1)
         for row in new_rows:
             row["pool"] = pool
         rows.extend(new_rows)
+        next_id += len(new_rows)
         print(f"{pool}: {len(entries)} candidate lines, {len(new_rows)} drawn")
 
     aim = ""
@@ -656,7 +663,7 @@ def main():
     if since:
         aim += f" --changed-since {since}"
     header.append(f"# draw: dv/mutants/draw.py{' --add ' + seed if args.add else ''} --count {args.count}{aim} "
-                  f"--rev {rev} rows M{first:02d}-M{len(rows):02d} (each pool: {command})")
+                  f"--rev {rev} rows M{first:02d}-M{next_id - 1:02d} (each pool: {command})")
     write_table(args.table, header, rows)
 
 

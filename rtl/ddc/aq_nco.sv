@@ -69,12 +69,11 @@ module aq_nco
   // Both inputs come from the register block and are registered here first, so the adders below
   // start from local registers. A start then only switches the accumulators to the restart phases,
   // and the running window ignores later changes of either input.
-  phase_t                        freq_q;
-  phase_t                        phase_q;
-  phase_t [  SAMPLES_PER_WORD:0] odd_part_q;
-  phase_t [  SAMPLES_PER_WORD:0] even_part_q;
-  phase_t [SAMPLES_PER_WORD-1:0] restart_q;
-  phase_t                        step_q;
+  phase_t freq_q;
+  phase_t phase_q;
+  phase_t [SAMPLES_PER_WORD:0] odd_part_q;
+  phase_t [SAMPLES_PER_WORD:0] even_part_q;
+  phase_t step_q;
 
   // Each multiple k*F is kept as its odd part (k & 1)*F and its even part (k & ~1)*F, which for
   // four samples a word are only shifts of F, and the restart sum adds both. A 32-bit adder for 3*F
@@ -82,11 +81,20 @@ module aq_nco
   `AQ_STATIC_ASSERT(g_multiple_check, SAMPLES_PER_WORD == 4)
 
   // The restart sum is split in halves over two cycles, because a 32-bit carry chain does not fit
-  // one cycle at the slow corner. Three low halves carry up to 2 into the high half.
+  // one cycle at the slow corner. Three low halves carry up to 2 into the high half. Only phase
+  // bits from FineLsb up reach the LO, so the restart keeps those, and the accumulators' first low
+  // step (restart plus 4*F) is summed beside the high half.
   localparam int unsigned HalfPhase = PHASE_WIDTH / 2;
   localparam int unsigned LowWidth = HalfPhase + 2;
-  logic   [SAMPLES_PER_WORD-1:0][LowWidth-1:0] restart_low_q;
-  phase_t                                      advance_q;
+
+  typedef logic [HalfPhase-1:0] half_t;
+  typedef logic [PHASE_WIDTH-1:FineLsb] used_phase_t;
+
+  logic        [SAMPLES_PER_WORD-1:0][LowWidth-1:0] restart_low_q;
+  used_phase_t [SAMPLES_PER_WORD-1:0]               restart_q;
+  half_t       [SAMPLES_PER_WORD-1:0]               restart_ahead_q;
+  logic        [SAMPLES_PER_WORD-1:0]               restart_carry_q;
+  phase_t                                           advance_q;
 
   always_ff @(posedge clk_i) begin
     freq_q  <= freq_i;
@@ -102,8 +110,10 @@ module aq_nco
         phase_q[PHASE_WIDTH-1:HalfPhase] + odd_part_q[k][PHASE_WIDTH-1:HalfPhase]
             + even_part_q[k][PHASE_WIDTH-1:HalfPhase]
             + HalfPhase'(restart_low_q[k][LowWidth-1:HalfPhase]),
-        restart_low_q[k][HalfPhase-1:0]
+        restart_low_q[k][HalfPhase-1:FineLsb]
       };
+      {restart_carry_q[k], restart_ahead_q[k]} <= {1'b0, restart_low_q[k][HalfPhase-1:0]}
+          + {1'b0, step_q[HalfPhase-1:0]};
     end
     step_q <= even_part_q[SAMPLES_PER_WORD];
     if (start_i) begin
@@ -113,20 +123,45 @@ module aq_nco
 
   // Phase accumulators
 
-  phase_t [SAMPLES_PER_WORD-1:0] theta_q;
+  // Each accumulator adds in two halves of 16 bits, because the 32-bit add missed the clock after
+  // placement at full size. The low half runs one step ahead of the phase, so its carry into the
+  // high half is already a register when the high half adds it.
+  half_t       [SAMPLES_PER_WORD-1:0]                      theta_high_q;
+  logic        [SAMPLES_PER_WORD-1:0][HalfPhase-1:FineLsb] theta_fine_q;
+  half_t       [SAMPLES_PER_WORD-1:0]                      ahead_q;
+  logic        [SAMPLES_PER_WORD-1:0]                      carry_q;
+  used_phase_t [SAMPLES_PER_WORD-1:0]                      theta;
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-      theta_q[k] <= start_i ? restart_q[k] : theta_q[k] + advance_q;
+      if (start_i) begin
+        theta_high_q[k] <= restart_q[k][PHASE_WIDTH-1:HalfPhase];
+        theta_fine_q[k] <= restart_q[k][HalfPhase-1:FineLsb];
+        ahead_q[k]      <= restart_ahead_q[k];
+        carry_q[k]      <= restart_carry_q[k];
+      end else begin
+        theta_high_q[k] <= theta_high_q[k] + advance_q[PHASE_WIDTH-1:HalfPhase]
+            + HalfPhase'(carry_q[k]);
+        theta_fine_q[k] <= ahead_q[k][HalfPhase-1:FineLsb];
+        {carry_q[k], ahead_q[k]} <= {1'b0, ahead_q[k]} + {1'b0, advance_q[HalfPhase-1:0]};
+      end
     end
+  end
+
+  for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_theta
+    assign theta[k] = {theta_high_q[k], theta_fine_q[k]};
   end
 
   // Table index and slope error
 
   // The quadrant's low bit mirrors the index, so each table reads one index of its own and no
   // choice follows the read. The index registers keep the table's decoders off the accumulators,
-  // whose bits would otherwise drive both tables and the adder.
+  // whose bits would otherwise drive both tables and the adder. The cosine index is the complement
+  // of the sine index, and synthesis joined the two into one register that drove both tables, so
+  // both carry keep.
+  (* keep *)
   logic   [SAMPLES_PER_WORD-1:0][IndexWidth-1:0] sin_index_q;
+  (* keep *)
   logic   [SAMPLES_PER_WORD-1:0][IndexWidth-1:0] cos_index_q;
   logic   [SAMPLES_PER_WORD-1:0][           1:0] index_quadrant_q;
   error_t [SAMPLES_PER_WORD-1:0]                 index_error_q;
@@ -138,13 +173,11 @@ module aq_nco
     gain_t                  fine_wide;
     gain_t                  scaled;
 
-    assign quadrant = theta_q[k][PHASE_WIDTH-1-:2];
-    assign index = theta_q[k][PHASE_WIDTH-3-:IndexWidth];
+    assign quadrant = theta[k][PHASE_WIDTH-1-:2];
+    assign index = theta[k][PHASE_WIDTH-3-:IndexWidth];
 
     // Inverting the top bit subtracts 128 from the fine phase
-    assign fine = {
-      ~theta_q[k][FineLsb+CORRECTION_WIDTH-1], theta_q[k][FineLsb+:CORRECTION_WIDTH-1]
-    };
+    assign fine = {~theta[k][FineLsb+CORRECTION_WIDTH-1], theta[k][FineLsb+:CORRECTION_WIDTH-1]};
     assign fine_wide = gain_t'(fine);
     assign scaled = (fine_wide <<< 14) + (fine_wide <<< 13) + (fine_wide <<< 10) + (fine_wide <<< 7)
         + (fine_wide <<< 3) + gain_t'(1 << (GainShift - 1));
@@ -161,18 +194,38 @@ module aq_nco
 
   // The sign of the coarse value moves into the error word, because C * e equals |C| * (-e) for a
   // negative C. The read then ends at a register, and the negation of e runs beside it.
-  lo_t    [SAMPLES_PER_WORD-1:0]      sin_magnitude_q;
-  lo_t    [SAMPLES_PER_WORD-1:0]      cos_magnitude_q;
-  logic   [SAMPLES_PER_WORD-1:0][1:0] read_quadrant_q;
-  error_t [SAMPLES_PER_WORD-1:0]      sin_error_q;
-  error_t [SAMPLES_PER_WORD-1:0]      cos_error_q;
+  //
+  // The slope products read copies of these registers, one magnitude for each product and one
+  // error word for each byte of the magnitude, so that no bit or digit select drives more than
+  // one short product. The copies carry keep, because synthesis would join equal registers again.
+  (* keep *)
+  lo_t [SAMPLES_PER_WORD-1:0] sin_magnitude_q;
+  (* keep *)
+  lo_t [SAMPLES_PER_WORD-1:0] cos_magnitude_q;
+  (* keep *)
+  lo_t [SAMPLES_PER_WORD-1:0] sin_magnitude_copy_q;
+  (* keep *)
+  lo_t [SAMPLES_PER_WORD-1:0] cos_magnitude_copy_q;
+  logic [SAMPLES_PER_WORD-1:0][1:0] read_quadrant_q;
+  (* keep *)
+  error_t [SAMPLES_PER_WORD-1:0] sin_error_q;
+  (* keep *)
+  error_t [SAMPLES_PER_WORD-1:0] cos_error_q;
+  (* keep *)
+  error_t [SAMPLES_PER_WORD-1:0] sin_error_copy_q;
+  (* keep *)
+  error_t [SAMPLES_PER_WORD-1:0] cos_error_copy_q;
 
   for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_lookup
-    logic [1:0] quadrant;
-    lo_t        sin_magnitude;
-    lo_t        cos_magnitude;
+    logic   [1:0] quadrant;
+    lo_t          sin_magnitude;
+    lo_t          cos_magnitude;
+    error_t       sin_error;
+    error_t       cos_error;
 
-    assign quadrant = index_quadrant_q[k];
+    assign quadrant  = index_quadrant_q[k];
+    assign sin_error = (quadrant[1] ^ quadrant[0]) ? -index_error_q[k] : index_error_q[k];
+    assign cos_error = quadrant[1] ? -index_error_q[k] : index_error_q[k];
 
     aq_nco_table u_sin (
         .index_i(sin_index_q[k]),
@@ -186,11 +239,15 @@ module aq_nco
 
     // The sine is corrected along the cosine and the cosine along the sine
     always_ff @(posedge clk_i) begin
-      sin_magnitude_q[k] <= sin_magnitude;
-      cos_magnitude_q[k] <= cos_magnitude;
-      read_quadrant_q[k] <= quadrant;
-      sin_error_q[k]     <= (quadrant[1] ^ quadrant[0]) ? -index_error_q[k] : index_error_q[k];
-      cos_error_q[k]     <= quadrant[1] ? -index_error_q[k] : index_error_q[k];
+      sin_magnitude_q[k]      <= sin_magnitude;
+      cos_magnitude_q[k]      <= cos_magnitude;
+      sin_magnitude_copy_q[k] <= sin_magnitude;
+      cos_magnitude_copy_q[k] <= cos_magnitude;
+      read_quadrant_q[k]      <= quadrant;
+      sin_error_q[k]          <= sin_error;
+      cos_error_q[k]          <= cos_error;
+      sin_error_copy_q[k]     <= sin_error;
+      cos_error_copy_q[k]     <= cos_error;
     end
   end
 
@@ -218,6 +275,18 @@ module aq_nco
 
   // Each product C * e is built from two short products, of e's upper and lower part, and the last
   // stage adds them. A single 16 x 14 product with its long carry chain does not fit the cycle.
+  // Each short product is in turn the sum of C's upper byte times a copy of e's part and C's lower
+  // byte times e's part, so that each digit select of e drives one byte of C.
+  localparam int unsigned ByteWidth = 8;
+
+  function automatic part_t split_product(lo_t magnitude, part_t upper_error, part_t lower_error);
+    part_t upper;
+    part_t lower;
+    upper = part_t'($signed(magnitude[LO_WIDTH-1:ByteWidth]));
+    lower = part_t'({1'b0, magnitude[ByteWidth-1:0]});
+    return ((upper * upper_error) <<< ByteWidth) + lower * lower_error;
+  endfunction
+
   part_t [SAMPLES_PER_WORD-1:0] sin_high_q;
   part_t [SAMPLES_PER_WORD-1:0] sin_low_q;
   part_t [SAMPLES_PER_WORD-1:0] cos_high_q;
@@ -228,17 +297,33 @@ module aq_nco
     low_t  sin_error_low;
     high_t cos_error_high;
     low_t  cos_error_low;
+    high_t sin_copy_high;
+    low_t  sin_copy_low;
+    high_t cos_copy_high;
+    low_t  cos_copy_low;
 
     assign sin_error_high = sin_error_q[k][ErrorWidth-1:ErrorSplit];
     assign sin_error_low  = {1'b0, sin_error_q[k][ErrorSplit-1:0]};
     assign cos_error_high = cos_error_q[k][ErrorWidth-1:ErrorSplit];
     assign cos_error_low  = {1'b0, cos_error_q[k][ErrorSplit-1:0]};
+    assign sin_copy_high  = sin_error_copy_q[k][ErrorWidth-1:ErrorSplit];
+    assign sin_copy_low   = {1'b0, sin_error_copy_q[k][ErrorSplit-1:0]};
+    assign cos_copy_high  = cos_error_copy_q[k][ErrorWidth-1:ErrorSplit];
+    assign cos_copy_low   = {1'b0, cos_error_copy_q[k][ErrorSplit-1:0]};
 
     always_ff @(posedge clk_i) begin
-      sin_high_q[k] <= part_t'(cos_magnitude_q[k]) * part_t'(sin_error_high);
-      sin_low_q[k]  <= part_t'(cos_magnitude_q[k]) * part_t'(sin_error_low);
-      cos_high_q[k] <= part_t'(sin_magnitude_q[k]) * part_t'(cos_error_high);
-      cos_low_q[k]  <= part_t'(sin_magnitude_q[k]) * part_t'(cos_error_low);
+      sin_high_q[k] <= split_product(
+          cos_magnitude_copy_q[k], part_t'(sin_copy_high), part_t'(sin_error_high)
+      );
+      sin_low_q[k] <= split_product(
+          cos_magnitude_q[k], part_t'(sin_copy_low), part_t'(sin_error_low)
+      );
+      cos_high_q[k] <= split_product(
+          sin_magnitude_copy_q[k], part_t'(cos_copy_high), part_t'(cos_error_high)
+      );
+      cos_low_q[k] <= split_product(
+          sin_magnitude_q[k], part_t'(cos_copy_low), part_t'(cos_error_low)
+      );
     end
   end
 
@@ -292,7 +377,8 @@ module aq_nco
              rst_ni)
   `AQ_ASSERT(a_phase_settled, start_i |-> $past(phase_i, 1) == $past(phase_i, 3) && $past
                               (phase_i, 2) == $past(phase_i, 3), clk_i, rst_ni)
-  `AQ_ASSERT(a_config_known, start_i |-> !$isunknown({restart_q, step_q}), clk_i, rst_ni)
+  `AQ_ASSERT(a_config_known, start_i |-> !$isunknown({restart_q, restart_ahead_q, restart_carry_q,
+                                                      step_q}), clk_i, rst_ni)
   `AQ_ASSERT(a_lo_known, $past(started_q, NCO_DEPTH - 1) |-> !$isunknown({lo_sin_o, lo_cos_o}),
              clk_i, rst_ni)
 

@@ -137,8 +137,18 @@ module aq_integrator_channel
   logic                                 in_fault_q;
   meas_tag_t                            in_tag_q;
   logic         [INTEG_SHIFT_WIDTH-1:0] in_shift_q;
+
+  // Each sample and weight is held twice, once for the products of like parts (ii, qq) and once for
+  // the cross products (iq, qi), so that each register bit feeds a single multiplier. The copies
+  // carry keep, because synthesis would join equal registers again.
+  (* keep *)
   ddc_sample_t                          in_sample_q;
+  (* keep *)
   kernel_word_t                         in_weight_q;
+  (* keep *)
+  ddc_sample_t                          in_cross_sample_q;
+  (* keep *)
+  kernel_word_t                         in_cross_weight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,6 +167,8 @@ module aq_integrator_channel
       in_shift_q <= (shift_i > ShiftLimit) ? ShiftLimit : shift_i;
       in_sample_q <= sample_i;
       in_weight_q <= weight_q[WeightDelay-1];
+      in_cross_sample_q <= sample_i;
+      in_cross_weight_q <= weight_q[WeightDelay-1];
     end
   end
 
@@ -170,8 +182,8 @@ module aq_integrator_channel
 
   assign product_ii = in_sample_q.i * in_weight_q.i;
   assign product_qq = in_sample_q.q * in_weight_q.q;
-  assign product_iq = in_sample_q.i * in_weight_q.q;
-  assign product_qi = in_sample_q.q * in_weight_q.i;
+  assign product_iq = in_cross_sample_q.i * in_cross_weight_q.q;
+  assign product_qi = in_cross_sample_q.q * in_cross_weight_q.i;
 
   assign round_constant = (in_shift_q == '0) ? '0 : acc_t'(1) <<< (in_shift_q - 1'b1);
 

@@ -3,7 +3,8 @@
 // Several queues can drop in one cycle, but the status port takes one drop per
 // cycle. We count the drops of every cycle for the sequence counter at once,
 // keep a per-qubit backlog of drops not yet reported, and report them one per
-// cycle in round-robin order.
+// cycle in round-robin order. A grant leaves the backlog one cycle later, from
+// a register, so the pending flags count the grant of the last cycle apart.
 
 `include "aq_assert.svh"
 
@@ -30,6 +31,7 @@ module aq_stream_drops
   backlog_t  [NUM_QUBITS-1:0] backlog_q;
   logic      [NUM_QUBITS-1:0] pending_q;
   logic      [NUM_QUBITS-1:0] pick;
+  logic      [NUM_QUBITS-1:0] picked_q;
   logic      [CountWidth-1:0] count_d;
   qubit_id_t                  pick_qubit;
 
@@ -50,28 +52,44 @@ module aq_stream_drops
   end
 
   // Backlog per qubit
+
+  // The grant comes late in the cycle from the arbiter, and as a select it would
+  // reach all 32 bits of every backlog. We register it and take it off the
+  // backlog in the next cycle, so the backlog holds the drops not yet reported
+  // plus the one granted in the last cycle (picked_q).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_q <= '0;
+    end else begin
+      picked_q <= pick;
+    end
+  end
+
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_backlog
     logic more_than_one;
     logic exactly_one;
 
-    assign more_than_one = |backlog_q[q][BacklogWidth-1:1];
-    assign exactly_one   = !more_than_one && backlog_q[q][0];
+    // Drops left to report, once the last grant is taken off
+    assign more_than_one = picked_q[q] ? backlog_q[q] > backlog_t'(2) : backlog_q[q] > backlog_t'(1);
+    assign exactly_one = picked_q[q] ? backlog_q[q] == backlog_t'(2) : backlog_q[q] == backlog_t'(1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         backlog_q[q] <= '0;
         pending_q[q] <= 1'b0;
       end else begin
-        if (drop_i[q] && !pick[q]) begin
+        if (drop_i[q] && !picked_q[q]) begin
           backlog_q[q] <= backlog_q[q] + backlog_t'(1);
-        end else if (!drop_i[q] && pick[q]) begin
+        end else if (!drop_i[q] && picked_q[q]) begin
           backlog_q[q] <= backlog_q[q] - backlog_t'(1);
         end
         pending_q[q] <= drop_i[q] || more_than_one || (exactly_one && !pick[q]);
       end
     end
 
-    `AQ_ASSERT(a_pending_matches, pending_q[q] == (backlog_q[q] != '0), clk_i, rst_ni)
+    `AQ_ASSERT(a_pending_matches, pending_q[q] == (backlog_q[q] != backlog_t'(picked_q[q])), clk_i,
+               rst_ni)
+    `AQ_ASSERT(a_picked_counted, picked_q[q] |-> backlog_q[q] != '0, clk_i, rst_ni)
     `AQ_ASSERT(a_backlog_no_wrap, drop_i[q] |-> backlog_q[q] != '1, clk_i, rst_ni)
   end
 

@@ -1,10 +1,16 @@
-# Routed timing at each corner, run by the flow after its final report
+# Timing at each corner, run by the flow after a stage's own report
 
 set reports $::env(REPORTS_DIR)
 
+# Reports take the number of the stage: 6 after the final report, or what a hook sets before it
+# sources this file (4 after the clock tree)
+if {![info exists corner_stage]} {
+  set corner_stage 6
+}
+
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set stem $reports/6_${check}_${corner}
+    set stem $reports/${corner_stage}_${check}_${corner}
 
     # Worst endpoint of each path group
     report_checks -corner $corner -path_delay $delay -format end -group_count 1 > ${stem}_worst.rpt
@@ -20,5 +26,6 @@ foreach corner $::env(CORNERS) {
 
   # Worst paths between registers, which the port budgets do not hide
   report_checks -corner $corner -path_delay max -from [all_registers -clock_pins] \
-    -to [all_registers -data_pins] -group_count 20 -endpoint_count 1 > $reports/6_setup_${corner}_internal.rpt
+    -to [all_registers -data_pins] -group_count 20 -endpoint_count 1 \
+    > $reports/${corner_stage}_setup_${corner}_internal.rpt
 }

@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Summary of a finished layout, read from the flow's reports and metrics."""
+"""Summary of a layout, read from the flow's reports, metrics and logs.
+
+After the finish stage (the default) every figure is held against its target. After the clock tree
+(--stage cts) the figures are reported without a target, because routing still changes them."""
 
 import argparse
 import json
@@ -10,6 +13,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SLACK_LINE = re.compile(r"\s(-?\d+(?:\.\d+)?)\s+\((MET|VIOLATED)\)\s*$")
 NO_PATHS = "No paths found."
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
 class Missing(Exception):
@@ -51,12 +55,64 @@ def metric(metrics, path, key):
     return value
 
 
+def stage_times(logs, last):
+    """Wall time and peak memory of every flow step up to the step named last, from its log."""
+    rows = []
+    for log in sorted(logs.glob("[2-6]_*.log")):
+        if log.name.endswith(".tmp.log") or log.stem > last:
+            continue
+        found = [m for line in log.read_text().splitlines() if (m := ELAPSED.match(line))]
+        if not found:
+            raise Missing(f"{log}: no elapsed time")
+        hours, minutes, seconds, memory = found[-1].groups()
+        rows.append((log.stem, 3600 * int(hours or 0) + 60 * int(minutes) + float(seconds),
+                     int(memory) / 1024 / 1024))
+    if not rows:
+        raise Missing(f"{logs}: no step logs")
+    return rows
+
+
+def corner_rows(reports, stage, rows, failures):
+    """Worst and total slack of setup and hold at each corner from the corner reports."""
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            stem = reports / f"{stage}_{check}_{corner}"
+            worst = worst_slack(Path(f"{stem}_worst.rpt"))
+            total = total_negative_slack(Path(f"{stem}_failing.rpt"))
+            rows.append((f"{check} worst slack {corner} (ps)", f"{worst:.2f}"))
+            rows.append((f"{check} total negative slack {corner} (ps)", f"{total:.2f}"))
+            if (check, corner) in (("setup", "WC"), ("hold", "BC")) and worst < 0:
+                failures.append(f"{check} slack at {corner} is {worst:.2f} ps")
+
+
+def cts_summary(reports, logs):
+    """Figures after the clock tree and the repair that follows it."""
+    rows = []
+    negative = []
+    corner_rows(reports, 4, rows, negative)
+
+    cts_path = logs / "4_1_cts.json"
+    cts = json.loads(read_text(cts_path))
+    count = metric(cts, cts_path, "cts__design__instance__count__stdcell")
+    area = metric(cts, cts_path, "cts__design__instance__area")
+    rows.append(("standard cells", f"{count}"))
+    rows.append(("cell area (um^2)", f"{area:.1f}"))
+
+    total = 0.0
+    for step, seconds, memory in stage_times(logs, "4_1_cts"):
+        total += seconds
+        rows.append((f"{step} wall time (min), peak memory (GB)", f"{seconds / 60:.1f}, {memory:.1f}"))
+    rows.append(("floorplan to clock tree, wall time (min)", f"{total / 60:.1f}"))
+    return rows, negative
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", type=Path, help="work folder of the flow (WORK_HOME)")
     parser.add_argument("--design", default="aq_qcu")
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--variant", default="base")
+    parser.add_argument("--stage", choices=("final", "cts"), default="final")
     args = parser.parse_args()
 
     tail = Path(args.platform, args.design, args.variant)
@@ -65,17 +121,22 @@ def main():
     rows = []
     failures = []
 
+    if args.stage == "cts":
+        try:
+            rows, negative = cts_summary(reports, logs)
+        except (Missing, json.JSONDecodeError) as error:
+            print(f"layout report incomplete: {error}", file=sys.stderr)
+            return 2
+        width = max(len(name) for name, _ in rows)
+        for name, value in rows:
+            print(f"{name:<{width}}  {value}")
+        for item in negative:
+            print(f"negative after the clock tree: {item}")
+        return 0
+
     try:
         # Timing at each corner
-        for corner in CORNERS:
-            for check in ("setup", "hold"):
-                stem = reports / f"6_{check}_{corner}"
-                worst = worst_slack(Path(f"{stem}_worst.rpt"))
-                total = total_negative_slack(Path(f"{stem}_failing.rpt"))
-                rows.append((f"{check} worst slack {corner} (ps)", f"{worst:.2f}"))
-                rows.append((f"{check} total negative slack {corner} (ps)", f"{total:.2f}"))
-                if (check, corner) in (("setup", "WC"), ("hold", "BC")) and worst < 0:
-                    failures.append(f"{check} slack at {corner} is {worst:.2f} ps")
+        corner_rows(reports, 6, rows, failures)
 
         # Design rules after detailed route
         route_path = logs / "5_2_route.json"

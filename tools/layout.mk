@@ -49,7 +49,7 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) \
   -o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.v -o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.sdc $(1)
 
-.PHONY: pnr-synth pnr-flow pnr-place
+.PHONY: pnr-synth pnr-flow pnr-place pnr-cts pnr-cts-build
 pnr-synth: $(PNR_NETLIST)
 
 pnr-flow: $(PNR_RESULTS)/1_2_yosys.v
@@ -59,6 +59,18 @@ pnr-flow: $(PNR_RESULTS)/1_2_yosys.v
 
 pnr-place: $(PNR_RESULTS)/1_2_yosys.v
 	$(call pnr_flow,place) > $(PNR_DIR)/place.log 2>&1 || { tail -30 $(PNR_DIR)/place.log; exit 1; }
+
+# The full build (CTS_BUILD) through the clock tree and the timing repair after it, with the timing
+# at each corner written by the CTS step's hook and summed up by the report script
+CTS_BUILD ?= 2x8
+
+pnr-cts:
+	$(MAKE) --no-print-directory PNR_BUILD=$(CTS_BUILD) pnr-cts-build
+
+pnr-cts-build: $(PNR_RESULTS)/1_2_yosys.v
+	$(call pnr_flow,POST_CTS_TCL=$(CURDIR)/syn/cts_corners.tcl cts) > $(PNR_DIR)/cts.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/cts.log; exit 1; }
+	$(PYTHON) syn/report.py --stage cts $(PNR_DIR) | tee $(PNR_DIR)/cts-summary.txt
 
 # ---------------------------------------------------------------------------------------------
 # Equivalence of the layout's netlists with the RTL. The macros are cells of their Liberty

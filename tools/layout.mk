@@ -24,14 +24,26 @@ PNR_LIBS := $(addprefix $(PNR_LIB_DIR)/,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS))
 PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 PNR_PARAMS = -G NUM_FEEDLINES=$(call feedlines,$(PNR_BUILD)) -G QUBITS_PER_FEEDLINE=$(call qubits,$(PNR_BUILD))
+
+# Units kept whole with the ports of their text, so that each can be proved on its own
+PNR_UNITS := aq_rst_sync aq_regs aq_timebase aq_adc_if aq_ddc_bank aq_integrator aq_discriminator \
+  aq_feedback aq_seq_lane aq_reset_engine aq_group_ctrl aq_drive_if aq_result_stream
 PNR_SOURCES := $(filter %.sv %.v,$(shell cat $(RTL_SYN)))
 
-# Synthesis of the build for layout, with the stages that guide the equivalence check
+# Options of every synthesis of the build, that of a unit alone included
+pnr_synth_flags = $(addprefix --lib ,$(PNR_LIBS)) $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') \
+  --sdc $(PNR_SDC) --same-polarity --keep-power-up -Irtl/include
+
+# Synthesis of the build for layout. Registers without a reset keep a flip-flop of their own
+# wherever their first value can still be seen after the reset (--keep-power-up), so that the
+# netlist matches the RTL from any power-up. Without it synthesis took 2,280 such register bits
+# for constants or merged them, among them the low AXI address bits and the data into the record
+# FIFO's macro, and the equivalence check found the netlist different where those first values
+# reach a port or a macro pin.
 $(PNR_NETLIST): $(PNR_SOURCES) $(RTL_SYN) $(PNR_SDC)
 	rm -rf $(PNR_STAGES) && mkdir -p $(@D)
-	TMPDIR=/tmp gatesyn --top aq_qcu $(addprefix --lib ,$(PNR_LIBS)) \
-	  $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') --sdc $(PNR_SDC) --same-polarity \
-	  --threads $(PNR_THREADS) -Irtl/include $(PNR_PARAMS) --stages $(PNR_STAGES) \
+	TMPDIR=/tmp gatesyn --top aq_qcu $(pnr_synth_flags) $(addprefix --keep ,$(PNR_UNITS)) --in-place \
+	  --threads $(PNR_THREADS) $(PNR_PARAMS) --stages $(PNR_STAGES) \
 	  -o $@ -f $(RTL_SYN) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
 	grep -E '^(Note|Warning): \[FLOW-04[0-9]\]' $(@D)/synth.log || true
 
@@ -49,13 +61,16 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) \
   -o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.v -o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.sdc $(1)
 
-.PHONY: pnr-synth pnr-flow pnr-place
+.PHONY: pnr-synth pnr-flow pnr-floorplan pnr-place
 pnr-synth: $(PNR_NETLIST)
 
 pnr-flow: $(PNR_RESULTS)/1_2_yosys.v
 	$(call pnr_flow,finish) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 	@echo "synthesized netlist: $(PNR_NETLIST)"
 	@echo "routed netlist: $(PNR_ROUTED)"
+
+pnr-floorplan: $(PNR_RESULTS)/1_2_yosys.v
+	$(call pnr_flow,floorplan) > $(PNR_DIR)/floorplan.log 2>&1 || { tail -30 $(PNR_DIR)/floorplan.log; exit 1; }
 
 pnr-place: $(PNR_RESULTS)/1_2_yosys.v
 	$(call pnr_flow,place) > $(PNR_DIR)/place.log 2>&1 || { tail -30 $(PNR_DIR)/place.log; exit 1; }

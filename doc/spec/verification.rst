@@ -7,8 +7,8 @@ sequence numbers in the ring, the fixed feedback latency and the fixed latency o
 is proved with SymbiYosys on the RTL as it is, in the smallest composition of units that carries it. The
 first five are also checked by concurrent assertions that are bound into ``aq_qcu`` for the top-level
 tests. ``make formal`` runs the proofs in parallel and prints one line per property. ``make formal-bugs``
-runs every property again on a copy of the RTL with one deliberate test bug and reports whether it
-failed.
+runs every property again, once for each of its deliberate test bugs on a copy of the RTL that carries
+that bug, and reports whether it failed.
 
 Proofs
 ~~~~~~
@@ -28,17 +28,23 @@ with the property. Without them the step fails at once, and ABC's pdr did not co
 harnesses in runs of 4 to 11 minutes. For the reset engine they state that
 
 * the engine's in-flight list holds exactly the windows that the harness has scheduled, with the same
-  tag and kind, each due in the cycle the schedule gives, in order and at least MIN_WINDOW apart, and the
-  newest one still holds off the next issue for its length,
+  tag and kind (and LRU flag for a plain measure), each due in the cycle the schedule gives, in order and
+  at least MIN_WINDOW apart, and the newest one still holds off the next issue for its length. The
+  newest window may still sit in the list's write register, which holds exactly the window of the
+  request in flight to adc_if,
 * a reset's window is always the newest in the list, and it belongs to a reset that the model still has
-  open, with the engine's attempts equal to the model's rounds and its error flag equal to the model's,
+  open, with the engine's attempts equal to the model's rounds, its error flag equal to the model's and
+  its LRU flag equal to that of the reset's measure. A herald window is the only one in the list,
+  because it is issued into an empty list,
 * a herald that is waiting to be issued has nothing else in flight, a reset record that is pending has
   the model's final decision and outcome, the engine's cause accumulator equals the model's causes, and
   a halted engine holds nothing.
 
 Property 1 adds, for every running member, the age at which its next result is due, computed from the
 rounds fired so far (see below), property 2 adds that an open barrier has seen every member done, and
-property 5 follows each result across the feedback network and each trigger to the port. Property 6
+property 3 adds that every LRU slot waiting for its drive report has its measure record in the engine's
+record queue, and property 5 follows each result across the feedback network and each trigger to the
+port. Property 6
 needs only that adc_if's window counters stay within the longest window. The deliberate test bugs and
 the covers run without the helper invariants (``FV_NO_HELPERS``), so a bug has to fail the property
 itself.
@@ -47,7 +53,8 @@ Property 4 is a bounded model check, and so are the runs of the deliberate test 
 shows that no trace of up to its depth, counted in cycles from reset, violates the property. We choose
 each depth so that it holds the deepest sequence the property speaks of for the earliest start, and a
 cover of the same harness (``make formal-cover``) shows the step in which that sequence is first
-reached.
+reached. In the table a reset engine is ``aq_reset_engine`` with the two modules it instantiates, its
+in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records``.
 
 .. list-table::
    :header-rows: 1
@@ -91,10 +98,10 @@ reached.
      - all
 
 ``make formal`` runs all six proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
-property 5. With FORMAL_JOBS=3 on an 8-core machine shared with other jobs (load about 50) the run took
-8 minutes, and the proofs took 214, 52, 21, 295, 424 and 162 seconds in the order of the table. Each
-proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided fails
-the run.
+property 5. With FORMAL_JOBS=3 on an 8-core machine shared with other jobs (load 20 to 30) the run
+took 4.4 minutes, and the proofs took 84, 76, 18, 141, 183 and 85 seconds in the order of the table.
+Each proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided
+fails the run.
 
 Property 4 stays bounded, and helper invariants cannot make it unbounded as it is written. The gap
 check (``a_seq_step``) compares the step to the previous record with the drops that the chain has not
@@ -173,11 +180,14 @@ The assumptions are:
 * the watchdog is off and no lane holds a strobe,
 * each member's pulse slot and settle are 0 or 1, its herald length 4 or 5, its measure length 4 or 5,
   its retry limit 0 or 1, and heralding is free, all constant over the run,
-* lane causes (late, timeout, adc, state), drive faults and every result's state, ADC fault or loss are
-  free in every cycle.
+* the LRU flag of each reset is free, so a leakage result may fire the lru pulse and retry like an
+  excited one,
+* lane causes (late, timeout, adc, state), drive faults, the drive channel's ready and every result's
+  state, ADC fault or loss are free in every cycle.
 
 With these sizes R is 28 to 30 cycles, so the bound is 60 to 62 cycles with a retry limit of 0 and 88
-to 92 with a limit of 1. The age counts from the cycle after E0, so the assertion can first fail in
+to 92 with a limit of 1. Rounds with the lru pulse have the same length, so the bound does not change
+with the LRU flag. The age counts from the cycle after E0, so the assertion can first fail in
 E0 + bound + 1.
 
 The proof is unbounded, so it holds for members that start at any time and in any order. Its helper
@@ -199,7 +209,8 @@ Release after the whole group
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The composition and the member stubs are those of property 1, and halt requests are free. A model of the
-reset decision follows the outcome tables of Conditional reset and Heralding and retries: it decides
+reset decision follows the outcome tables of Conditional reset, Heralding and retries and
+Leakage-reduction pulses: it decides
 whether a result fires, retries, succeeds or gives up from the result, the errors seen since the
 acceptance and the rounds used, without reading the engine's state. The harness asserts that whenever a
 member sees ``release``, every member of the group has made its final decision, has a stopped lane or is
@@ -219,8 +230,10 @@ whose members start at the earliest E0 falls in step 94 or earlier.
 Discard bit
 ^^^^^^^^^^^
 
-One engine takes plain measures and conditional resets in any order from a lane stub, with shot starts
-and ends, lane causes, drive faults, halts, restarts and releases. The harness keeps the causes of the
+One engine takes plain measures and conditional resets in any order from a lane stub, each with or
+without the LRU flag, with shot starts and ends, lane causes, drive faults, halts, restarts and
+releases. The drive channel is a delay line that reports a trigger as played DRIVE_DEPTH + 1 cycles
+after its request when a free ready allows it. The harness keeps the causes of the
 shot from every source the specification names (lane strobes, missing, faulty or leaked results, drive
 faults and exhausted retries) and clears them at a shot's start and end, a halt and a restart. It asserts
 for every record:
@@ -235,8 +248,12 @@ REC_SHOT_ERROR     discard is set
 REC_HALT           discard is set
 ================== ================================================================================
 
-So a measure after an exhausted reset in the same shot carries exhausted and has discard set. The
-assumptions are:
+So a measure after an exhausted reset in the same shot carries exhausted and has discard set. A leakage
+result still marks the shot with cause state when the LRU flag plays the lru pulse for it, so the record
+of a plain LRU measure that read leakage, and that of a reset that recovered from leakage, have discard
+set even though nothing gave up. The model decides a reset with the LRU flag as Leakage-reduction
+pulses says: a leakage result fires while rounds remain and a leakage herald with none left runs out of
+rounds. The assumptions are:
 
 * a measure is held until accepted, and none is presented while a conditional reset waits for its
   release, nor while the member is halted,
@@ -255,8 +272,10 @@ The proof is unbounded, with k = 10. With the full path of 19 cycles, and so 8 w
 step did not finish in 5 minutes, so the proof keeps the short path. With these sizes a round takes 13
 cycles. The covers reach the earliest reset record with exhausted in step 33 for a limit of 0
 (``c_exhausted_0``) and in step 46 for a limit of 1 (``c_exhausted_1``), and a measure record that
-follows an exhausted reset in its shot in step 46 (``c_measure_after_exhausted``). The deliberate test
-bug runs as a bounded check of depth 47 without the helper invariants, which holds all three.
+follows an exhausted reset in its shot in step 46 (``c_measure_after_exhausted``). The record of a plain
+LRU measure that read leakage (``c_lru_measure``) and that of a reset that played the lru pulse and
+succeeded with discard set (``c_lru_reset``) are reached in step 20. The deliberate test bug runs as a
+bounded check of depth 47 without the helper invariants, which holds all five.
 
 The lane's side of this property, the cause adc or state for a branch that hits a faulty result of
 another qubit, is not proved here. The concurrent checks below cover it in the top-level tests, for
@@ -295,19 +314,33 @@ restart and an OKAY for a burst that was sent again, so a depth of 22 holds that
 Fixed feedback latency
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The engine takes plain measures and conditional resets from a lane stub, and its triggers go through
-``aq_drive_if`` with a free ``drive_ready``. The harness asserts that:
+The engine takes plain measures and conditional resets from a lane stub, each with or without the LRU
+flag, and its triggers go through ``aq_drive_if`` with a free ``drive_ready``. The channel's played
+report goes back to the engine as in ``aq_qcu``. The harness asserts that:
 
-* every trigger at the drive port comes exactly FEEDBACK_LATENCY after the last word of a reset or herald
-  window whose result was usable, with the pi pulse for an excited result, the identity pulse for ground
-  and phase reset 0,
+* every trigger at the drive port comes exactly FEEDBACK_LATENCY after the last word of a window whose
+  result may trigger, with phase reset 0 and the pulse below,
+* every plain measure with the LRU flag has its trigger at the port in that cycle unless a halt flushed
+  it, whatever its result and whatever errors the shot has seen,
 * every round that the decision model fires, and that meets no shot error, halt or restart up to its port
   cycle, has its trigger at the port in that cycle.
+
+======================================= ======================================= =================
+window                                  result that triggers                    pulse
+======================================= ======================================= =================
+reset or herald                         ground                                  identity
+reset or herald                         excited                                 pi
+reset or herald with the LRU flag       leakage without an ADC fault            lru
+plain measure with the LRU flag         leakage, with or without an ADC fault   lru
+plain measure with the LRU flag         any other, or none                      identity
+======================================= ======================================= =================
 
 The assumptions are:
 
 * pulse slot and settle are 0, the herald and measure windows are 4 cycles, the retry limit is 0 or 1,
-  heralding is free, and the pi and identity pulses differ, all constant over the run,
+  heralding is free, and the pi, identity and lru pulses differ from each other, all constant over the
+  run,
+* the LRU flag of every measure is free, and a herald window takes the flag of its reset,
 * a measure is held until accepted and dropped only by a halt, shots start and end only while the engine
   is not busy, a restart comes only after a halt, and no lane plays on the channel.
 
@@ -317,19 +350,24 @@ cycles after its E0, and that of its herald round R = 28 cycles later. The harne
 bits, because the engine reads only the low 12 bits of the cycle count for its due times, and the
 timestamps of the records are not checked here.
 
-The proof is unbounded, by k-induction with k = 2 in smtbmc with Bitwuzla, which takes about 5 minutes
-on a loaded machine. Yices did not finish the step in 10 minutes with the same invariants at k = 2, 4
-or 12. Besides the engine's invariants, the helper invariants follow each window across the feedback
-network: the network's stages hold exactly the results that the harness presented at its input, and the
-harness's record of each decision matches them. After the decision they tie the engine's fire stage,
-its trigger register and the drive channel's first stage to the record of the same round, and a round
-that is still expected to fire has a clean reset, whose attempts equal the model's rounds less the round
-in the network.
+The proof is unbounded, by k-induction with k = 2 in smtbmc with Bitwuzla, which takes 3 to 5 minutes
+on a loaded machine. We use Bitwuzla because yices did not finish the step of an earlier version of
+this harness in 10 minutes at k = 2, 4 or 12. Besides the engine's invariants, the helper invariants
+follow each window across the feedback network: the network's stages hold exactly the results that the
+harness presented at its input, and the harness's record of each decision, with its pulse, matches them.
+After the decision they tie the engine's fire stage (and whether it holds a plain slot), its trigger
+register and the drive channel's first stage to the record of the same round or slot, and a round that
+is still expected to fire has a clean reset, whose attempts equal the model's rounds less the round in
+the network. The windows of a reset in the schedule carry the LRU flag that the engine keeps for the
+reset.
 
-The deliberate test bug runs as a bounded check of depth 62 without the helper invariants. The cover
-``c_retry`` reaches the herald round's trigger in step 61, and ``c_identity`` a first round with the
-identity pulse in step 33, so that depth holds both triggers of a reset accepted in the first possible
-cycle, for both limits and with heralding on or off.
+The deliberate test bugs run as bounded checks of depth 62 without the helper invariants. The cover
+``c_retry`` reaches the herald round's trigger in step 61, ``c_lru_retry`` the lru pulse of a herald
+round in step 61, ``c_identity`` a first round with the identity pulse in step 33, and
+``c_lru_plain`` and ``c_lru_plain_identity`` the two pulses of a plain slot in step 33. So that depth
+holds both triggers of a reset accepted in the first possible cycle, for both limits, with heralding on
+or off and with or without the LRU flag, and a plain slot that comes before them. The bug of the plain
+slot fails ``a_trigger_sent`` in step 33.
 
 Signal path latency
 ^^^^^^^^^^^^^^^^^^^
@@ -378,17 +416,19 @@ Deliberate test bugs
 
 The bugs below are deliberate test bugs. Each is applied by ``make formal-bugs`` as a text replacement
 in a copy of one RTL file in the build folder, never in the product RTL, and each must make a bounded
-check of its property fail with a trace. For the unbounded proofs that check leaves out the helper
-invariants and runs to the depth given in the property's section.
+check of its property fail with a trace. Property 5 has two, each in a copy of its own. For the
+unbounded proofs that check leaves out the helper invariants and runs to the depth given in the
+property's section.
 
 ================================ ======================== =====================================================================
 property                         file                     deliberate test bug
 ================================ ======================== =====================================================================
 1 group completion bound         ``aq_reset_engine.sv``   one herald round more than the retry limit allows
 2 release after the whole group  ``aq_group_ctrl.sv``     a barrier opens once any member has arrived
-3 discard bit                    ``aq_reset_engine.sv``   a measure record leaves discard clear when state is its only cause
+3 discard bit                    ``aq_engine_records.sv`` a measure record leaves discard clear when state is its only cause
 4 contiguous sequence numbers    ``aq_stream_writer.sv``  the FIFO frees a burst's records on any response
 5 fixed feedback latency         ``aq_reset_engine.sv``   an excited result raises its trigger one cycle early
+5 fixed feedback latency         ``aq_reset_engine.sv``   a plain measure's LRU slot reaches the port one cycle late
 6 signal path latency            ``aq_ddc_channel.sv``    the down-converter passes its tags one cycle early
 ================================ ======================== =====================================================================
 
@@ -416,8 +456,56 @@ property                         assertion
 4 contiguous sequence numbers    in the write data of a run, each record's number exceeds the one
                                  before by one plus at most the drops counted so far
 5 fixed feedback latency         a trigger request comes FEEDBACK_LATENCY - DRIVE_DEPTH after the last
-                                 word of a window and reaches the port DRIVE_DEPTH later unless flushed
+                                 word of a window and reaches the port DRIVE_DEPTH later unless flushed.
+                                 The engine's result of that window allows it, and its pulse is the
+                                 one that the result, the mode and the LRU flag call for (see Fixed
+                                 feedback latency above). A plain measure with the LRU flag always
+                                 has its trigger request in that cycle
 ================================ ==================================================================
+
+Mutants
+~~~~~~~
+
+The mutant table in ``dv/mutants`` checks that the tests catch one-line faults of the RTL. Each row is
+one fault, run against the test named in the row, and the notes of the table (Mutants, sections Drawing
+the table and Results) give the rules of the draws and of the results. The table holds 59 rows from
+three draws. The first two (M01 to M50, one row left the table) were drawn from release 1.0. The third
+(M51 to M60) was drawn from the lines that the leakage-reduction pulses changed: nine from the reset
+engine's in-flight list and record modules and one from the record format, which held the only changed
+datapath line.
+
+The rows of the third draw ran against the new RTL with these results:
+
+=== ========================================== ============================= ==========
+row fault                                      test                          result
+=== ========================================== ============================= ==========
+M51 list pointers never advance                ``test-top-back_to_back-sim`` killed
+M52 list never pops                            ``test-top-cond_reset-sim``   killed
+M53 read pointer reset to 7                    ``test-top-cond_reset-sim``   killed
+M54 write slot stuck at 0                      ``test-top-cond_reset-sim``   killed
+M55 due copy loaded off its cycle              proof                         equivalent
+M56 due window copied as 0                     ``test-top-cond_reset-sim``   killed
+M57 records lost outside a restart             ``test-top-cond_reset-sim``   killed
+M58 every record counted as discarded          ``test-top-cond_reset-sim``   killed
+M59 no halt cause event                        ``test-top-group_halt-sim``   killed
+M60 I, Q and LRU count of the second beat zero ``test-stream-sim``           killed
+=== ========================================== ============================= ==========
+
+M51 and M59 survived the tests they were drawn with, because ``cond_reset`` never has two windows in
+flight and never halts, and their rows now name the stronger tests that catch them. M55 loads the due
+copy of the in-flight list in every cycle except the one before the pop, instead of in that cycle
+only. The engine reads the copy only with the pop, and the head of the list does not change in the
+cycle before it, because windows are due at least MIN_WINDOW apart and an entry and its timestamp
+are written long before the window is due. A k-induction proof (``make mutants-fv-M55``) keeps the
+fault's copy beside the list, with the engine's issue spacing and cycle count, and shows that both
+copies agree at every pop. The same harness with the fault of M56 fails, as it must. None of the new
+rows is waived.
+
+The rows of the first two draws were run again on the new RTL against their own tests. 44 were killed
+and the 4 that are proved equivalent survived, as before. M03 no longer finds its line, because the
+engine's busy output now also covers the records that wait for an LRU slot, and by the rules of the
+table it leaves the table. Of the other 58 rows, 53 are killed and 5 proved equivalent, and none is
+waived.
 
 Netlist runs
 ~~~~~~~~~~~~

@@ -7,6 +7,7 @@ module fv_discard
     input logic    meas_valid_i,
     input logic    meas_long_i,
     input logic    meas_reset_i,
+    input logic    meas_lru_i,
     input logic    shot_start_i,
     input logic    shot_end_i,
     input cause_t  lane_cause_i,
@@ -14,6 +15,7 @@ module fv_discard
     input logic    result_adc_i,
     input logic    result_lost_i,
     input logic    drive_fault_i,
+    input logic    drive_ready_i,
     input logic    pulse_slot_i,
     input logic    settle_i,
     input logic    herald_long_i,
@@ -68,6 +70,7 @@ module fv_discard
       .meas_valid_i   (meas_valid_i),
       .meas_long_i    (meas_long_i),
       .meas_reset_i   (meas_reset_i),
+      .meas_lru_i     (meas_lru_i),
       .shot_start_i   (shot_start_i),
       .shot_end_i     (shot_end_i),
       .lane_cause_i   (lane_cause_i),
@@ -75,6 +78,7 @@ module fv_discard
       .result_adc_i   (result_adc_i),
       .result_lost_i  (result_lost_i),
       .drive_fault_i  (drive_fault_i),
+      .drive_ready_i  (drive_ready_i),
       .pulse_slot_i   (pulse_slot_i),
       .settle_i       (settle_i),
       .herald_long_i  (herald_long_i),
@@ -148,7 +152,8 @@ module fv_discard
     end
   end
 
-  // Reach: a measure record after an exhausted reset in the same shot
+  // Reach: a measure record after an exhausted reset in the same shot, the record of a plain LRU
+  // measure that read leakage, and a reset that played the lru pulse and succeeded
   logic exhausted_seen_q;
 
   always_ff @(posedge clk_i) begin
@@ -167,6 +172,12 @@ module fv_discard
       cover (record_valid && record.kind == REC_RESET && record.causes.exhausted && limit == 3'd0);
       c_exhausted_1 :
       cover (record_valid && record.kind == REC_RESET && record.causes.exhausted && limit == 3'd1);
+      c_lru_measure :
+      cover (record_valid && record.kind == REC_MEASURE && record.lru_count == 4'd1
+             && record.causes.state);
+      c_lru_reset :
+      cover (record_valid && record.kind == REC_RESET && record.lru_count != '0 && !gave_up
+             && record.discard);
     end
   end
 

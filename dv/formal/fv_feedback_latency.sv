@@ -1,4 +1,4 @@
-// Conditional trigger latency, reset engine with feedback network and drive channel
+// Trigger latency of resets and LRU slots through the feedback network and drive channel
 
 module fv_feedback_latency
   import aq_pkg::*;
@@ -8,6 +8,7 @@ module fv_feedback_latency
     input logic                             meas_valid_i,
     input logic      [                 2:0] meas_length_i,
     input logic                             meas_reset_i,
+    input logic                             meas_lru_i,
     input logic      [MEAS_INDEX_WIDTH-1:0] meas_index_i,
     input logic                             shot_start_i,
     input logic                             shot_end_i,
@@ -30,7 +31,8 @@ module fv_feedback_latency
     input logic      [                 1:0] retry_limit_i,
     input logic                             herald_enable_i,
     input pulse_id_t                        pi_pulse_i,
-    input pulse_id_t                        identity_pulse_i
+    input pulse_id_t                        identity_pulse_i,
+    input pulse_id_t                        lru_pulse_i
 );
 
   // Result at the feedback input this many cycles after the window's last word
@@ -70,6 +72,7 @@ module fv_feedback_latency
     cfg.herald_enable = herald_enable_i;
     cfg.pi_pulse = pi_pulse_i;
     cfg.identity_pulse = identity_pulse_i;
+    cfg.lru_pulse = lru_pulse_i;
   end
 
   qubit_cfg_t cfg_q;
@@ -90,6 +93,7 @@ module fv_feedback_latency
   logic           trig_valid;
   drive_req_t     trig;
   logic           drive_fault;
+  logic           drive_played;
   logic           arrive;
   logic           record_valid;
   record_desc_t   record;
@@ -109,6 +113,7 @@ module fv_feedback_latency
     meas = '0;
     meas.length = window_len_t'(MIN_WINDOW) + window_len_t'(meas_length_i);
     meas.mode = meas_reset_i ? MEAS_RESET : MEAS_PLAIN;
+    meas.lru = meas_lru_i;
     meas.index = meas_index_i;
     lane_cause = '0;
     lane_cause.late = lane_late_i;
@@ -138,6 +143,7 @@ module fv_feedback_latency
       .trig_valid_o  (trig_valid),
       .trig_o        (trig),
       .drive_fault_i (drive_fault),
+      .drive_played_i(drive_played),
       .arrive_o      (arrive),
       .release_i     (release_i),
       .halt_i        (halt_i),
@@ -180,6 +186,7 @@ module fv_feedback_latency
       .drive_phase_reset_o(drive_phase_reset),
       .drive_ready_i      (drive_ready_i),
       .fault_o            (drive_fault),
+      .played_o           (drive_played),
       .busy_o             (drive_busy)
   );
 
@@ -206,7 +213,8 @@ module fv_feedback_latency
   always_comb begin
     if (rst_ni) begin
       assume (cfg == cfg_q);
-      assume (pi_pulse_i != identity_pulse_i);
+      assume (pi_pulse_i != identity_pulse_i && lru_pulse_i != pi_pulse_i
+              && lru_pulse_i != identity_pulse_i);
       // shortest windows and slots, so a herald round's trigger lies within the proof's depth
       assume (pulse_slot_i == '0 && settle_i == '0 && herald_extra_i == '0);
       assume (retry_limit_i <= 2'd1);
@@ -232,11 +240,13 @@ module fv_feedback_latency
   typedef struct packed {
     logic valid;
     kind_e kind;
+    logic lru;
     meas_tag_t tag;
   } scheduled_t;
 
   scheduled_t [        ScheduleDepth-1:0] schedule_q;
   logic                                   accepted_reset_q;
+  logic                                   accepted_lru_q;
   kind_e                                  issue_kind;
   logic       [$clog2(ScheduleDepth)-1:0] insert_at;
   scheduled_t                             due;
@@ -270,14 +280,18 @@ module fv_feedback_latency
       if (win_req) begin
         schedule_q[insert_at].valid <= 1'b1;
         schedule_q[insert_at].kind <= issue_kind;
+        schedule_q[insert_at].lru <= accepted_lru_q;
         schedule_q[insert_at].tag <= win_req_data.tag;
         busy_line_q <= '1;
       end
     end
+    // a herald takes the flag of its reset, the last measure accepted
     if (!rst_ni) begin
       accepted_reset_q <= 1'b0;
+      accepted_lru_q   <= 1'b0;
     end else if (meas_valid_i && meas_ready) begin
       accepted_reset_q <= meas.mode == MEAS_RESET;
+      accepted_lru_q   <= meas.lru;
     end
   end
 
@@ -289,13 +303,35 @@ module fv_feedback_latency
     feed_result.tag = due.tag;
   end
 
-  // Decision model at the result's arrival at the engine
-  logic usable;
-  logic deciding;
+  // Decision model at the result's arrival at the engine. With the LRU flag a leakage result is
+  // usable by a reset and plays the lru pulse, and a plain measure triggers whatever its result.
+  typedef enum logic [1:0] {
+    PULSE_IDENTITY = 2'd0,
+    PULSE_PI       = 2'd1,
+    PULSE_LRU      = 2'd2
+  } pulse_e;
 
-  assign usable = feed_valid && !result_adc_i
-      && (result_state_i == STATE_GROUND || result_state_i == STATE_EXCITED);
+  logic   leaked;
+  logic   usable;
+  logic   deciding;
+  logic   plain_slot;
+  pulse_e pulse;
+
+  assign leaked = feed_valid && result_state_i == STATE_LEAKAGE;
+  assign usable = feed_valid && !result_adc_i && (result_state_i == STATE_GROUND
+      || result_state_i == STATE_EXCITED || (leaked && due.lru));
   assign deciding = due.valid && due.kind != KIND_PLAIN;
+  assign plain_slot = due.valid && due.kind == KIND_PLAIN && due.lru;
+  assign pulse = leaked ? PULSE_LRU
+               : (deciding && result_state_i == STATE_EXCITED) ? PULSE_PI : PULSE_IDENTITY;
+
+  function automatic pulse_id_t pulse_id(pulse_e code);
+    case (code)
+      PULSE_PI: return pi_pulse_i;
+      PULSE_LRU: return lru_pulse_i;
+      default: return identity_pulse_i;
+    endcase
+  endfunction
 
   // A reset is clean while no shot error has been seen since its acceptance
   logic                      reset_on_q;
@@ -344,13 +380,15 @@ module fv_feedback_latency
   // at the feedback input and checks the port PortDelay later, so errors in the arrival cycles are
   // excluded by the clean flag below.
   assign expect_fire = usable && (due.kind == KIND_RESET
-      || (result_state_i == STATE_EXCITED && 32'(rounds_q) <= 32'(retry_limit_i)));
+      || ((result_state_i == STATE_EXCITED || leaked) && 32'(rounds_q) <= 32'(retry_limit_i)));
 
+  // Rounds and plain slots on their way to the port. A plain slot is due whatever errors come.
   typedef struct packed {
-    logic valid;
-    logic usable;
-    logic excited;
-    logic expect_fire;
+    logic   valid;
+    logic   plain;
+    logic   usable;
+    pulse_e pulse;
+    logic   expect_fire;
   } pending_t;
 
   pending_t [PortDelay-1:0] pending_q;
@@ -369,10 +407,11 @@ module fv_feedback_latency
         pending_q[d] <= halt_i ? '0 : pending_q[d+1];
         dirty_q[d]   <= dirty_q[d+1] || error_now || halt_i || restart_i;
       end
-      pending_q[PortDelay-1].valid <= deciding && !halt_i;
-      pending_q[PortDelay-1].usable <= usable;
-      pending_q[PortDelay-1].excited <= result_state_i == STATE_EXCITED;
-      pending_q[PortDelay-1].expect_fire <= expect_fire && clean_q && !error_now;
+      pending_q[PortDelay-1].valid <= (deciding || plain_slot) && !halt_i;
+      pending_q[PortDelay-1].plain <= plain_slot;
+      pending_q[PortDelay-1].usable <= usable || plain_slot;
+      pending_q[PortDelay-1].pulse <= pulse;
+      pending_q[PortDelay-1].expect_fire <= plain_slot || (expect_fire && clean_q && !error_now);
       dirty_q[PortDelay-1] <= error_now || halt_i || restart_i;
     end
   end
@@ -380,15 +419,15 @@ module fv_feedback_latency
   // Properties
   always_comb begin
     if (rst_ni) begin
-      // a trigger at the port comes exactly FEEDBACK_LATENCY after a usable deciding window
+      // a trigger at the port comes exactly FEEDBACK_LATENCY after a usable deciding window or the
+      // window of a plain measure with the LRU flag
       if (drive_valid) begin
         a_trigger_timing : assert (at_port.valid && at_port.usable);
-        a_trigger_branch :
-        assert (drive_pulse == (at_port.excited ? pi_pulse_i : identity_pulse_i));
+        a_trigger_branch : assert (drive_pulse == pulse_id(at_port.pulse));
         a_trigger_phase : assert (!drive_phase_reset);
       end
-      // every clean round that decides to pulse reaches the port at that cycle
-      if (at_port.valid && at_port.expect_fire && !dirty_q[0]) begin
+      // every plain slot, and every clean round that decides to pulse, reaches the port then
+      if (at_port.valid && at_port.expect_fire && (at_port.plain || !dirty_q[0])) begin
         a_trigger_sent : assert (drive_valid);
       end
     end
@@ -405,6 +444,7 @@ module fv_feedback_latency
   typedef struct packed {
     logic valid;
     kind_e kind;
+    logic lru;
     meas_tag_t tag;
     logic delivered;
     qstate_e state;
@@ -418,14 +458,16 @@ module fv_feedback_latency
       passed_q <= '0;
     end else begin
       passed_q <= {passed_q[FEEDBACK_DEPTH-2:0],
-                   passed_t'{due.valid, due.kind, due.tag, feed_valid, result_state_i,
+                   passed_t'{due.valid, due.kind, due.lru, due.tag, feed_valid, result_state_i,
                              result_adc_i}};
     end
   end
 
-  logic [11:0] offset   [Slots];
-  logic [ 1:0] slot_kind[Slots];
-  meas_tag_t   slot_tag [Slots];
+  // The newest entry may still sit in the list's write register
+  logic [11:0] offset    [Slots];
+  logic [ 1:0] slot_kind [Slots];
+  logic        slot_lru  [Slots];
+  meas_tag_t   slot_tag  [Slots];
   logic [31:0] scheduled;
   logic        deciding_passed;
 
@@ -441,44 +483,69 @@ module fv_feedback_latency
     end
     for (int j = 0; j < Slots; j++) begin
       int unsigned slot;
-      slot = (32'(u_engine.read_pointer_q) + j) % Slots;
-      offset[j] = u_engine.list_q[slot].due + 12'd1 - now_q;
-      slot_kind[j] = 2'(u_engine.list_q[slot].kind);
-      slot_tag[j] = u_engine.list_q[slot].tag;
+      slot = (32'(u_engine.u_inflight.read_pointer_q) + j) % Slots;
+      if (u_engine.u_inflight.write_q && 32'(u_engine.u_inflight.write_slot_q) == slot) begin
+        offset[j] = u_engine.u_inflight.write_entry_q.due + 12'd1 - now_q;
+        slot_kind[j] = 2'(u_engine.u_inflight.write_entry_q.window.kind);
+        slot_lru[j] = u_engine.u_inflight.write_entry_q.window.lru;
+        slot_tag[j] = u_engine.u_inflight.write_entry_q.window.tag;
+      end else begin
+        offset[j] = u_engine.u_inflight.list_q[slot].due + 12'd1 - now_q;
+        slot_kind[j] = 2'(u_engine.u_inflight.list_q[slot].window.kind);
+        slot_lru[j] = u_engine.u_inflight.list_q[slot].window.lru;
+        slot_tag[j] = u_engine.u_inflight.list_q[slot].window.tag;
+      end
     end
   end
+
+  // Trigger pipeline of the engine and the drive channel, by the model's pulse
+  logic [1:0] engine_pulse_at_fire;
+
+  assign engine_pulse_at_fire = 2'(u_engine.fire_pulse_q);
 
   always_comb begin
     if (rst_ni) begin
       h_halted : assert (halted_q == u_engine.halted_q);
       if (halted_q) begin
-        h_halted_quiet : assert (u_engine.count_q == '0 && !u_engine.win_req_o
-                                 && !u_engine.reset_active_q && !u_engine.herald_pending_q
-                                 && !u_engine.herald_issue_q);
+        h_halted_quiet : assert (u_engine.u_inflight.count_q == '0 && !u_engine.win_req_o
+                                 && !u_engine.u_inflight.write_q && !u_engine.reset_active_q
+                                 && !u_engine.herald_pending_q && !u_engine.herald_issue_q);
       end
-      h_count : assert (32'(u_engine.count_q) <= Slots
-                        && 32'(u_engine.count_q) == scheduled + 32'(u_engine.win_req_o));
-      h_pointers : assert (32'(u_engine.write_pointer_q)
-                           == (32'(u_engine.read_pointer_q) + 32'(u_engine.count_q)) % Slots);
+      h_count : assert (32'(u_engine.u_inflight.count_q) <= Slots
+                        && 32'(u_engine.u_inflight.count_q) == scheduled + 32'(u_engine.win_req_o));
+      h_pointers : assert (32'(u_engine.u_inflight.write_pointer_q)
+                           == (32'(u_engine.u_inflight.read_pointer_q)
+                               + 32'(u_engine.u_inflight.count_q)) % Slots);
+      h_write : assert (u_engine.u_inflight.write_q == u_engine.win_req_o);
+      if (u_engine.u_inflight.write_q) begin
+        h_write_newest : assert (u_engine.u_inflight.count_q != '0
+                                 && 32'(u_engine.u_inflight.write_pointer_q)
+                                    == (32'(u_engine.u_inflight.write_slot_q) + 1) % Slots);
+      end
       for (int j = 0; j < Slots; j++) begin
-        if (j < 32'(u_engine.count_q)) begin
-          if (j + 1 == 32'(u_engine.count_q) && u_engine.win_req_o) begin
+        if (j < 32'(u_engine.u_inflight.count_q)) begin
+          if (j + 1 == 32'(u_engine.u_inflight.count_q) && u_engine.win_req_o) begin
             assert (32'(offset[j]) == 32'(insert_at) + 1 + FEEDBACK_DEPTH
-                    && slot_tag[j] == win_req_data.tag && slot_kind[j] == 2'(issue_kind));
+                    && slot_tag[j] == win_req_data.tag && slot_kind[j] == 2'(issue_kind)
+                    && (issue_kind != KIND_PLAIN || slot_lru[j] == accepted_lru_q));
           end else if (32'(offset[j]) >= FEEDBACK_DEPTH) begin
             assert (32'(offset[j]) < ScheduleDepth + FEEDBACK_DEPTH
                     && schedule_q[offset[j]-FEEDBACK_DEPTH].valid
                     && schedule_q[offset[j]-FEEDBACK_DEPTH].tag == slot_tag[j]
-                    && 2'(schedule_q[offset[j]-FEEDBACK_DEPTH].kind) == slot_kind[j]);
+                    && 2'(schedule_q[offset[j]-FEEDBACK_DEPTH].kind) == slot_kind[j]
+                    && (slot_kind[j] != 2'd0
+                        || schedule_q[offset[j]-FEEDBACK_DEPTH].lru == slot_lru[j]));
           end else begin
             assert (passed_q[FEEDBACK_DEPTH-1-offset[j]].valid
                     && passed_q[FEEDBACK_DEPTH-1-offset[j]].tag == slot_tag[j]
-                    && 2'(passed_q[FEEDBACK_DEPTH-1-offset[j]].kind) == slot_kind[j]);
+                    && 2'(passed_q[FEEDBACK_DEPTH-1-offset[j]].kind) == slot_kind[j]
+                    && (slot_kind[j] != 2'd0
+                        || passed_q[FEEDBACK_DEPTH-1-offset[j]].lru == slot_lru[j]));
           end
           if (j > 0) begin
             assert (32'(offset[j]) >= 32'(offset[j-1]) + MIN_WINDOW);
           end
-          if (j + 1 == 32'(u_engine.count_q)) begin
+          if (j + 1 == 32'(u_engine.u_inflight.count_q)) begin
             if (u_engine.hold_q != '0) begin
               assert (32'(offset[j]) == 32'(u_engine.hold_q) + DueToResult);
             end else begin
@@ -487,20 +554,33 @@ module fv_feedback_latency
           end
           if (slot_kind[j] != 2'd0) begin
             assert (reset_on_q && u_engine.reset_active_q && u_engine.finish_timer_q == '0
-                    && j + 1 == 32'(u_engine.count_q)
+                    && j + 1 == 32'(u_engine.u_inflight.count_q)
                     && (slot_kind[j] == 2'd1 || (slot_kind[j] == 2'd2 && herald_enable_i)));
             assert ((slot_kind[j] == 2'd1) == (u_engine.attempts_q == '0));
           end
         end
       end
-      if (u_engine.count_q != '0) begin
-        h_head_due : assert (u_engine.due_q == (offset[0] == '0));
+      if (u_engine.u_inflight.count_q != '0) begin
+        h_head_due : assert (u_engine.u_inflight.due_q == (offset[0] == '0));
       end else begin
-        h_idle : assert (!u_engine.due_q && u_engine.hold_q == '0);
+        h_idle : assert (!u_engine.u_inflight.due_q && u_engine.hold_q == '0);
       end
-      if (u_engine.due_q) begin
-        h_due_copy : assert (2'(u_engine.due_kind_q) == slot_kind[0]
-                             && u_engine.due_tag_q == slot_tag[0]);
+      if (u_engine.u_inflight.due_q) begin
+        h_due_copy : assert (2'(u_engine.u_inflight.due_window_q.kind) == slot_kind[0]
+                             && u_engine.u_inflight.due_window_q.lru == slot_lru[0]
+                             && u_engine.u_inflight.due_window_q.tag == slot_tag[0]);
+      end
+
+      // the windows of a reset carry its LRU flag, which the engine keeps apart
+      for (int d = 0; d < ScheduleDepth; d++) begin
+        if (schedule_q[d].valid && schedule_q[d].kind != KIND_PLAIN) begin
+          assert (schedule_q[d].lru == accepted_lru_q);
+        end
+      end
+      for (int d = 0; d < FEEDBACK_DEPTH; d++) begin
+        if (passed_q[d].valid && passed_q[d].kind != KIND_PLAIN) begin
+          assert (passed_q[d].lru == accepted_lru_q);
+        end
       end
 
       // results crossing the network are those the model saw at its input
@@ -512,22 +592,33 @@ module fv_feedback_latency
                   && u_feedback.stage_result_q[d][0].adc_fault == passed_q[d].adc_fault);
         end
         assert (pending_q[PortDelay-1-d].valid
-                == (passed_q[d].valid && passed_q[d].kind != KIND_PLAIN));
+                == (passed_q[d].valid && (passed_q[d].kind != KIND_PLAIN || passed_q[d].lru)));
         assert (result_fault_q[FEEDBACK_DEPTH-1-d]
                 == (passed_q[d].valid && (!passed_q[d].delivered || passed_q[d].adc_fault)));
         // a round that is still expected to fire has met no error since the model decided it
-        if (pending_q[PortDelay-1-d].valid && pending_q[PortDelay-1-d].expect_fire
-            && !dirty_q[PortDelay-1-d]) begin
+        if (pending_q[PortDelay-1-d].valid && !pending_q[PortDelay-1-d].plain
+            && pending_q[PortDelay-1-d].expect_fire && !dirty_q[PortDelay-1-d]) begin
           assert (clean_q);
         end
-        if (pending_q[PortDelay-1-d].valid && pending_q[PortDelay-1-d].expect_fire) begin
-          assert (passed_q[d].kind == KIND_RESET || pending_q[PortDelay-1-d].excited);
+        if (pending_q[PortDelay-1-d].valid && !pending_q[PortDelay-1-d].plain
+            && pending_q[PortDelay-1-d].expect_fire) begin
+          assert (passed_q[d].kind == KIND_RESET
+                  || pending_q[PortDelay-1-d].pulse != PULSE_IDENTITY);
         end
         if (pending_q[PortDelay-1-d].valid) begin
-          assert (pending_q[PortDelay-1-d].usable
-                  == (passed_q[d].delivered && !passed_q[d].adc_fault
-                      && (passed_q[d].state == STATE_GROUND || passed_q[d].state == STATE_EXCITED))
-                  && pending_q[PortDelay-1-d].excited == (passed_q[d].state == STATE_EXCITED));
+          assert (pending_q[PortDelay-1-d].plain == (passed_q[d].kind == KIND_PLAIN));
+          if (pending_q[PortDelay-1-d].plain) begin
+            assert (pending_q[PortDelay-1-d].usable && pending_q[PortDelay-1-d].expect_fire);
+          end else begin
+            assert (pending_q[PortDelay-1-d].usable
+                    == (passed_q[d].delivered && !passed_q[d].adc_fault
+                        && (passed_q[d].state == STATE_GROUND || passed_q[d].state == STATE_EXCITED
+                            || (passed_q[d].state == STATE_LEAKAGE && passed_q[d].lru))));
+          end
+          assert (pending_q[PortDelay-1-d].pulse
+                  == (passed_q[d].delivered && passed_q[d].state == STATE_LEAKAGE ? PULSE_LRU
+                      : !pending_q[PortDelay-1-d].plain && passed_q[d].state == STATE_EXCITED
+                      ? PULSE_PI : PULSE_IDENTITY));
         end
       end
 
@@ -535,40 +626,47 @@ module fv_feedback_latency
         if (pending_q[d].valid && pending_q[d].expect_fire) begin
           assert (pending_q[d].usable);
         end
+        if (pending_q[d].valid && pending_q[d].plain) begin
+          assert (pending_q[d].usable && pending_q[d].expect_fire);
+        end
+        if (pending_q[d].valid && pending_q[d].pulse == PULSE_PI) begin
+          assert (!pending_q[d].plain);
+        end
+        assert (pending_q[d].pulse != 2'd3);
       end
 
       // after the decision the trigger moves through the engine's two stages and the drive channel
       if (u_engine.fire_q) begin
         h_fire : assert (pending_q[PortDelay-FEEDBACK_DEPTH-1].valid
                          && pending_q[PortDelay-FEEDBACK_DEPTH-1].usable
-                         && u_engine.fire_excited_q
-                            == pending_q[PortDelay-FEEDBACK_DEPTH-1].excited);
+                         && engine_pulse_at_fire == 2'(pending_q[PortDelay-FEEDBACK_DEPTH-1].pulse)
+                         && u_engine.fire_slot_q == pending_q[PortDelay-FEEDBACK_DEPTH-1].plain);
       end
       if (pending_q[PortDelay-FEEDBACK_DEPTH-1].valid
           && pending_q[PortDelay-FEEDBACK_DEPTH-1].expect_fire
-          && !dirty_q[PortDelay-FEEDBACK_DEPTH-1]) begin
+          && (pending_q[PortDelay-FEEDBACK_DEPTH-1].plain
+              || !dirty_q[PortDelay-FEEDBACK_DEPTH-1])) begin
         h_fired : assert (u_engine.fire_q);
       end
       if (trig_valid) begin
         h_trigger : assert (pending_q[DRIVE_DEPTH].valid && pending_q[DRIVE_DEPTH].usable
-                            && trig.pulse == (pending_q[DRIVE_DEPTH].excited ? pi_pulse_i
-                                                                            : identity_pulse_i)
+                            && trig.pulse == pulse_id(pending_q[DRIVE_DEPTH].pulse)
                             && !trig.phase_reset);
       end
       if (pending_q[DRIVE_DEPTH].valid && pending_q[DRIVE_DEPTH].expect_fire
-          && !dirty_q[DRIVE_DEPTH]) begin
+          && (pending_q[DRIVE_DEPTH].plain || !dirty_q[DRIVE_DEPTH])) begin
         h_triggered : assert (trig_valid);
       end
       for (int d = 0; d + 1 < DRIVE_DEPTH; d++) begin
         if (u_drive.stage_valid_q[d][0]) begin
           assert (pending_q[DRIVE_DEPTH-1-d].valid && pending_q[DRIVE_DEPTH-1-d].usable
-                  && !u_drive.stage_collision_q[d][0]
+                  && !u_drive.stage_collision_q[d][0] && u_drive.stage_engine_q[d][0]
                   && u_drive.stage_request_q[d][0].pulse
-                     == (pending_q[DRIVE_DEPTH-1-d].excited ? pi_pulse_i : identity_pulse_i)
+                     == pulse_id(pending_q[DRIVE_DEPTH-1-d].pulse)
                   && !u_drive.stage_request_q[d][0].phase_reset);
         end
         if (pending_q[DRIVE_DEPTH-1-d].valid && pending_q[DRIVE_DEPTH-1-d].expect_fire
-            && !dirty_q[DRIVE_DEPTH-1-d]) begin
+            && (pending_q[DRIVE_DEPTH-1-d].plain || !dirty_q[DRIVE_DEPTH-1-d])) begin
           assert (u_drive.stage_valid_q[d][0]);
         end
       end
@@ -577,7 +675,7 @@ module fv_feedback_latency
       if (u_engine.herald_pending_q || u_engine.herald_issue_q) begin
         h_herald : assert (reset_on_q && herald_enable_i && u_engine.attempts_q != '0
                            && u_engine.reset_active_q && u_engine.finish_timer_q == '0
-                           && u_engine.count_q == '0 && !u_engine.win_req_o
+                           && u_engine.u_inflight.count_q == '0 && !u_engine.win_req_o
                            && u_engine.hold_q == '0
                            && !(u_engine.herald_pending_q && u_engine.herald_issue_q));
       end
@@ -587,14 +685,16 @@ module fv_feedback_latency
                           && 32'(rounds_q) <= 32'(retry_limit_i) + 1);
       end
       if (u_engine.reset_active_q) begin
-        h_reset_on : assert (reset_on_q && 32'(u_engine.attempts_q) <= 32'(retry_limit_i) + 1);
+        h_reset_on : assert (reset_on_q && 32'(u_engine.attempts_q) <= 32'(retry_limit_i) + 1
+                             && u_engine.reset_lru_q == accepted_lru_q && accepted_reset_q);
       end
       if (u_engine.meas_ready_q) begin
         h_ready : assert (!u_engine.reset_active_q && !u_engine.halted_q && !u_engine.win_req_o
-                          && u_engine.hold_q == '0 && 32'(u_engine.count_q) < Slots);
+                          && u_engine.hold_q == '0
+                          && 32'(u_engine.u_inflight.count_q) < Slots);
       end
       if (u_engine.finish_timer_q != '0) begin
-        h_finish : assert (u_engine.reset_active_q && u_engine.count_q == '0
+        h_finish : assert (u_engine.reset_active_q && u_engine.u_inflight.count_q == '0
                            && !u_engine.win_req_o && !u_engine.herald_pending_q
                            && !u_engine.herald_issue_q);
       end
@@ -602,11 +702,16 @@ module fv_feedback_latency
   end
 `endif
 
-  // Reach: the trigger of a herald round, and a first round with the identity pulse
+  // Reach: the trigger of a herald round, a first round with the identity pulse, the lru pulse of a
+  // herald round and both pulses of plain slots
   always_comb begin
     if (rst_ni) begin
       c_retry : cover (drive_valid && rounds_q == 3'd2 && drive_pulse == pi_pulse_i);
-      c_identity : cover (drive_valid && drive_pulse == identity_pulse_i);
+      c_identity : cover (drive_valid && !at_port.plain && drive_pulse == identity_pulse_i);
+      c_lru_retry : cover (drive_valid && rounds_q == 3'd2 && drive_pulse == lru_pulse_i);
+      c_lru_plain : cover (drive_valid && at_port.plain && drive_pulse == lru_pulse_i);
+      c_lru_plain_identity :
+      cover (drive_valid && at_port.plain && drive_pulse == identity_pulse_i);
     end
   end
 

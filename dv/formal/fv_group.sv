@@ -10,11 +10,13 @@ module fv_group
     input logic    [NUM_QUBITS-1:0] running_i,
     input logic    [NUM_QUBITS-1:0] meas_valid_i,
     input logic    [NUM_QUBITS-1:0] meas_long_i,
+    input logic    [NUM_QUBITS-1:0] meas_lru_i,
     input cause_t  [NUM_QUBITS-1:0] lane_cause_i,
     input qstate_e [NUM_QUBITS-1:0] result_state_i,
     input logic    [NUM_QUBITS-1:0] result_adc_i,
     input logic    [NUM_QUBITS-1:0] result_lost_i,
     input logic    [NUM_QUBITS-1:0] drive_fault_i,
+    input logic    [NUM_QUBITS-1:0] drive_ready_i,
     input logic    [NUM_QUBITS-1:0] pulse_slot_i,
     input logic    [NUM_QUBITS-1:0] settle_i,
     input logic    [NUM_QUBITS-1:0] herald_long_i,
@@ -74,6 +76,7 @@ module fv_group
         .meas_valid_i   (meas_valid_i[q]),
         .meas_long_i    (meas_long_i[q]),
         .meas_reset_i   (1'b1),
+        .meas_lru_i     (meas_lru_i[q]),
         .shot_start_i   (1'b0),
         .shot_end_i     (1'b0),
         .lane_cause_i   (lane_cause_i[q]),
@@ -81,6 +84,7 @@ module fv_group
         .result_adc_i   (result_adc_i[q]),
         .result_lost_i  (result_lost_i[q]),
         .drive_fault_i  (drive_fault_i[q]),
+        .drive_ready_i  (drive_ready_i[q]),
         .pulse_slot_i   (pulse_slot_i[q]),
         .settle_i       (settle_i[q]),
         .herald_long_i  (herald_long_i[q]),
@@ -274,13 +278,13 @@ module fv_group
           assert (first_ended[q]);
         end
         if (g_member[q].u_member.first_pending_q) begin
-          assert (g_member[q].u_member.u_engine.count_q == 1
+          assert (g_member[q].u_member.u_engine.u_inflight.count_q == 1
                   && 32'(g_member[q].u_member.offset[0])
                      == 32'(g_member[q].u_member.to_end_q) + RESULT_LATENCY - 1);
         end
         if (first_ended[q] && !engine_arrive[q]) begin
           if (g_member[q].u_member.reset_on_q) begin
-            if (g_member[q].u_member.u_engine.count_q != '0) begin
+            if (g_member[q].u_member.u_engine.u_inflight.count_q != '0) begin
               assert (32'(age[q]) + 32'(g_member[q].u_member.offset[0]) == result_age);
             end else if (g_member[q].u_member.u_engine.herald_issue_q) begin
               assert (32'(age[q]) + herald_length + DueToResult == result_age);

@@ -21,6 +21,7 @@ module fv_member
     input  logic               meas_valid_i,
     input  logic               meas_long_i,
     input  logic               meas_reset_i,
+    input  logic               meas_lru_i,
     input  logic               shot_start_i,
     input  logic               shot_end_i,
     input  cause_t             lane_cause_i,
@@ -28,6 +29,7 @@ module fv_member
     input  logic               result_adc_i,
     input  logic               result_lost_i,
     input  logic               drive_fault_i,
+    input  logic               drive_ready_i,
     input  logic               pulse_slot_i,
     input  logic               settle_i,
     input  logic               herald_long_i,
@@ -74,6 +76,7 @@ module fv_member
     cfg.herald_enable = herald_enable_i;
     cfg.pi_pulse = pulse_id_t'(1);
     cfg.identity_pulse = pulse_id_t'(2);
+    cfg.lru_pulse = pulse_id_t'(3);
     cfg.group = '0;
   end
 
@@ -96,10 +99,25 @@ module fv_member
     meas = '0;
     meas.length = window_len_t'(MIN_WINDOW) + window_len_t'(meas_long_i);
     meas.mode = meas_reset_i ? MEAS_RESET : MEAS_PLAIN;
+    meas.lru = meas_lru_i;
     meas.index = '0;
   end
 
   assign meas_valid = meas_valid_i;
+  // Drive channel: a trigger is on the port DRIVE_DEPTH after its request, and is reported as
+  // played in the next cycle if the port was ready. A flush drops it.
+  logic [DRIVE_DEPTH:0] trigger_line_q;
+  logic                 drive_played;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || halt_i) begin
+      trigger_line_q <= '0;
+    end else begin
+      trigger_line_q <= {trigger_line_q[DRIVE_DEPTH-1:0], trig_valid_o};
+    end
+  end
+
+  assign drive_played = trigger_line_q[DRIVE_DEPTH] && drive_ready_i;
 
   aq_reset_engine #(
       .QUBIT(QUBIT)
@@ -124,6 +142,7 @@ module fv_member
       .trig_valid_o  (trig_valid_o),
       .trig_o        (trig),
       .drive_fault_i (drive_fault_i),
+      .drive_played_i(drive_played),
       .arrive_o      (arrive_o),
       .release_i     (release_i),
       .halt_i        (halt_i),
@@ -194,11 +213,13 @@ module fv_member
   typedef struct packed {
     logic valid;
     kind_e kind;
+    logic lru;
     meas_tag_t tag;
   } scheduled_t;
 
   scheduled_t [ScheduleDepth-1:0] schedule_q;
   logic                           accepted_reset_q;
+  logic                           accepted_lru_q;
   kind_e                          issue_kind;
   logic       [   IndexWidth-1:0] insert_at;
   scheduled_t                     due;
@@ -219,13 +240,17 @@ module fv_member
       if (win_req) begin
         schedule_q[insert_at].valid <= 1'b1;
         schedule_q[insert_at].kind  <= issue_kind;
+        schedule_q[insert_at].lru   <= accepted_lru_q;
         schedule_q[insert_at].tag   <= win_req_data.tag;
       end
     end
+    // a herald takes the flag of its reset, the last measure accepted
     if (!rst_ni) begin
       accepted_reset_q <= 1'b0;
+      accepted_lru_q   <= 1'b0;
     end else if (accept) begin
       accepted_reset_q <= meas.mode == MEAS_RESET;
+      accepted_lru_q   <= meas.lru;
     end
   end
 
@@ -237,10 +262,12 @@ module fv_member
     own_result.tag = due.tag;
   end
 
-  // Reset decision model
+  // Reset decision model. With the LRU flag a leakage result fires the lru pulse and retries like
+  // an excited one, and a leakage herald is a failed one.
   logic       delivered;
   logic       usable;
   logic       excited;
+  logic       leaked;
   logic       deciding;
   logic       shot_error;
   logic       reset_on_q;
@@ -253,20 +280,21 @@ module fv_member
   logic       exhausted;
 
   assign delivered = due.valid && !result_lost_i;
-  assign usable = delivered && !result_adc_i
-      && (result_state_i == STATE_GROUND || result_state_i == STATE_EXCITED);
   assign excited = result_state_i == STATE_EXCITED;
+  assign leaked = result_state_i == STATE_LEAKAGE && due.lru;
+  assign usable = delivered && !result_adc_i
+      && (result_state_i == STATE_GROUND || excited || leaked);
   assign deciding = due.valid && due.kind != KIND_PLAIN && !halt_i && !restart_i && !halted_q;
   assign shot_error = !halted_q && (lane_cause_i.late || lane_cause_i.timeout || lane_cause_i.adc
       || drive_fault_i || (due.valid && !halt_i && !restart_i && (result_lost_i || result_adc_i)));
   assign error_seen = error_q || shot_error;
   assign fire = deciding && usable && !error_seen
-      && (due.kind == KIND_RESET || (excited && 32'(rounds_q) <= 32'(retry_limit_i)));
+      && (due.kind == KIND_RESET || ((excited || leaked) && 32'(rounds_q) <= 32'(retry_limit_i)));
   assign success = deciding && (due.kind == KIND_RESET ? fire && !herald_enable_i
-                                                       : usable && !excited && !error_seen);
+      : usable && result_state_i == STATE_GROUND && !error_seen);
   assign final_decision = deciding && !(fire && herald_enable_i);
-  assign exhausted = deciding && due.kind == KIND_HERALD && usable && excited && !error_seen
-      && 32'(rounds_q) > 32'(retry_limit_i);
+  assign exhausted = deciding && due.kind == KIND_HERALD && usable && (excited || leaked)
+      && !error_seen && 32'(rounds_q) > 32'(retry_limit_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || halt_i || restart_i) begin
@@ -367,11 +395,25 @@ module fv_member
   // windows, and its reset state follows the decision model
   localparam int unsigned Slots = MEAS_INFLIGHT;
   localparam int unsigned DueToResult = ENGINE_REQ_DEPTH + WINDOW_LEAD + RESULT_LATENCY - 1;
+  localparam int unsigned QueueDepth = 2;
 
+  // The newest entry may still sit in the list's write register
   logic [11:0] offset   [Slots];
   logic [ 1:0] slot_kind[Slots];
+  logic        slot_lru [Slots];
   meas_tag_t   slot_tag [Slots];
   logic [31:0] scheduled;
+  logic [31:0] queued_lru;
+
+  always_comb begin
+    queued_lru = '0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if ((e + QueueDepth - 32'(u_engine.u_records.queue_read_q)) % QueueDepth
+          < 32'(u_engine.u_records.queue_count_q)) begin
+        queued_lru += 32'(u_engine.u_records.queue_lru_q[e]);
+      end
+    end
+  end
 
   always_comb begin
     scheduled = '0;
@@ -380,10 +422,18 @@ module fv_member
     end
     for (int j = 0; j < Slots; j++) begin
       int unsigned slot;
-      slot = (32'(u_engine.read_pointer_q) + j) % Slots;
-      offset[j] = u_engine.list_q[slot].due + 12'd1 - now_i[11:0];
-      slot_kind[j] = 2'(u_engine.list_q[slot].kind);
-      slot_tag[j] = u_engine.list_q[slot].tag;
+      slot = (32'(u_engine.u_inflight.read_pointer_q) + j) % Slots;
+      if (u_engine.u_inflight.write_q && 32'(u_engine.u_inflight.write_slot_q) == slot) begin
+        offset[j] = u_engine.u_inflight.write_entry_q.due + 12'd1 - now_i[11:0];
+        slot_kind[j] = 2'(u_engine.u_inflight.write_entry_q.window.kind);
+        slot_lru[j] = u_engine.u_inflight.write_entry_q.window.lru;
+        slot_tag[j] = u_engine.u_inflight.write_entry_q.window.tag;
+      end else begin
+        offset[j] = u_engine.u_inflight.list_q[slot].due + 12'd1 - now_i[11:0];
+        slot_kind[j] = 2'(u_engine.u_inflight.list_q[slot].window.kind);
+        slot_lru[j] = u_engine.u_inflight.list_q[slot].window.lru;
+        slot_tag[j] = u_engine.u_inflight.list_q[slot].window.tag;
+      end
     end
   end
 
@@ -391,30 +441,40 @@ module fv_member
     if (rst_ni) begin
       h_halted : assert (halted_q == u_engine.halted_q);
       if (halted_q) begin
-        h_halted_quiet : assert (u_engine.count_q == '0 && !u_engine.win_req_o && !reset_on_q
+        h_halted_quiet : assert (u_engine.u_inflight.count_q == '0 && !u_engine.win_req_o
+                                 && !u_engine.u_inflight.write_q && !reset_on_q
                                  && !u_engine.reset_active_q && u_engine.finish_timer_q == '0
                                  && !u_engine.herald_pending_q && !u_engine.herald_issue_q);
       end
-      h_count : assert (32'(u_engine.count_q) <= Slots
-                        && 32'(u_engine.count_q) == scheduled + 32'(u_engine.win_req_o));
-      h_pointers : assert (32'(u_engine.write_pointer_q)
-                           == (32'(u_engine.read_pointer_q) + 32'(u_engine.count_q)) % Slots);
+      h_count : assert (32'(u_engine.u_inflight.count_q) <= Slots
+                        && 32'(u_engine.u_inflight.count_q) == scheduled + 32'(u_engine.win_req_o));
+      h_pointers : assert (32'(u_engine.u_inflight.write_pointer_q)
+                           == (32'(u_engine.u_inflight.read_pointer_q)
+                               + 32'(u_engine.u_inflight.count_q)) % Slots);
+      h_write : assert (u_engine.u_inflight.write_q == u_engine.win_req_o);
+      if (u_engine.u_inflight.write_q) begin
+        h_write_newest : assert (u_engine.u_inflight.count_q != '0
+                                 && 32'(u_engine.u_inflight.write_pointer_q)
+                                    == (32'(u_engine.u_inflight.write_slot_q) + 1) % Slots);
+      end
       for (int j = 0; j < Slots; j++) begin
-        if (j < 32'(u_engine.count_q)) begin
+        if (j < 32'(u_engine.u_inflight.count_q)) begin
           // the newest window may still be in the request register
-          if (j + 1 == 32'(u_engine.count_q) && u_engine.win_req_o) begin
+          if (j + 1 == 32'(u_engine.u_inflight.count_q) && u_engine.win_req_o) begin
             assert (32'(offset[j]) == 32'(insert_at) + 1 && slot_tag[j] == win_req_data.tag
-                    && slot_kind[j] == 2'(issue_kind));
+                    && slot_kind[j] == 2'(issue_kind)
+                    && (issue_kind != KIND_PLAIN || slot_lru[j] == accepted_lru_q));
           end else begin
             assert (32'(offset[j]) < ScheduleDepth && schedule_q[offset[j]].valid
                     && schedule_q[offset[j]].tag == slot_tag[j]
-                    && 2'(schedule_q[offset[j]].kind) == slot_kind[j]);
+                    && 2'(schedule_q[offset[j]].kind) == slot_kind[j]
+                    && (slot_kind[j] != 2'd0 || schedule_q[offset[j]].lru == slot_lru[j]));
           end
           if (j > 0) begin
             assert (32'(offset[j]) >= 32'(offset[j-1]) + MIN_WINDOW);
           end
           // the newest window holds the next issue back for its length
-          if (j + 1 == 32'(u_engine.count_q)) begin
+          if (j + 1 == 32'(u_engine.u_inflight.count_q)) begin
             if (u_engine.hold_q != '0) begin
               assert (32'(offset[j]) == 32'(u_engine.hold_q) + DueToResult);
             end else begin
@@ -423,30 +483,43 @@ module fv_member
           end
           // a reset's window is always the newest, because nothing is accepted while it runs
           if (slot_kind[j] != 2'd0) begin
-            assert (reset_on_q && j + 1 == 32'(u_engine.count_q)
+            assert (reset_on_q && j + 1 == 32'(u_engine.u_inflight.count_q)
                     && (slot_kind[j] == 2'd1 || (slot_kind[j] == 2'd2 && herald_enable_i)));
             assert ((slot_kind[j] == 2'd1) == (rounds_q == '0));
           end
+          // a herald is issued into an empty list, and nothing is accepted behind it
+          if (slot_kind[j] == 2'd2) begin
+            assert (j == 0);
+          end
         end
       end
-      if (u_engine.count_q != '0) begin
-        h_head_due : assert (u_engine.due_q == (offset[0] == '0));
+      if (u_engine.u_inflight.count_q != '0) begin
+        h_head_due : assert (u_engine.u_inflight.due_q == (offset[0] == '0));
       end else begin
-        h_idle : assert (!u_engine.due_q && u_engine.hold_q == '0);
+        h_idle : assert (!u_engine.u_inflight.due_q && u_engine.hold_q == '0);
       end
-      if (u_engine.due_q) begin
-        h_due_copy : assert (2'(u_engine.due_kind_q) == slot_kind[0]
-                             && u_engine.due_tag_q == slot_tag[0]);
+      if (u_engine.u_inflight.due_q) begin
+        h_due_copy : assert (2'(u_engine.u_inflight.due_window_q.kind) == slot_kind[0]
+                             && u_engine.u_inflight.due_window_q.lru == slot_lru[0]
+                             && u_engine.u_inflight.due_window_q.tag == slot_tag[0]);
+      end
+      // the windows of a reset carry its LRU flag, which the engine keeps apart
+      for (int d = 0; d < ScheduleDepth; d++) begin
+        if (schedule_q[d].valid && schedule_q[d].kind != KIND_PLAIN) begin
+          assert (schedule_q[d].lru == accepted_lru_q);
+        end
       end
       h_reset_on : assert (reset_on_q == (u_engine.reset_active_q
                                           && u_engine.finish_timer_q == '0));
       if (reset_on_q) begin
         h_reset_state : assert (error_q == u_engine.error_q
+                                && u_engine.reset_lru_q == accepted_lru_q
                                 && 32'(rounds_q) == 32'(u_engine.attempts_q)
                                 && 32'(rounds_q) <= 32'(retry_limit_i) + 1);
       end
       if (u_engine.herald_pending_q || u_engine.herald_issue_q) begin
-        h_herald : assert (reset_on_q && herald_enable_i && rounds_q != '0 && u_engine.count_q == '0
+        h_herald : assert (reset_on_q && herald_enable_i && rounds_q != '0
+                           && u_engine.u_inflight.count_q == '0
                            && !u_engine.win_req_o && u_engine.hold_q == '0
                            && !(u_engine.herald_pending_q && u_engine.herald_issue_q));
       end
@@ -455,16 +528,24 @@ module fv_member
                            && u_engine.gave_up_q == gave_up_o
                            && (!exhausted_o || causes_o.exhausted));
       end
-      h_causes : assert (u_engine.accumulated_q == causes_o);
+      h_causes : assert (u_engine.u_records.accumulated_q == causes_o);
+      // every slot that waits for its report has its record in the queue, so busy covers it
+      h_queue : assert (32'(u_engine.u_records.queue_count_q) <= QueueDepth
+                        && 32'(u_engine.u_records.queue_write_q)
+                           == (32'(u_engine.u_records.queue_read_q)
+                               + 32'(u_engine.u_records.queue_count_q)) % QueueDepth
+                        && queued_lru == 32'($countones(u_engine.u_records.slot_q)));
       // a lane with a single reset has nothing left once it is decided
       if (SINGLE_RESET) begin
-        if (reset_on_q || u_engine.count_q != '0 || u_engine.win_req_o || decided_o) begin
+        if (reset_on_q || u_engine.u_inflight.count_q != '0 || u_engine.win_req_o
+            || decided_o) begin
           h_single_accepted : assert (accepted_q);
         end
-        h_single_window : assert (u_engine.count_q <= 1
-                                  && (u_engine.count_q == '0 || slot_kind[0] != 2'd0));
+        h_single_window : assert (u_engine.u_inflight.count_q <= 1
+                                  && (u_engine.u_inflight.count_q == '0 || slot_kind[0] != 2'd0));
         if (decided_o) begin
-          h_single_done : assert (!reset_on_q && u_engine.count_q == '0 && !u_engine.win_req_o
+          h_single_done : assert (!reset_on_q && u_engine.u_inflight.count_q == '0
+                                  && !u_engine.win_req_o
                                   && !u_engine.herald_pending_q && !u_engine.herald_issue_q);
         end
         if (u_engine.arrive_o) begin

@@ -15,6 +15,11 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 PKG = "rtl/pkg/aq_pkg.sv"
+ENGINE = [
+    "rtl/ctrl/aq_engine_inflight.sv",
+    "rtl/ctrl/aq_engine_records.sv",
+    "rtl/ctrl/aq_reset_engine.sv",
+]
 STREAM = [
     "rtl/lib/aq_ram_1r1w.sv",
     "rtl/models/fakeregfile_128x64.sv",
@@ -27,8 +32,8 @@ STREAM = [
     "rtl/stream/aq_result_stream.sv",
 ]
 
-# Each proof: harness files, sby file and task, and one deliberate test bug in a copy of the RTL.
-# A bug replaces one exact piece of text that must occur once in its file.
+# Each proof: harness files, sby file and task, and its deliberate test bugs, each in a copy of the
+# RTL of its own. A bug replaces one exact piece of text that must occur once in its file.
 PROPERTIES = {
     "group_bound": {
         "title": "1 group completion bound",
@@ -36,28 +41,30 @@ PROPERTIES = {
         "sby": "group.sby",
         "task": "bound",
         "bug_task": "bound_bug",
-        "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_group_ctrl.sv",
-                  "dv/formal/fv_member.sv", "dv/formal/fv_group.sv"],
-        "bug": {
+        "files": [PKG] + ENGINE + ["rtl/ctrl/aq_group_ctrl.sv", "dv/formal/fv_member.sv",
+                                   "dv/formal/fv_group.sv"],
+        "bugs": [{
+            "key": "herald_round",
             "file": "rtl/ctrl/aq_reset_engine.sv",
             "what": "herald rounds allowed up to limit + 1 instead of limit",
             "old": "assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit);",
             "new": "assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit) + 1'b1;",
-        },
+        }],
     },
     "group_release": {
         "title": "2 release after the whole group",
         "sby": "group.sby",
         "task": "release",
         "bug_task": "release_bug",
-        "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_group_ctrl.sv",
-                  "dv/formal/fv_member.sv", "dv/formal/fv_group.sv"],
-        "bug": {
+        "files": [PKG] + ENGINE + ["rtl/ctrl/aq_group_ctrl.sv", "dv/formal/fv_member.sv",
+                                   "dv/formal/fv_group.sv"],
+        "bugs": [{
+            "key": "any_arrival",
             "file": "rtl/ctrl/aq_group_ctrl.sv",
             "what": "a barrier opens when any member has arrived",
             "old": "assign all_arrived[g] = &(arrived | ~member_q[g]);",
             "new": "assign all_arrived[g] = |(arrived & member_q[g]);",
-        },
+        }],
     },
     "discard": {
         "title": "3 discard bit",
@@ -65,14 +72,14 @@ PROPERTIES = {
         "task": "prove",
         "bug_task": "bug",
         "package": ["path4"],
-        "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "dv/formal/fv_member.sv",
-                  "dv/formal/fv_discard.sv"],
-        "bug": {
-            "file": "rtl/ctrl/aq_reset_engine.sv",
+        "files": [PKG] + ENGINE + ["dv/formal/fv_member.sv", "dv/formal/fv_discard.sv"],
+        "bugs": [{
+            "key": "state_cause",
+            "file": "rtl/ctrl/aq_engine_records.sv",
             "what": "a measure record leaves discard clear when state is its only cause",
             "old": "record_d.discard = causes_now != '0;",
             "new": "record_d.discard = (causes_now & ~cause_t'{state: 1'b1, default: 1'b0}) != '0;",
-        },
+        }],
     },
     "stream_sequence": {
         "title": "4 contiguous sequence numbers",
@@ -80,12 +87,13 @@ PROPERTIES = {
         "task": "prove",
         "files": [PKG] + STREAM + ["dv/formal/fv_stream_sequence.sv"],
         "package": ["fifo8"],
-        "bug": {
+        "bugs": [{
+            "key": "early_release",
             "file": "rtl/stream/aq_stream_writer.sv",
             "what": "the FIFO frees a burst's records on any response",
             "old": "assign release_o = advance;",
             "new": "assign release_o = response;",
-        },
+        }],
     },
     "signal_path": {
         "title": "6 signal path latency",
@@ -98,26 +106,34 @@ PROPERTIES = {
                   "rtl/integ/aq_integrator.sv", "rtl/integ/aq_discriminator_channel.sv",
                   "rtl/integ/aq_discriminator.sv", "rtl/ctrl/aq_feedback.sv",
                   "dv/formal/fv_signal_path.sv"],
-        "bug": {
+        "bugs": [{
+            "key": "early_tags",
             "file": "rtl/ddc/aq_ddc_channel.sv",
             "what": "the down-converter passes its tags one cycle early",
             "old": "assign tag_o = tag_q[DDC_DEPTH-1];",
             "new": "assign tag_o = tag_q[DDC_DEPTH-2];",
-        },
+        }],
     },
     "feedback_latency": {
         "title": "5 fixed feedback latency",
         "sby": "feedback_latency.sby",
         "task": "prove",
         "bug_task": "bug",
-        "files": [PKG, "rtl/ctrl/aq_reset_engine.sv", "rtl/ctrl/aq_feedback.sv",
-                  "rtl/ctrl/aq_drive_if.sv", "dv/formal/fv_feedback_latency.sv"],
-        "bug": {
+        "files": [PKG] + ENGINE + ["rtl/ctrl/aq_feedback.sv", "rtl/ctrl/aq_drive_if.sv",
+                                   "dv/formal/fv_feedback_latency.sv"],
+        "bugs": [{
+            "key": "excited_early",
             "file": "rtl/ctrl/aq_reset_engine.sv",
             "what": "an excited result raises the trigger one cycle early",
             "old": "      trig_valid_o <= fire_q && !clear;",
             "new": "      trig_valid_o <= (fire_q || (fire && result_excited)) && !clear;",
-        },
+        }, {
+            "key": "lru_slot_late",
+            "file": "rtl/ctrl/aq_reset_engine.sv",
+            "what": "a plain measure's LRU slot reaches the port one cycle late",
+            "old": "      trig_valid_o <= fire_q && !clear;",
+            "new": "      trig_valid_o <= ((fire_q && !fire_slot_q) || trig_slot_q) && !clear;",
+        }],
     },
 }
 
@@ -231,8 +247,8 @@ def prepare(name, work, bug):
             for edit in prop["package"]:
                 text = replace_once(text, *PACKAGE_EDITS[edit], rel)
             package_text = text
-        if bug and rel == prop["bug"]["file"]:
-            text = replace_once(text or path.read_text(), prop["bug"]["old"], prop["bug"]["new"], rel)
+        if bug and rel == bug["file"]:
+            text = replace_once(text or path.read_text(), bug["old"], bug["new"], rel)
         if text is not None:
             path = work / "rtl" / pathlib.Path(rel).name
             path.write_text(text)
@@ -244,10 +260,17 @@ def prepare(name, work, bug):
     return sby
 
 
-def run(name, build, timeout, bug, cover=False):
+def work_name(name, bug=None, cover=False):
+    if bug:
+        return f"{name}-bug-{bug['key']}"
+    return name + ("-cover" if cover else "")
+
+
+def run(name, build, timeout, bug=None, cover=False):
+    """Run one proof, one of its bugs (a dict of PROPERTIES) or its covers."""
     prop = PROPERTIES[name]
     task = "cover" if cover else prop.get("bug_task", prop["task"]) if bug else prop["task"]
-    work = pathlib.Path(build).resolve() / (name + ("-bug" if bug else "-cover" if cover else ""))
+    work = pathlib.Path(build).resolve() / work_name(name, bug, cover)
     sby = prepare(name, work, bug)
     mode, depth, engine = sby_options(sby, task)
     start = time.time()
@@ -277,7 +300,7 @@ def run(name, build, timeout, bug, cover=False):
         "kind": kind,
         "depth": "unbounded" if mode == "prove" else str(depth),
         "seconds": round(elapsed),
-        "bug": prop["bug"]["what"] if bug else "",
+        "bug": bug["what"] if bug else "",
     }
     (work / "result.json").write_text(json.dumps(result))
     return result
@@ -286,10 +309,13 @@ def run(name, build, timeout, bug, cover=False):
 def table(names, build, bug):
     failed = False
     rows = [("property", "result", "bug" if bug else "kind", "kind" if bug else "depth", "time")]
-    for name in names:
-        path = pathlib.Path(build) / (name + ("-bug" if bug else "")) / "result.json"
+    runs = [(name, b) for name in names for b in PROPERTIES[name]["bugs"]] if bug \
+        else [(name, None) for name in names]
+    for name, which in runs:
+        path = pathlib.Path(build) / work_name(name, which) / "result.json"
         if not path.exists():
-            rows.append((PROPERTIES[name]["title"], "NOT RUN", "", "", ""))
+            what = which["what"] if which else ""
+            rows.append((PROPERTIES[name]["title"], "NOT RUN", what, "", ""))
             failed = True
             continue
         result = json.loads(path.read_text())
@@ -318,14 +344,16 @@ def main():
     args = parser.parse_args()
     if args.action in ("prove", "bug"):
         for name in args.names:
-            result = run(name, args.build, args.timeout, args.action == "bug")
-            print(f"{result['title']}: {result['status']} in {result['seconds']} s")
+            for bug in PROPERTIES[name]["bugs"] if args.action == "bug" else [None]:
+                result = run(name, args.build, args.timeout, bug)
+                what = f" ({bug['what']})" if bug else ""
+                print(f"{result['title']}{what}: {result['status']} in {result['seconds']} s")
         return 0
     if args.action == "cover":
         # every cover statement of the harness must be reached within the cover depth
         status = 0
         for name in args.names:
-            result = run(name, args.build, args.timeout, False, cover=True)
+            result = run(name, args.build, args.timeout, cover=True)
             title = PROPERTIES[name].get("cover_title", result["title"])
             print(f"{title} covers: {result['status']} within depth {result['depth']}, "
                   f"{result['seconds']} s")

@@ -31,6 +31,14 @@ EQUIV_M20_CONTEXT := $(EQUIV_M48_CONTEXT)
 EQUIV_M20_MACROS := $(EQUIV_M48_MACROS)
 EQUIV_M20_COMPARE := $(EQUIV_M48_COMPARE)
 
+# M55 changes when the engine's in-flight list loads its due copy, which the engine reads only with a
+# pop. The equivalence check of the whole engine reports a difference even between two unchanged
+# copies, and PDR gives no answer on the list, so a k-induction proof keeps the fault's copy beside
+# the list, with the engine's issue spacing and cycle count, and shows that both copies agree at every
+# pop. Its control task puts in the fault of M56, which the tests catch, and must fail.
+MUTANTS_FV := M55
+MUTANTS_FV_SBY_M55 := dv/mutants/equiv/inflight_due.sby
+
 .PHONY: mutants mutants-equiv mutants-draw-list
 
 # The proofs first, then every row of the table
@@ -38,7 +46,7 @@ mutants: mutants-equiv
 	$(PYTHON) dv/mutants/run.py --build $(MUTANTS_DIR) -j $(MUTANTS_JOBS) --timeout $(MUTANTS_TIMEOUT)
 
 mutants-equiv: $(addprefix mutants-equiv-,$(MUTANTS_EQUIV)) $(addprefix mutants-prove-,$(MUTANTS_PROVE)) \
-  $(addprefix mutants-control-,$(MUTANTS_CONTROL))
+  $(addprefix mutants-control-,$(MUTANTS_CONTROL)) $(addprefix mutants-fv-,$(MUTANTS_FV))
 
 mutants-equiv-%:
 	@$(PYTHON) dv/mutants/run.py --build $(MUTANTS_DIR)/equiv-rtl --prepare $*
@@ -58,6 +66,16 @@ mutants-prove-%:
 
 mutants-control-%:
 	@$(call mutants_prove,$*,--expect-differ)
+
+mutants-fv-%:
+	@rm -rf $(MUTANTS_DIR)/fv/$* && mkdir -p $(MUTANTS_DIR)/fv/$*
+	@TMPDIR=/tmp sby -d $(MUTANTS_DIR)/fv/$*/prove $(MUTANTS_FV_SBY_$*) prove > $(MUTANTS_DIR)/fv/$*/prove.log \
+	  && echo "$*: equal at every pop, $$(grep -o 'Elapsed clock time.*' $(MUTANTS_DIR)/fv/$*/prove.log)" \
+	  || { echo "$*: proof failed or undecided, see $(MUTANTS_DIR)/fv/$*/prove.log"; exit 1; }
+	@status=0; TMPDIR=/tmp sby -d $(MUTANTS_DIR)/fv/$*/control $(MUTANTS_FV_SBY_$*) control \
+	  > $(MUTANTS_DIR)/fv/$*/control.log || status=$$?; \
+	  if [ $$status -eq 2 ]; then echo "$*: control fails, as it must"; \
+	  else echo "$*: control does not fail, so the proof shows nothing"; exit 1; fi
 
 # Candidate lines of the draw, with the faults that apply to each
 mutants-draw-list:

@@ -1,4 +1,4 @@
-// Binds the property checks into every aq_qcu
+// Binds the property checks into every aq_qcu and every lane
 
 bind aq_qcu aq_qcu_props #(
     .NUM_QUBITS(NumQubits)
@@ -8,6 +8,9 @@ bind aq_qcu aq_qcu_props #(
     .qubit_cfg        (qubit_cfg),
     .adc_tag          (adc_tag),
     .trig_valid       (trig_valid),
+    .trig             (trig),
+    .own_valid        (own_valid),
+    .own_result       (own_result),
     .drive_valid_o    (drive_valid_o),
     .member_halt      (member_halt),
     .member_release   (member_release),
@@ -30,4 +33,12 @@ bind aq_qcu aq_qcu_props #(
     .stream_drop      (u_result_stream.u_stage.drop_o),
     .stream_start     (u_result_stream.u_writer.restart_o),
     .stream_full_mode (u_result_stream.u_writer.full_mode_q)
+);
+
+bind aq_seq_lane aq_lane_play_props u_play_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .act_play    (act_play),
+    .clear       (clear),
+    .play_valid_o(play_valid_o)
 );

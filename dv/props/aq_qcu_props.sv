@@ -12,6 +12,9 @@ module aq_qcu_props
     input qubit_cfg_t   [NUM_QUBITS-1:0] qubit_cfg,
     input window_tag_t  [NUM_QUBITS-1:0] adc_tag,
     input logic         [NUM_QUBITS-1:0] trig_valid,
+    input drive_req_t   [NUM_QUBITS-1:0] trig,
+    input logic         [NUM_QUBITS-1:0] own_valid,
+    input result_t      [NUM_QUBITS-1:0] own_result,
     input logic         [NUM_QUBITS-1:0] drive_valid_o,
     input logic         [NUM_QUBITS-1:0] member_halt,
     input logic         [NUM_QUBITS-1:0] member_release,
@@ -41,6 +44,19 @@ module aq_qcu_props
   // The window tag leaves the converter interface ADC_IF_DEPTH after the port cycle of its word
   localparam int unsigned TriggerAfterTag = FEEDBACK_LATENCY - DRIVE_DEPTH - ADC_IF_DEPTH;
 
+  // Windows from their request to the trigger request that their result may raise, which comes
+  // WINDOW_LEAD + length - 1 + FEEDBACK_LATENCY - DRIVE_DEPTH cycles after the request
+  localparam int unsigned TriggerAfterIssue = WINDOW_LEAD - 1 + FEEDBACK_LATENCY - DRIVE_DEPTH;
+  localparam int unsigned WindowListDepth = 16;
+  localparam int unsigned WindowListWidth = $clog2(WindowListDepth);
+
+  typedef struct packed {
+    logic [31:0] due;
+    meas_tag_t   tag;
+    logic        plain;
+    logic        lru;
+  } window_t;
+
   logic [NUM_QUBITS-1:0] last_word;
   logic [NUM_QUBITS-1:0] arrived;
 
@@ -53,6 +69,17 @@ module aq_qcu_props
       last_word_q <= '0;
     end else begin
       last_word_q <= {last_word_q[TriggerAfterTag-2:0], last_word};
+    end
+  end
+
+  // Cycle count for the due cycles of the trigger checks
+  logic [31:0] cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 32'd1;
     end
   end
 
@@ -69,6 +96,109 @@ module aq_qcu_props
                rst_n)
     `AQ_ASSERT(a_trigger_at_port,
                trig_valid[q] && !member_halt[q] ##1 !member_halt[q] |=> drive_valid_o[q], clk_i,
+               rst_n)
+
+    // Property 5 for every window: the trigger request that its result decides comes in the cycle
+    // due, with the pulse that the result and the measure's mode and LRU flag call for. A plain
+    // measure with the LRU flag always triggers. Windows end in issue order, so they are kept in a
+    // list by issue and checked at its head.
+    logic       [WindowListWidth-1:0] list_read_q;
+    logic       [WindowListWidth-1:0] list_write_q;
+    logic       [  WindowListWidth:0] list_count_q;
+    window_t    [WindowListDepth-1:0] list_q;
+    window_t                          head;
+    logic                             head_due;
+    logic                             issue_reset_q;
+    logic                             issue_lru_q;
+    logic                             reset_lru_q;
+    logic       [   ENGINE_DEPTH-1:0] result_valid_q;
+    result_t    [   ENGINE_DEPTH-1:0] result_q;
+    qubit_cfg_t                       cfg_q;
+    window_t                          issued;
+    logic                             result_arrived;
+    logic                             leaked;
+    logic                             plain_slot;
+    logic                             reset_usable;
+    pulse_id_t                        expected_pulse;
+
+    assign head = list_q[list_read_q];
+    assign head_due = list_count_q != '0 && head.due == cycle_q;
+
+    always_comb begin
+      issued.due   = cycle_q + 32'(TriggerAfterIssue) + 32'(win_req_data[q].length);
+      issued.tag   = win_req_data[q].tag;
+      issued.plain = !win_req_data[q].tag.herald && !issue_reset_q;
+      issued.lru   = win_req_data[q].tag.herald ? reset_lru_q : issue_lru_q;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        list_read_q <= '0;
+        list_write_q <= '0;
+        list_count_q <= '0;
+        issue_reset_q <= 1'b0;
+        issue_lru_q <= 1'b0;
+        reset_lru_q <= 1'b0;
+        result_valid_q <= '0;
+      end else begin
+        issue_reset_q <= meas_valid[q] && meas_ready[q] && meas[q].mode == MEAS_RESET;
+        issue_lru_q   <= meas_valid[q] && meas_ready[q] && meas[q].lru;
+        if (meas_valid[q] && meas_ready[q] && meas[q].mode == MEAS_RESET) begin
+          reset_lru_q <= meas[q].lru;
+        end
+        result_valid_q <= {result_valid_q[ENGINE_DEPTH-2:0], own_valid[q]};
+        // a flush abandons every window in flight
+        if (member_halt[q]) begin
+          list_read_q  <= '0;
+          list_write_q <= '0;
+          list_count_q <= '0;
+        end else begin
+          if (win_req[q]) begin
+            list_write_q <= list_write_q + 1'b1;
+          end
+          if (head_due) begin
+            list_read_q <= list_read_q + 1'b1;
+          end
+          list_count_q <= list_count_q + (WindowListWidth + 1)'(win_req[q])
+              - (WindowListWidth + 1)'(head_due);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (win_req[q]) begin
+        list_q[list_write_q] <= issued;
+      end
+      result_q <= {result_q[ENGINE_DEPTH-2:0], own_result[q]};
+      cfg_q <= qubit_cfg[q];
+    end
+
+    // The result at the engine came ENGINE_DEPTH cycles before the trigger request
+    assign result_arrived = result_valid_q[ENGINE_DEPTH-1]
+        && result_q[ENGINE_DEPTH-1].tag == head.tag;
+    assign leaked = result_arrived && result_q[ENGINE_DEPTH-1].state == STATE_LEAKAGE;
+    assign plain_slot = head.plain && head.lru;
+    assign reset_usable = !head.plain && result_arrived && !result_q[ENGINE_DEPTH-1].adc_fault
+        && (result_q[ENGINE_DEPTH-1].state == STATE_GROUND
+            || result_q[ENGINE_DEPTH-1].state == STATE_EXCITED || (leaked && head.lru));
+
+    always_comb begin
+      if (leaked) begin
+        expected_pulse = cfg_q.lru_pulse;
+      end else if (!head.plain && result_q[ENGINE_DEPTH-1].state == STATE_EXCITED) begin
+        expected_pulse = cfg_q.pi_pulse;
+      end else begin
+        expected_pulse = cfg_q.identity_pulse;
+      end
+    end
+
+    `AQ_ASSERT(a_window_list_room, win_req[q] |-> 32'(list_count_q) < WindowListDepth || head_due,
+               clk_i, rst_n)
+    `AQ_ASSERT(a_lru_slot, head_due && plain_slot |-> trig_valid[q], clk_i, rst_n)
+    `AQ_ASSERT(a_trigger_decided, trig_valid[q] |-> head_due && (plain_slot || reset_usable), clk_i,
+               rst_n)
+    `AQ_ASSERT(a_trigger_pulse,
+               trig_valid[q] |-> trig[q].pulse == expected_pulse && !trig[q].phase_reset, clk_i,
                rst_n)
 
     // Property 2: a release only when every member of the group arrived BARRIER_LATENCY before

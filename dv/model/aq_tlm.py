@@ -92,6 +92,7 @@ class Window:
     drawn: int
     herald: bool = False
     reset_first: bool = False
+    lru: bool = False
     decided: int = -1
     setup: object = None
     abandoned: bool = False
@@ -126,6 +127,7 @@ class QubitSetup:
     tone: sig.ReadoutTone
     pi_pulse: int
     identity_pulse: int
+    lru_pulse: int
     pulse_slot: int
     settle: int
     herald_length: int
@@ -215,7 +217,11 @@ INDEX_NONE = 255
 RECORD_FIFO_DEPTH = 128
 RESUME_MARGIN = 300
 STAGING_DEPTH = 2
-RESERVED_OPERANDS = {0: 0x1FFFFE, 1: 0x1FFE00, 2: 0x1FF000, 3: 0, 4: 0, 5: 0x1FFFFF, 6: 0x1FF000}
+LRU_BIT = PKG["MEASURE_LRU_BIT"]
+# The SHELVE and DEPLETE flags of MEASURE and the table form of ADVANCE are not built, so they
+# stay reserved bits
+RESERVED_OPERANDS = {0: 0x1FFFFE, 1: 0x1FFE00, 2: 0x1FF000 & ~(1 << LRU_BIT), 3: 0, 4: 0,
+                     5: 0x1FFFFF, 6: 0x1FF000}
 
 
 @dataclass
@@ -226,6 +232,7 @@ class Instruction:
     phase_reset: int = 0
     length: int = 0
     reset: int = 0
+    lru: int = 0
     source: int = 0
     index: int = 0
     states: int = 0
@@ -245,7 +252,7 @@ class Instruction:
         elif self.op == "play":
             operands = (self.pulse & 0xFF) | (self.phase_reset << 8)
         elif self.op == "measure":
-            operands = (self.length & 0x7FF) | (self.reset << 11)
+            operands = (self.length & 0x7FF) | (self.reset << 11) | (self.lru << LRU_BIT)
         elif self.op == "branch":
             operands = self.source | (self.index << 4) | (self.states << 8) | (self.target << 12)
         elif self.op == "count":
@@ -270,6 +277,7 @@ def decode(word):
         instruction.pulse, instruction.phase_reset = operands & 0xFF, (operands >> 8) & 1
     elif opcode == 2:
         instruction.length, instruction.reset = operands & 0x7FF, (operands >> 11) & 1
+        instruction.lru = (operands >> LRU_BIT) & 1
     elif opcode == 3:
         instruction.source, instruction.index = operands & 0xF, (operands >> 4) & 0xF
         instruction.states, instruction.target = (operands >> 8) & 0xF, target
@@ -323,8 +331,12 @@ def parse_fields(entry):
         return Instruction(op="play", ts=ts, pulse=int(args[0]),
                            phase_reset=int(len(args) > 1 and args[1] in ("phase", 1, True)))
     if op == "measure":
-        return Instruction(op="measure", ts=ts, length=int(args[0]),
-                           reset=int(len(args) > 1 and args[1] == "reset"))
+        # [ts, measure, length, plain or reset, lru], where the mode and the flag may be left out
+        flags = set(args[1:])
+        if not flags <= {"plain", "reset", "lru"} or {"plain", "reset"} <= flags:
+            raise ModelError(f"unknown measure flags in {entry}")
+        return Instruction(op="measure", ts=ts, length=int(args[0]), reset=int("reset" in flags),
+                           lru=int("lru" in flags))
     if op == "branch":
         return Instruction(op="branch", ts=ts, source=int(args[0]), index=int(args[1]),
                            states=state_set(args[2]), target=int(args[3]))
@@ -342,6 +354,8 @@ KIND_MEASURE, KIND_RESET, KIND_SHOT_ERROR, KIND_HALT = range(4)
 # Record causes follow cause_t, bit 0 upward. The sticky ERROR bits are placed by the header.
 CAUSE = {name: 1 << bit for bit, name in enumerate(CAUSE_BITS)}
 SHOT_ERRORS = CAUSE["adc"] | CAUSE["timeout"] | CAUSE["drive"] | CAUSE["late"]
+COUNTER_NAMES = ("attempts", "herald_fail", "leakage", "discard", "lru")
+COUNTER_MAX = 0xFFFFFFFF
 
 
 def sticky_bits(causes):
@@ -369,6 +383,7 @@ class Record:
     heralded: int = 0
     causes: int = 0
     discard: int = 0
+    lru_count: int = 0
     window: Window | None = None
     delivered: bool = True
     must_drop: bool = False
@@ -391,6 +406,8 @@ class Trigger:
     phase_reset: int
     conditional: int
     drawn: int = -1
+    lru: bool = False
+    dropped: bool = False
 
 
 class Engine:
@@ -410,7 +427,9 @@ class Engine:
         self.epoch = 0
         self.epoch_log = []
         self.window_count = 0
-        self.counters = {"attempts": 0, "herald_fail": 0, "leakage": 0, "discard": 0}
+        self.last_record = -(1 << 40)
+        self.counter_start = dict.fromkeys(COUNTER_NAMES, 0)
+        self.counter_events = {name: [] for name in COUNTER_NAMES}
 
     # Causes found in cycle x are carried by records from x + 1 on
     def add_cause(self, cycle, name):
@@ -420,8 +439,8 @@ class Engine:
     def flushed(self, cycle):
         return self.halted_at is not None and cycle >= self.halted_at
 
-    # Work scheduled before a flush never happens, even after a restart. A record strobed in the
-    # flush cycle itself was registered before the flush and reaches the stream.
+    # Work scheduled before a flush never happens, even after a restart. A record or counter strobe
+    # in the flush cycle itself was registered before the flush and is kept.
     def later(self, cycle, priority, action, record=False):
         epoch = self.epoch
 
@@ -453,6 +472,7 @@ class Engine:
         self.inflight = [(start, min(end, cycle)) for start, end in self.inflight]
         self.reset_span = None
         self.last_end = min(self.last_end, cycle)
+        self.last_record = min(self.last_record, cycle)
         shot = self.shot
 
         # The causes are taken once the records of the halt cycle are out
@@ -505,25 +525,40 @@ class Engine:
             return False
         return True
 
-    def open_window(self, first, length, shot, herald=False, reset_first=False):
-        drawn = self.model.draw_outcome(self.qubit)
+    def open_window(self, first, length, shot, herald=False, reset_first=False, lru=False):
+        drawn = self.model.draw_outcome(self.qubit, first)
         ordinal = self.window_count
         self.window_count += 1
         window = Window(qubit=self.qubit, first=first, length=length, drawn=drawn, herald=herald,
-                        reset_first=reset_first,
+                        reset_first=reset_first, lru=bool(lru),
                         decided=self.model.overrides.get((self.qubit, ordinal), drawn),
                         setup=self.model.setup_for(self.qubit, shot))
         window.adc_fault = self.model.predicted_fault(self.qubit, first, length)
         self.model.windows.append(window)
+        self.model.note_leakage(window)
         self.last_end = window.last
         return window
 
-    def count(self, name):
-        self.counters[name] = min(self.counters[name] + 1, 0xFFFFFFFF)
+    # Counter events are kept by the cycle of their strobe, so host writes can be replayed
+    def count(self, name, cycle):
+        self.counter_events[name].append(cycle)
+
+    def counter_value(self, name, writes, sample=None):
+        """Counter as a read sampled in `sample` returns it, or at the end without a sample.
+        An event strobed in c acts at the end of c + 1, on top of a write executed then."""
+        steps = [(cycle + 1, 1, None) for cycle in self.counter_events[name]]
+        steps += [(cycle, 0, value) for cycle, qubit, counter, value in writes
+                  if qubit in (None, self.qubit) and counter in (None, name)]
+        value = self.counter_start[name]
+        for cycle, _, load in sorted(steps, key=lambda s: s[:2]):
+            if sample is not None and cycle >= sample:
+                break
+            value = load if load is not None else min(value + 1, COUNTER_MAX)
+        return value
 
     def emit(self, record):
         if record.discard:
-            self.count("discard")
+            self.count("discard", record.cycle)
         self.model.records.append(record)
 
     def result_arrives(self, window, shot, index):
@@ -536,32 +571,56 @@ class Engine:
             self.add_cause(cycle, "adc")
         if window.decided >= STATES["leakage"]:
             self.add_cause(cycle, "state")
-            self.count("leakage")
+            self.count("leakage", cycle + 1)
         return cycle
 
-    def accept(self, cycle, length, reset, index, shot):
+    def accept(self, cycle, length, reset, index, shot, lru=0):
         first = cycle + 5
-        window = self.open_window(first, length, shot, reset_first=bool(reset))
+        window = self.open_window(first, length, shot, reset_first=bool(reset), lru=lru)
         arrival = window.last + PKG["RESULT_LATENCY"]
         self.inflight.append((cycle, arrival))
         timestamp = self.model.now_of(first)
-        if not reset:
-            def finish():
-                self.result_arrives(window, shot, index)
-                self.later(arrival + 1, 1, lambda: self.measure_record(arrival + 1, window,
-                                                                       shot, timestamp),
-                           record=True)
-            self.later(arrival, 0, finish)
-            self.busy_spans.append((cycle, arrival + 1))
-        else:
+        if reset:
             self.run_reset(cycle, window, shot, index, timestamp)
+            return
 
-    def measure_record(self, cycle, window, shot, timestamp):
+        lru_count = 0
+        if lru:
+            record_cycle, lru_count = self.lru_slot(window, shot)
+            if record_cycle <= self.last_record:
+                raise ModelError(f"qubit {self.qubit}: LRU record in {record_cycle} behind the"
+                                 f" record in {self.last_record}")
+        else:
+            # Records leave in window order, so a record due behind a pending LRU record follows it
+            record_cycle = max(arrival + 1, self.last_record + 1)
+        self.last_record = record_cycle
+
+        def finish():
+            self.result_arrives(window, shot, index)
+            self.later(record_cycle, 1, lambda: self.measure_record(record_cycle, window, shot,
+                                                                    timestamp, lru_count),
+                       record=True)
+        self.later(arrival, 0, finish)
+        self.busy_spans.append((cycle, record_cycle))
+
+    def lru_slot(self, window, shot):
+        """Trigger of a plain measure with the LRU flag, in every case, and its record cycle."""
+        setup = self.model.setup_for(self.qubit, shot)
+        leaked = window.decided == STATES["leakage"]
+        port = window.last + PKG["FEEDBACK_LATENCY"]
+        pulse = setup.lru_pulse if leaked else setup.identity_pulse
+        taken = self.model.trigger(self.qubit, port, pulse, 0, conditional=1, drawn=window.decided,
+                                   lru=leaked)
+        if leaked and taken:
+            self.later(port + 2, 0, lambda: self.count("lru", port + 2), record=True)
+        return port + 2, int(leaked and taken)
+
+    def measure_record(self, cycle, window, shot, timestamp, lru_count=0):
         causes = self.accumulated(cycle)
         self.reported |= causes
         self.emit(Record(cycle=cycle, kind=KIND_MEASURE, qubit=self.qubit, shot=shot,
                          timestamp=timestamp, state=window.decided, causes=causes,
-                         discard=int(causes != 0), window=window))
+                         discard=int(causes != 0), lru_count=lru_count, window=window))
 
     def run_reset(self, accepted, first_window, shot, index, timestamp):
         """Rounds of a conditional reset, laid out in advance from the drawn outcomes."""
@@ -569,10 +628,12 @@ class Engine:
         setup = model.setup_for(self.qubit, shot)
         latency = PKG["FEEDBACK_LATENCY"]
         gap = max(1, setup.pulse_slot + setup.settle)
+        lru = first_window.lru
         end = first_window.last
         arrival = end + PKG["RESULT_LATENCY"]
         self.later(arrival, 0, lambda: self.result_arrives(first_window, shot, index))
         attempts = 0
+        lru_count = 0
         heralded = 0
         herald_state = 0
         leakage_seen = int(first_window.decided >= STATES["leakage"])
@@ -580,11 +641,11 @@ class Engine:
         drive_faults = []
 
         # Shot errors (adc, timeout, drive, late) found from the acceptance on end the retries at the
-        # next result the reset waits for, that result's own cycle included
+        # next result the reset waits for, that result's own cycle included. Drive faults of the
+        # channel come from plays and from the LRU slots of earlier measures
         errors = [c for c, bit in self.causes if bit & SHOT_ERRORS and c >= accepted]
-        errors += [t.port + 1 for t in model.triggers
-                   if t.qubit == self.qubit and not t.conditional and t.port + 1 >= accepted
-                   and (t.qubit, t.port) in model.ready_low]
+        errors += [port + 1 for port in {t.port for t in model.triggers if t.qubit == self.qubit}
+                   if port + 1 >= accepted and model.port_fault(self.qubit, port)]
         errors += [w.last + PKG["RESULT_LATENCY"] for w in model.windows
                    if w.qubit == self.qubit and w is not first_window and not w.herald and w.adc_fault
                    and w.last + PKG["RESULT_LATENCY"] >= accepted]
@@ -592,26 +653,43 @@ class Engine:
         def shot_error_by(cycle):
             return any(accepted <= c <= cycle for c in errors + drive_faults)
 
+        # With the LRU flag a leakage result plays the lru pulse and goes on, and only ambiguous
+        # ends the attempts by its state
+        def ends_by_state(window):
+            if lru:
+                return window.decided == STATES["ambiguous"]
+            return window.decided >= STATES["leakage"]
+
         result = first_window
-        if result.adc_fault or result.decided >= STATES["leakage"] or shot_error_by(arrival):
+        if result.adc_fault or ends_by_state(result) or shot_error_by(arrival):
             gave_up = True
         else:
             rounds = 0
             while True:
-                pulse = setup.pi_pulse if result.decided == STATES["excited"] else setup.identity_pulse
+                if result.decided == STATES["excited"]:
+                    pulse = setup.pi_pulse
+                elif result.decided == STATES["leakage"]:
+                    pulse = setup.lru_pulse
+                else:
+                    pulse = setup.identity_pulse
+                leaked = result.decided == STATES["leakage"]
                 port = end + latency
                 attempts += 1
-                self.later(port - 2, 0, lambda: self.count("attempts"))
-                if not model.trigger(self.qubit, port, pulse, 0, conditional=1,
-                                     drawn=result.decided):
+                self.later(port - 2, 0, lambda c=port - 2: self.count("attempts", c), record=True)
+                if model.trigger(self.qubit, port, pulse, 0, conditional=1, drawn=result.decided,
+                                 lru=leaked):
+                    if leaked:
+                        lru_count += 1
+                        self.later(port + 2, 0, lambda c=port + 2: self.count("lru", c), record=True)
+                else:
                     drive_faults.append(port + 1)
-                    self.later(port + 1, 0, lambda p=port: self.add_cause(p + 1, "drive"))
                 rounds += 1
                 if not setup.herald_enable:
                     break
                 heralded = 1
                 herald_first = end + latency + gap + 1
-                herald = self.open_window(herald_first, setup.herald_length, shot, herald=True)
+                herald = self.open_window(herald_first, setup.herald_length, shot, herald=True,
+                                          lru=lru)
                 end = herald.last
                 arrival = end + PKG["RESULT_LATENCY"]
                 self.later(arrival, 0, lambda w=herald: self.result_arrives(w, shot, index))
@@ -619,8 +697,9 @@ class Engine:
                 if herald.decided >= STATES["leakage"]:
                     leakage_seen = 1
                 if herald.decided != STATES["ground"] or herald.adc_fault:
-                    self.later(arrival + 1, 0, lambda: self.count("herald_fail"))
-                if herald.adc_fault or herald.decided >= STATES["leakage"]:
+                    self.later(arrival + 1, 0, lambda c=arrival + 1: self.count("herald_fail", c),
+                               record=True)
+                if herald.adc_fault or ends_by_state(herald):
                     gave_up = True
                     break
                 if shot_error_by(arrival):
@@ -639,6 +718,10 @@ class Engine:
         model.resets.append((self.qubit, shot, first_window.last, end, setup.retry_limit,
                              rounds_cycles))
         record_cycle = end + latency + 2
+        if record_cycle <= self.last_record:
+            raise ModelError(f"qubit {self.qubit}: reset record in {record_cycle} behind the"
+                             f" record in {self.last_record}")
+        self.last_record = record_cycle
         self.reset_span = (accepted, record_cycle)
         self.busy_spans.append((accepted, record_cycle))
         self.inflight.append((accepted, end + PKG["RESULT_LATENCY"]))
@@ -651,7 +734,8 @@ class Engine:
                              timestamp=timestamp, state=first_window.decided,
                              herald_state=herald_state, attempts=attempts,
                              leakage_seen=leakage_seen, heralded=heralded, causes=causes,
-                             discard=int(gave_up or causes != 0), window=first_window))
+                             discard=int(gave_up or causes != 0), lru_count=lru_count,
+                             window=first_window))
         self.later(record_cycle, 1, record, record=True)
 
     def arrive(self, cycle):
@@ -811,7 +895,7 @@ class Lane:
                 request = self.pending
                 self.pending = None
                 self.engine.accept(now, request["length"], request["reset"], request["index"],
-                                   self.shot)
+                                   self.shot, request["lru"])
                 self.earliest = max(self.earliest, now)
             elif now == self.pending["present"]:
                 self.late(now + 1)
@@ -864,7 +948,7 @@ class Lane:
             index = min(self.measures, INDEX_NONE)
             self.measures = min(self.measures + 1, INDEX_NONE)
             self.pending = {"present": now + 1, "length": instruction.length,
-                            "reset": instruction.reset, "index": index}
+                            "reset": instruction.reset, "lru": instruction.lru, "index": index}
             if instruction.reset:
                 self.state = RESET_WAIT
         elif op == "branch":
@@ -1090,6 +1174,7 @@ def qubit_setups(case):
             tone=sig.ReadoutTone(freq=freq, points=points, phase=tone_phase),
             pi_pulse=int(cfg.get("pi_pulse", 0x80 + q)),
             identity_pulse=int(cfg.get("identity_pulse", 0x40 + q)),
+            lru_pulse=int(cfg.get("lru_pulse", 0xC0 + q)),
             pulse_slot=int(cfg.get("pulse_slot", 8)), settle=int(cfg.get("settle", 4)),
             herald_length=int(cfg.get("herald_length", 16)),
             retry_limit=int(cfg.get("retry_limit", 0)),
@@ -1162,6 +1247,10 @@ class Model:
             explicit = per_qubit(case.get("outcomes"), q, None)
             self.outcome_queue[q] = list(explicit) if isinstance(explicit, list) else []
         self.ready_low = set()
+        self.leaked_after = {}
+        self.counter_writes = []
+        self.counter_reads = []
+        self.loose_counter_accesses = []
         self.overrange = []
         self.invalid = []
         trace = case.get("trace", {})
@@ -1202,7 +1291,10 @@ class Model:
     def now_of(self, cycle):
         return cycle - self.now_offset
 
-    def draw_outcome(self, qubit):
+    def draw_outcome(self, qubit, first):
+        # Leakage persists: after a window drawn as leakage every drawn window of the qubit reads
+        # leakage, until an lru pulse is taken at its port before the window's first word. The
+        # draw is made anyway to keep the random sequence, and explicit outcomes always win
         queue = self.outcome_queue[qubit]
         if queue:
             value = queue.pop(0)
@@ -1210,7 +1302,22 @@ class Model:
         weights = per_qubit(self.case.get("draw"), qubit, {"ground": 0.5, "excited": 0.5})
         names = list(weights)
         chances = np.array([float(weights[n]) for n in names])
-        return STATES[names[self.rng.choice(len(names), p=chances / chances.sum())]]
+        drawn = STATES[names[self.rng.choice(len(names), p=chances / chances.sum())]]
+        leaked_after = self.leaked_after.get(qubit)
+        if leaked_after is not None:
+            if any(t.qubit == qubit and t.lru and leaked_after < t.port < first
+                   and (qubit, t.port) not in self.ready_low for t in self.triggers):
+                del self.leaked_after[qubit]
+            else:
+                drawn = STATES["leakage"]
+        return drawn
+
+    def note_leakage(self, window):
+        # By the drawn state, so that a second pass with the signal path's decisions keeps the draws
+        if window.drawn == STATES["leakage"]:
+            self.leaked_after[window.qubit] = window.last
+        else:
+            self.leaked_after.pop(window.qubit, None)
 
     def predicted_fault(self, qubit, first, length):
         feedline = self.qubits[qubit].feedline
@@ -1227,15 +1334,35 @@ class Model:
                     words.add(cycle + 1)
         return any(first <= w <= last for w in words)
 
-    def trigger(self, qubit, port, pulse, phase_reset, conditional, drawn=-1):
+    def trigger(self, qubit, port, pulse, phase_reset, conditional, drawn=-1, lru=False):
+        """A trigger due at the drive port. Returns whether the port's ready takes it, which for
+        an engine trigger is whether it was played."""
         ready = (qubit, port) not in self.ready_low
-        self.triggers.append(Trigger(port=port, qubit=qubit, pulse=pulse, phase_reset=phase_reset,
-                                     conditional=conditional, drawn=drawn))
+        trigger = Trigger(port=port, qubit=qubit, pulse=pulse, phase_reset=phase_reset,
+                          conditional=conditional, drawn=drawn, lru=lru)
+        meeting = [t for t in self.triggers if t.qubit == qubit and t.port == port]
+        if any(bool(t.conditional) == bool(conditional) for t in meeting):
+            kind = "engine" if conditional else "lane"
+            raise ModelError(f"qubit {qubit}: two {kind} triggers at the drive port in {port}")
+
+        # The engine's trigger goes out and the lane's is dropped
+        for t in meeting + [trigger]:
+            t.dropped = bool(meeting) and not t.conditional
+        if not meeting:
+            self.at(port + 1, 0, lambda: self.report_fault(qubit, port))
+        self.triggers.append(trigger)
         request = port - PKG["DRIVE_DEPTH"]
         self.drive_spans[qubit].append((request, request + 3))
-        if not ready and not conditional:
-            self.at(port + 1, 0, lambda: self.engines[qubit].add_cause(port + 1, "drive"))
         return ready
+
+    def port_fault(self, qubit, port):
+        """One fault report for a port cycle whose ready is low or whose lane trigger was dropped."""
+        present = [t for t in self.triggers if t.qubit == qubit and t.port == port]
+        return bool(present) and ((qubit, port) in self.ready_low or any(t.dropped for t in present))
+
+    def report_fault(self, qubit, port):
+        if self.port_fault(qubit, port):
+            self.engines[qubit].add_cause(port + 1, "drive")
 
     def drive_busy(self, qubit, now):
         return any(start <= now <= end for start, end in self.drive_spans[qubit])
@@ -1336,7 +1463,8 @@ def qubit_config_writes(script, setup):
     script.write("QCFG_SHIFT", pack(setup.shift, "AQ_SHIFT_INTEG_MASK", "AQ_SHIFT_INTEG_SHIFT")
                  | pack(setup.threshold_shift, "AQ_SHIFT_DISC_MASK", "AQ_SHIFT_DISC_SHIFT"), q)
     script.write("QCFG_PULSE", pack(setup.pi_pulse, "AQ_PULSE_PI_MASK", "AQ_PULSE_PI_SHIFT")
-                 | pack(setup.identity_pulse, "AQ_PULSE_IDENTITY_MASK", "AQ_PULSE_IDENTITY_SHIFT"), q)
+                 | pack(setup.identity_pulse, "AQ_PULSE_IDENTITY_MASK", "AQ_PULSE_IDENTITY_SHIFT")
+                 | pack(setup.lru_pulse, "AQ_PULSE_LRU_MASK", "AQ_PULSE_LRU_SHIFT"), q)
     for k in range(3):
         script.write("QCFG_BOUNDARY_AB", pack(setup.coef_a[k] & 0xFFFF, "AQ_BOUNDARY_A_MASK",
                                                "AQ_BOUNDARY_A_SHIFT")
@@ -1447,6 +1575,51 @@ def setup_script(model, case, script):
                    f"{int(full_mode(case))} {int(bool(stream.get('drops', False)))}")
 
 
+# Cycles a host access planned in cycle p may take to go out when the bus is shared
+LOOSE_SPAN = 200
+
+
+def counter_access(model, case, op, name, index, value, resp, cycle, timed, mask):
+    """Counter loads, COUNTER_CLEAR and counter reads of the case, for the model's counters. A
+    timed access is taken in its cycle, so a write executes two cycles later and a read samples
+    then. Any other access needs its counters quiet for a while."""
+    if resp != 0:
+        return
+    if name == "REG_CMD" and op == "wr" and value & HDR.CMD_COUNTER_CLEAR_MASK:
+        stream = case.get("stream", {})
+        if stream.get("drops") or stream.get("overload"):
+            raise ModelError("COUNTER_CLEAR also clears DROP_COUNT, which the case checks at its end")
+        target = (None, None)
+        value = 0
+    elif name.startswith("COUNTER_") and name[8:].lower() in COUNTER_NAMES:
+        target = (index, name[8:].lower())
+    else:
+        return
+    if not timed:
+        model.loose_counter_accesses.append((cycle, *target))
+    if op == "wr":
+        model.counter_writes.append((cycle + 2 if timed else cycle, *target, value & COUNTER_MAX))
+    else:
+        model.counter_reads.append((cycle + 2 if timed else cycle, *target, value, mask))
+
+
+def counter_problems(model):
+    problems = []
+    for cycle, qubit, counter in model.loose_counter_accesses:
+        for engine in model.engines if qubit is None else [model.engines[qubit]]:
+            for name in COUNTER_NAMES if counter is None else [counter]:
+                near = [c for c in engine.counter_events[name] if cycle - 2 <= c <= cycle + LOOSE_SPAN]
+                if near:
+                    problems.append(f"{name} counter of qubit {engine.qubit} counts in {near[0]}, too"
+                                    f" close to the host access planned for {cycle}")
+    for cycle, qubit, counter, value, mask in model.counter_reads:
+        seen = model.engines[qubit].counter_value(counter, model.counter_writes, cycle)
+        if (seen ^ value) & mask:
+            problems.append(f"the {counter} counter of qubit {qubit} read in {cycle} holds {seen:#x},"
+                            f" the case expects {value:#x}")
+    return problems
+
+
 def host_actions(model, case, script, strobe_cycles):
     """Register accesses placed relative to the strobes, in time order."""
     actions = []
@@ -1523,6 +1696,10 @@ def host_actions(model, case, script, strobe_cycles):
             continue
         else:
             raise ModelError(f"unknown host action {op}")
+        if op in ("wr", "rd"):
+            counter_access(model, case, op, name, int(index), value, int(resp),
+                           strobe_cycles[int(shot)] + int(offset), timed,
+                           int(mask) if op == "rd" else 0)
         if timed:
             # Offered on the bus in exactly this cycle
             exact(strobe_cycles[int(shot)] + int(offset), line)
@@ -1628,8 +1805,10 @@ def simulate(case, overrides, origin=0, script=None):
         script.write("GROUP_WATCHDOG", int(limit), int(group))
     for q, values in case.get("preload", {}).items():
         for name, value in values.items():
+            if name not in COUNTER_NAMES:
+                raise ModelError(f"no counter {name} to preload")
             script.write("COUNTER_" + name.upper(), int(value), int(q))
-            model.engines[int(q)].counters[name] = int(value) & 0xFFFFFFFF
+            model.engines[int(q)].counter_start[name] = int(value) & COUNTER_MAX
     shots = case.get("shots", {"offsets": [0]})
     periodic = shots.get("source") == "periodic"
     software = shots.get("source") == "software"
@@ -1731,7 +1910,7 @@ KIND_NAMES = {"measure": KIND_MEASURE, "reset": KIND_RESET, "shot_error": KIND_S
 
 def check_expectations(case, model):
     """What the case says it shows, checked on the model's own results before any simulation."""
-    problems = []
+    problems = counter_problems(model)
     for want in case.get("expect", []):
         found = [r for r in model.records
                  if r.qubit == int(want["qubit"])
@@ -1747,7 +1926,7 @@ def check_expectations(case, model):
                 if r.causes != causes:
                     problems.append(f"{want}: record at {r.cycle} has causes {r.causes:#x}")
             for name in ("discard", "attempts", "herald_state", "heralded", "leakage_seen",
-                         "state"):
+                         "state", "lru_count"):
                 if name in want and getattr(r, name) != want[name]:
                     problems.append(f"{want}: record at {r.cycle} has {name} {getattr(r, name)}")
     for want in case.get("expect_branches", []):
@@ -1815,22 +1994,19 @@ def generate(case_path, out_dir):
             valid[low:high] = trace.valid[low:high]
         marks = {}
         for phase in phases:
-            firsts = {(t.qubit, t.port - PKG["FEEDBACK_LATENCY"]) for t in phase.triggers
-                      if t.conditional and t.drawn >= 0 and t.port < phase.cut}
-            for w in phase.windows:
-                if ((w.reset_first or w.herald) and (w.qubit, w.last) in firsts
-                        and phase.qubits[w.qubit].feedline == f):
+            for w in decided_windows(phase):
+                if phase.qubits[w.qubit].feedline == f:
                     marks[w.last] = marks.get(w.last, 0) | (1 << w.qubit)
         write_adc(out / f"adc{f}.mem", sig.FeedlineTrace(raw=raw, overrange=overrange, valid=valid,
                                                         rotation=0, signal=None, decay=[],
                                                         final_state=[]), marks, length, count)
+    # Kind of the window for the qubit check: 0 reset, 1 reset with LRU, 2 plain with LRU
     outcomes = []
     for phase in phases:
-        firsts = {(t.qubit, t.port - PKG["FEEDBACK_LATENCY"]) for t in phase.triggers
-                  if t.conditional and t.drawn >= 0 and t.port < phase.cut}
-        for w in sorted(phase.windows, key=lambda w: (w.last, w.qubit)):
-            if (w.reset_first or w.herald) and (w.qubit, w.last) in firsts:
-                outcomes.append(f"{w.qubit} {w.drawn} {w.setup.pi_pulse} {w.setup.identity_pulse}")
+        for w in sorted(decided_windows(phase), key=lambda w: (w.last, w.qubit)):
+            kind = 2 if not (w.reset_first or w.herald) else int(w.lru)
+            outcomes.append(f"{w.qubit} {w.drawn} {w.setup.pi_pulse} {w.setup.identity_pulse} "
+                            f"{w.setup.lru_pulse} {kind}")
     (out / "outcomes.txt").write_text("".join(line + "\n" for line in outcomes))
 
     # Drive channels and the trigger
@@ -1852,7 +2028,7 @@ def generate(case_path, out_dir):
     write_groups(out / "groups.txt", phases, case)
     (out / "drive.txt").write_text("".join(
         f"{t.port} {t.qubit} {t.pulse} {t.phase_reset} {t.conditional}\n"
-        for t in sorted(triggers, key=lambda t: (t.port, t.qubit))))
+        for t in sorted(triggers, key=lambda t: (t.port, t.qubit)) if not t.dropped))
 
     # With the consumer paused, records past what the ring holds may drop. Records of bursts in
     # flight sit in the ring and the record FIFO at once, so the FIFO adds no sure room
@@ -1912,6 +2088,33 @@ def generate(case_path, out_dir):
     return phases
 
 
+def decided_windows(phase):
+    """Windows whose result decides an engine trigger at the fixed latency: first and herald
+    windows of resets, and plain windows with the LRU flag. The qubit check takes the first trigger
+    after a window's result, so a window is left out when some other trigger of its qubit reaches
+    the port between its result and its own trigger, unless that is the trigger of an earlier
+    window that the check holds."""
+    latency = PKG["FEEDBACK_LATENCY"]
+    ports = {}
+    for t in phase.triggers:
+        if t.port < phase.cut and not t.dropped:
+            ports.setdefault(t.qubit, []).append(t)
+    chosen = []
+    held = set()
+    for w in sorted(phase.windows, key=lambda w: (w.last, w.qubit)):
+        if not (w.reset_first or w.herald or w.lru):
+            continue
+        own = [t for t in ports.get(w.qubit, []) if t.port == w.last + latency]
+        if not own or not own[0].conditional or own[0].drawn < 0:
+            continue
+        if any(w.last + PKG["RESULT_LATENCY"] <= t.port < w.last + latency
+               and (w.qubit, t.port) not in held for t in ports.get(w.qubit, [])):
+            continue
+        chosen.append(w)
+        held.add((w.qubit, w.last + latency))
+    return chosen
+
+
 def finish_script(model, case, script, length):
     stream = case.get("stream", {})
     if stream.get("pause"):
@@ -1922,8 +2125,9 @@ def finish_script(model, case, script, length):
     script.command(f"records {len(model.records)} 4000")
     script.command(f"drops {int(stream.get('min_drops', 0))}")
     for q, engine in enumerate(model.engines):
-        for name, value in engine.counters.items():
-            script.read("COUNTER_" + name.upper(), value, index=q)
+        for name in COUNTER_NAMES:
+            script.read("COUNTER_" + name.upper(), engine.counter_value(name, model.counter_writes),
+                        index=q)
 
     # Sticky error bits, less the overflow bit where drops are allowed
     mask = HDR.CAUSE_ALL_MASK & ~(HDR.CAUSE_OVERFLOW_MASK if stream.get("drops") else 0)
@@ -2004,7 +2208,7 @@ def write_records(path, records, full):
         lines.append(f"{r.qubit} {r.kind} {r.shot} {r.timestamp} {r.state} {r.herald_state} "
                      f"{r.attempts} {r.leakage_seen} {r.heralded} {r.causes} {r.discard} "
                      f"{i} {q} {i_double:.4f} {q_double:.4f} {2 if r.cut else 3 if r.must_drop else int(not r.delivered)} "
-                     f"{double_state} {margin:.3f} {last} {r.cycle}")
+                     f"{double_state} {margin:.3f} {last} {r.cycle} {r.lru_count if full else 0}")
     path.write_text("".join(line + "\n" for line in lines))
 
 

@@ -27,6 +27,7 @@
     // Port cycle of the window's last word (-1 without a window) and of the descriptor
     longint window_last;
     longint descriptor;
+    int lru_count;
   } expected_t;
 
   // A record of the ring or a drop, in the order of its qubit
@@ -74,11 +75,12 @@
     path = {dir, "/records.txt"};
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %d %f %d %d\n", qubit,
+    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %d %f %d %d %d\n", qubit,
                    entry.kind, entry.shot, entry.timestamp, entry.state, entry.herald_state,
                    entry.attempts, entry.leakage_seen, entry.heralded, entry.causes, entry.discard,
                    entry.i, entry.q, entry.i_double, entry.q_double, entry.droppable,
-                   entry.double_state, entry.margin, entry.window_last, entry.descriptor) == 20) begin
+                   entry.double_state, entry.margin, entry.window_last, entry.descriptor,
+                   entry.lru_count) == 21) begin
       expected[qubit].push_back(entry);
     end
     $fclose(fd);
@@ -223,7 +225,11 @@
       q = longint'($signed(beat1[63:32]));
       compare("I", qubit, number, longint'(i), longint'(want.i));
       compare("Q", qubit, number, longint'(q), longint'(want.q));
-      compare("reserved words", qubit, number, longint'(longint'(beat1[127:64] != 0)), longint'(0));
+      // Word 2 carries the LRU count in its low bits, and the rest of words 2 and 3 is reserved
+      compare("LRU count", qubit, number, longint'(beat1[64+:LRU_COUNT_WIDTH]),
+              longint'(want.lru_count));
+      compare("reserved bits", qubit, number, longint'(beat1[127:64+LRU_COUNT_WIDTH] != 0),
+              longint'(0));
       // Away from the boundaries the decision must be that of the double model
       if (want.margin > 2.0 && want.kind <= 1 && int'(beat0[119:118]) != want.double_state)
         fail($sformatf("record %0d of qubit %0d: state %0d, double model %0d at %.1f LSB from a boundary",

@@ -1,4 +1,4 @@
-// Qubits: each conditional trigger must carry the pulse of the drawn outcome, at the fixed latency
+// Qubits: each engine trigger must carry the pulse of the drawn outcome, at the fixed latency
 
 module tb_qubit
   import aq_pkg::*;
@@ -16,8 +16,14 @@ module tb_qubit
   // Latency search limit, well past the feedback limit
   localparam int unsigned SearchLimit = 64;
 
+  // Window kinds of the outcome file, where 0 is a reset without the LRU flag
+  localparam int KindResetLru = 1;
+  localparam int KindPlainLru = 2;
+
   int pi_pulse[NumQubits][$];
   int identity_pulse[NumQubits][$];
+  int lru_pulse[NumQubits][$];
+  int window_kind[NumQubits][$];
   int outcomes[NumQubits][$];
   longint window_end[NumQubits][$];
   int errors = 0;
@@ -43,7 +49,8 @@ module tb_qubit
 
   assign checked_o = checked;
 
-  // Each conditional window: drawn outcome, then the pi and identity pulse IDs of its shot
+  // Each window that decides an engine trigger: drawn outcome, the pi, identity and lru pulse IDs
+  // of its shot, and its kind
   task automatic load(input string case_dir);
     string path;
     int fd;
@@ -51,13 +58,17 @@ module tb_qubit
     int drawn;
     int pi;
     int identity;
+    int lru;
+    int kind;
     path = {case_dir, "/outcomes.txt"};
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(fd, "%d %d %d %d\n", qubit, drawn, pi, identity) == 4) begin
+    while ($fscanf(fd, "%d %d %d %d %d %d\n", qubit, drawn, pi, identity, lru, kind) == 6) begin
       outcomes[qubit].push_back(drawn);
       pi_pulse[qubit].push_back(pi);
       identity_pulse[qubit].push_back(identity);
+      lru_pulse[qubit].push_back(lru);
+      window_kind[qubit].push_back(kind);
     end
     $fclose(fd);
 
@@ -85,7 +96,7 @@ module tb_qubit
       end
     end
     if (checked != 0)
-      $display("qubit: %0d conditional triggers, feedback latency at the ports %0d..%0d cycles",
+      $display("qubit: %0d engine triggers, feedback latency at the ports %0d..%0d cycles",
                checked, latency_min, latency_max);
     if (group_resets.size() != 0) begin
       errors++;
@@ -145,8 +156,26 @@ module tb_qubit
     end
   end
 
-  // The ADC model marks the port cycle of the last word of every reset window that a trigger
-  // follows, first or herald
+  // Pulse that a drawn outcome asks for, or -1 where the window may not trigger
+  function automatic int wanted_pulse(input int q, input int drawn, input int kind);
+    if (kind == KindPlainLru)
+      return drawn == int'(STATE_LEAKAGE) ? lru_pulse[q][0] : identity_pulse[q][0];
+    if (drawn == int'(STATE_EXCITED)) return pi_pulse[q][0];
+    if (drawn == int'(STATE_GROUND)) return identity_pulse[q][0];
+    if (drawn == int'(STATE_LEAKAGE) && kind == KindResetLru) return lru_pulse[q][0];
+    return -1;
+  endfunction
+
+  function automatic void drop_outcome(input int q);
+    void'(outcomes[q].pop_front());
+    void'(pi_pulse[q].pop_front());
+    void'(identity_pulse[q].pop_front());
+    void'(lru_pulse[q].pop_front());
+    void'(window_kind[q].pop_front());
+  endfunction
+
+  // The ADC model marks the port cycle of the last word of every window that an engine trigger
+  // follows: first and herald windows of resets and plain windows with the LRU flag
   always @(posedge clk_i) begin
     for (int q = 0; q < NumQubits; q++) begin
       if (window_end_i[q]) window_end[q].push_back(cycle_i);
@@ -161,21 +190,20 @@ module tb_qubit
           drawn = -1;
           want = -1;
           if (outcomes[q].size() != 0) begin
-            drawn = outcomes[q].pop_front();
-            want = drawn == int'(STATE_EXCITED) ? pi_pulse[q][0] : identity_pulse[q][0];
-            void'(pi_pulse[q].pop_front());
-            void'(identity_pulse[q].pop_front());
+            drawn = outcomes[q][0];
+            want = wanted_pulse(q, drawn, window_kind[q][0]);
+            drop_outcome(q);
           end
           checked++;
           if (latency < latency_min) latency_min = latency;
           if (latency > latency_max) latency_max = latency;
-          if (drawn != int'(STATE_EXCITED) && drawn != int'(STATE_GROUND)) begin
+          if (want < 0) begin
             errors++;
-            $display("ERROR: qubit %0d: conditional trigger at cycle %0d without a drawn outcome", q,
+            $display("ERROR: qubit %0d: engine trigger at cycle %0d, but no outcome asks for one", q,
                      cycle_i);
           end else if (int'(pulse_i[q]) != want) begin
             errors++;
-            $display("ERROR: qubit %0d: drawn %0d, conditional pulse %0d at cycle %0d, expected %0d",
+            $display("ERROR: qubit %0d: drawn %0d, engine pulse %0d at cycle %0d, expected %0d",
                      q, drawn, pulse_i[q], cycle_i, want);
           end
           if (latency != int'(FEEDBACK_LATENCY) || latency > int'(FEEDBACK_LIMIT)) begin
@@ -188,14 +216,10 @@ module tb_qubit
 
       if (window_end[q].size() != 0 && cycle_i - window_end[q][0] > longint'(SearchLimit)) begin
         errors++;
-        $display("ERROR: qubit %0d: no conditional trigger within %0d cycles of the window ending at %0d",
+        $display("ERROR: qubit %0d: no engine trigger within %0d cycles of the window ending at %0d",
                  q, SearchLimit, window_end[q][0]);
         void'(window_end[q].pop_front());
-        if (outcomes[q].size() != 0) begin
-          void'(outcomes[q].pop_front());
-          void'(pi_pulse[q].pop_front());
-          void'(identity_pulse[q].pop_front());
-        end
+        if (outcomes[q].size() != 0) drop_outcome(q);
       end
     end
   end

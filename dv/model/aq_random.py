@@ -39,8 +39,21 @@ DEPTH = 512
 # Time the software recovery of a failed stream burst may take after shot 0, kept free of timed writes
 RECOVERY_SPAN = 3000
 
-# Operand bits of each opcode that must be 0
-RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: range(12, 21), 5: range(0, 21), 6: range(12, 21)}
+# Operand bits of each opcode that must be 0. MEASURE bits 13 and 14 and ADVANCE bit 12 belong to
+# features this release does not build
+RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: range(13, 21), 5: range(0, 21), 6: range(12, 21)}
+MEASURE_LRU_BIT = 12
+EXT_SUBOP_LSB = 18
+
+# Act cycle of a measure to the port cycle of its LRU trigger
+LRU_SLOT_DELAY = MEAS_LEAD - 1 + FEEDBACK_LATENCY
+
+# Chances of the leakage-reduction draws
+LRU_PLAIN_CHANCE = 0.3
+LRU_RESET_CHANCE = 0.4
+LRU_SLOT_PLAY_CHANCE = 0.3
+LRU_READY_LOW_CHANCE = 0.15
+BACK_TO_BACK_CHANCE = 0.06
 
 
 class Qubit:
@@ -57,6 +70,12 @@ class Qubit:
         # which the accuracy cases cover
         self.shift = rng.randint(18, 20)
         self.group = index
+        self.lru_pulse = None
+        if rng.random() < 0.5:
+            self.lru_pulse = rng.choice([p for p in range(256) if p not in (0x80 + index, 0x40 + index)])
+        # The lru pulse of a reset plays in the pulse slot, so a heralded qubit without a slot
+        # never asks for one
+        self.lru_fits = not self.herald or self.pulse_slot > 0
 
     def reset_span(self, length):
         """Longest time from a reset measure's act cycle to its member's arrival."""
@@ -68,6 +87,8 @@ class Qubit:
 
     def settings(self):
         fields = {"group": self.group, "shift": self.shift}
+        if self.lru_pulse is not None:
+            fields["lru_pulse"] = self.lru_pulse
         if self.herald:
             fields.update(herald=True, retry_limit=self.retry_limit, pulse_slot=self.pulse_slot,
                           settle=self.settle, herald_length=self.herald_length)
@@ -97,6 +118,7 @@ class LaneWriter:
         self.anchored = True
         self.anchors = []
         self.plays = []
+        self.lru_ports = []
         self.busy_until = 0
         self.begin_segment(0, STROBE_GAP)
 
@@ -105,6 +127,7 @@ class LaneWriter:
         self.shift = 0
         self.earliest = gap
         self.measure_free = 0
+        self.slots = []
 
     def now(self, ts):
         return self.start + self.shift + ts
@@ -118,9 +141,14 @@ class LaneWriter:
     # Instructions
 
     def play(self, late=False):
+        # Now and then the play lands in a pending LRU slot, where the engine's trigger wins
+        reachable = [slot - PLAY_LATENCY for slot in self.slots if slot - PLAY_LATENCY >= self.earliest]
         if late and self.earliest > 0:
             ts = max(0, self.earliest - self.rng.randint(1, 4))
             act = self.earliest
+        elif reachable and self.rng.random() < LRU_SLOT_PLAY_CHANCE:
+            ts = self.rng.choice(reachable)
+            act = ts
         else:
             ts = self.stamp()
             act = ts
@@ -137,24 +165,51 @@ class LaneWriter:
     def measure_length(self):
         return self.rng.choice((8, 12, 16, 20, 24, 32, 48, 64))
 
-    def measure(self, early=False):
+    def measure(self, early=False, length=None, ts=None, lru=None):
         """Plain measure, or with `early` one that acts before the previous window is done, so
-        its request waits for meas_ready and the shot is late."""
-        length = self.measure_length()
-        if early and self.measure_free > self.earliest:
+        its request waits for meas_ready and the shot is late. A given `ts` must be on time."""
+        length = length or self.measure_length()
+        if ts is not None:
+            start = ts
+        elif early and self.measure_free > self.earliest:
             ts = self.rng.randint(self.earliest, self.measure_free - 1)
             start = self.measure_free
         else:
             ts = max(self.stamp(), self.measure_free)
             start = ts
-        self.emit(ts, "measure", length)
+        if lru is None:
+            lru = self.rng.random() < LRU_PLAIN_CHANCE
+        if lru:
+            self.emit(ts, "measure", length, "plain", "lru")
+        else:
+            self.emit(ts, "measure", length)
         if self.anchored and start == ts:
             self.anchors.append((self.qubit.index, self.shot_measures, ts, length))
+        # The slot of a measure that waits for meas_ready is not known here
+        if lru and start == ts:
+            self.slots.append(ts + length + LRU_SLOT_DELAY)
+            if self.anchored:
+                self.lru_ports.append(self.now(ts) + length + LRU_SLOT_DELAY)
         self.shot_measures += 1
         self.earliest = ts + 1
-        self.measure_free = start + length + 4
+        self.measure_free = max(self.measure_free, start + length + 4)
         self.busy_until = max(self.busy_until, self.now(start) + length + RESULT_ARRIVAL + 8)
         return ts, length
+
+    def back_to_back(self):
+        """An LRU measure with another one whose window starts right after it, up to 3 cycles
+        later, so both slots or the slot and the plain record are pending together.
+
+        Windows stay at 8 words or more. Shorter ones misdecide now and then where another
+        qubit's tone on the feedline overlaps them, so records deferred behind an LRU record,
+        which need a window of 4 or 5 words, are left to the directed cases."""
+        if self.shot_measures + 2 > MAX_MEASURES:
+            return
+        first_length = self.measure_length()
+        ts = max(self.stamp(), self.measure_free)
+        self.measure(length=first_length, ts=ts, lru=True)
+        gap = self.rng.randint(0, 3)
+        self.measure(ts=ts + first_length + gap, lru=self.rng.random() < 0.25)
 
     def branch(self, sources):
         """Branch on a measure of another lane, on time, one cycle early, or well after."""
@@ -225,6 +280,7 @@ class LaneWriter:
         self.shot_measures += measures * iterations
         self.shift += (iterations - 1) * period
         self.earliest = ts + 1
+        self.slots = []
 
     def own_loop(self):
         """Measure, branch on that very measure, advance the base and count back, so every pass
@@ -266,10 +322,14 @@ class LaneWriter:
         self.shift += (iterations - 1) * period
         self.earliest = ts + 1
         self.busy_until = max(self.busy_until, self.now(ts) + PLAY_LATENCY + 2)
+        self.slots = []
 
     def block(self, sources):
         """A few random instructions within one segment."""
         for _ in range(self.rng.randint(1, 5)):
+            if self.rng.random() < BACK_TO_BACK_CHANCE:
+                self.back_to_back()
+                continue
             pick = self.rng.random()
             if pick < 0.35:
                 self.play(late=self.rng.random() < 0.08)
@@ -287,10 +347,17 @@ class LaneWriter:
         """Barrier or conditional reset measure. Returns the cycle after the strobe from which the
         member has arrived, at the latest."""
         if reset and self.shot_measures < MAX_MEASURES:
+            anchored = self.anchored
             self.anchored = False
             length = self.measure_length()
             ts = max(self.stamp(), self.measure_free)
-            self.emit(ts, "measure", length, "reset")
+            if self.qubit.lru_fits and self.rng.random() < LRU_RESET_CHANCE:
+                self.emit(ts, "measure", length, "reset", "lru")
+                # The first round's trigger, lru on a leakage result
+                if anchored:
+                    self.lru_ports.append(self.now(ts) + length + LRU_SLOT_DELAY)
+            else:
+                self.emit(ts, "measure", length, "reset")
             self.shot_measures += 1
             arrival = self.now(ts) + self.qubit.reset_span(length)
             self.busy_until = max(self.busy_until, arrival + 8)
@@ -313,7 +380,11 @@ def emit_illegal(rng, lane, kind):
     jumps to the last two words of the RAM, which play and fall off the end."""
     ts = lane.stamp(8)
     if kind == "opcode":
-        lane.emit(ts, "illegal", 7)
+        # Opcode 7 halts whatever its sub-opcode, FEEDFORWARD among them
+        if rng.random() < 0.5:
+            lane.emit(ts, "illegal", 7)
+        else:
+            lane.emit(ts, "raw", 7, (rng.randint(0, 7) << EXT_SUBOP_LSB) | rng.getrandbits(EXT_SUBOP_LSB))
     elif kind == "reserved":
         opcode = rng.choice((0, 1, 2, 4, 5, 6))
         if opcode == 4:
@@ -323,13 +394,14 @@ def emit_illegal(rng, lane, kind):
             if opcode == 1:
                 operands |= rng.randint(0, 511)
             elif opcode == 2:
-                operands |= rng.randint(4, 1024) | (rng.randint(0, 1) << 11)
+                operands |= rng.randint(4, 1024) | (rng.randint(0, 1) << 11) \
+                    | (rng.randint(0, 1) << MEASURE_LRU_BIT)
             elif opcode == 6:
                 operands |= rng.randint(0, 4095)
         lane.emit(ts, "raw", opcode, operands)
     elif kind == "window":
         length = rng.choice((rng.randint(0, 3), rng.randint(1025, 2047)))
-        operands = length | (rng.randint(0, 1) << 11)
+        operands = length | (rng.randint(0, 1) << 11) | (rng.randint(0, 1) << MEASURE_LRU_BIT)
         # Now and then a reserved bit as well, which the lane checks first
         if rng.random() < 0.2:
             operands |= 1 << rng.choice(RESERVED_BITS[2])
@@ -423,6 +495,9 @@ def generate(seed, build=None):
         for lane in lanes:
             for port in lane.plays:
                 if rng.random() < 0.1:
+                    drive_low.append([lane.qubit.index, shot, port])
+            for port in lane.lru_ports:
+                if rng.random() < LRU_READY_LOW_CHANCE:
                     drive_low.append([lane.qubit.index, shot, port])
         for _ in range(rng.randint(0, 3)):
             drive_low.append([rng.randrange(count), shot, rng.randint(10, durations[-1])])
@@ -545,12 +620,29 @@ def generate(seed, build=None):
         weights = [rng.uniform(0.2, 1.0), 0.0, rng.uniform(0.1, 0.5), rng.uniform(0.2, 1.0)]
         total = sum(weights)
         case["draw"][qubit] = {name: round(w / total, 3) for name, w in zip(STATES, weights)}
+        chosen.append(qubit)
+
+    # A leaky qubit or two, first those whose heralded resets play lru pulses. Leakage persists
+    # until an lru pulse is taken, so these qubits give the LRU slots, retries and exhausted
+    # resets their leakage results
+    if rng.random() < 0.7:
+        others = [q for q in range(count) if q not in chosen]
+        retrying = [q for q in others if qubits[q].herald and
+                    any(e[1] == "measure" and e[-1] == "lru" and e[3] == "reset" for e in lanes[q].words)]
+        pool = retrying or others
+        for qubit in rng.sample(pool, min(len(pool), rng.randint(1, 2))):
+            weights = [rng.uniform(0.2, 1.0), rng.uniform(0.2, 1.0), rng.uniform(0.6, 1.5)]
+            total = sum(weights)
+            case["draw"][qubit] = {name: round(w / total, 3) for name, w in zip(STATES, weights)}
     case["drive"] = {"ready_percent": rng.randint(40, 100), "low": drive_low}
 
-    # A global reset, after the recovery span when the stream fails
+    # A global reset, after the recovery span when the stream fails. The periodic source is
+    # started by a write 4 cycles before the first strobe, and the reset keeps 100 cycles clear of it
     if rng.random() < 0.4:
         shot = rng.randrange(1, shot_count) if recover else rng.randrange(shot_count)
-        case["reset"] = {"shot": shot, "offset": rng.randint(10, max(11, durations[shot] - 20)),
+        earliest = 100 if source == "periodic" and shot == 0 else 10
+        case["reset"] = {"shot": shot,
+                         "offset": rng.randint(earliest, max(earliest + 1, durations[shot] - 20)),
                          "hold": rng.randint(2, 8)}
 
     # Patch, restart and run of the halted group, one shot after the halt
@@ -634,7 +726,7 @@ def features(case):
     for words in case["programs"].values():
         entries = words.values() if isinstance(words, dict) else words
         for entry in entries:
-            if entry[1] == "illegal":
+            if entry[1] == "illegal" or entry[1] == "raw" and entry[2] == 7:
                 found.add("illegal opcode")
             elif entry[1] == "raw":
                 opcode, operands = entry[2], entry[3]
@@ -643,6 +735,8 @@ def features(case):
                     found.add("illegal reserved")
                 else:
                     found.add("illegal window")
+            elif entry[1] == "measure" and entry[-1] == "lru":
+                found.add("lru reset" if entry[3] == "reset" else "lru plain")
             elif entry[1] == "count" and entry[4] == DEPTH - 2:
                 found.add("illegal runoff")
     for q, draw in case["draw"].items():
@@ -650,6 +744,8 @@ def features(case):
             found.add("ambiguous only")
         elif draw.get("ambiguous"):
             found.add("ambiguous mixed")
+        elif draw.get("leakage", 0) > 0.34:
+            found.add("leaky qubit")
     error = "error_burst" in case["memory"]
     names = {command[3] for command in case.get("group_commands", [])}
     if error and "recover" in case["stream"]:

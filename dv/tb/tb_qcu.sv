@@ -272,7 +272,17 @@ module tb_qcu #(
       .m_wdata_i(m_axi_wdata),
       .m_bvalid_i(m_axi_bvalid),
       .m_bready_i(m_axi_bready),
-      .m_bresp_i(m_axi_bresp)
+      .m_bresp_i(m_axi_bresp),
+      .arvalid_i(s_axil_arvalid),
+      .arready_i(s_axil_arready),
+      .araddr_i(s_axil_araddr),
+      .rvalid_i(s_axil_rvalid),
+      .rready_i(s_axil_rready),
+      .rdata_i(s_axil_rdata),
+      .rresp_i(s_axil_rresp),
+      .drive_valid_i(drive_valid),
+      .drive_pulse_i(drive_pulse),
+      .drive_ready_i(drive_ready)
   );
 
   // Ports stay quiet from reset until the logic is out of it

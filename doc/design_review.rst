@@ -6,7 +6,8 @@ concrete cases through the plan and reported only faults they could show with a 
 keeps each fault, its severity, the fix that went into the plan and the test or run that covers it. A
 test named as not yet covered does not exist yet, and the fault stays open for verification until it does.
 Findings 1 to 11 come from the review of the first plan and findings 12 to 17 from a second review of the
-plan against the requirements, made once the whole signal path ran.
+plan against the requirements, made once the whole signal path ran. The later features were reviewed in
+the same way before their design, and their findings join the table as each feature is built.
 
 .. list-table::
    :header-rows: 1
@@ -143,3 +144,27 @@ plan against the requirements, made once the whole signal path ran.
        OKAYs do not move it, and after recovery the kept records are written again from offset 0 with
        their sequence numbers. The design already worked this way.
      - Result stream unit test (``make test-stream``): an error response on each of three outstanding bursts, and on two of them, with head, status, drops and the sequence numbers checked after recovery. Sequence-number proof (``make formal``, bounded at depth 22).
+   * - 18
+     - Lane 4 measures qubit 4 with LRU while it branches on qubit 5 at the same deadline, and
+       back-to-back 4-sample windows leave six LRU slots pending while a conditional reset is handed
+       over. With the LRU result taken through the lane's capture port and the engine's one-measure
+       state machine, the branch lost its answer and the reset had to wait for the slots.
+     - high
+     - The engine takes its own results from its private tap of the feedback network, LRU slots are a
+       fixed-latency path beside the retry state machine, and the record of a plain LRU measure is
+       built after its trigger's fault report, so its LRU count and causes are final.
+     - Top cases ``lru_branch_same_cycle`` (the lane's branch hits in the cycle its LRU result
+       arrives), ``lru_back_to_back`` (six 4-sample LRU measures, then a conditional reset) and
+       ``lru_ready_low`` (drive cause and LRU count 0 in that measure's record), and the engine unit
+       test (``make test-engine``).
+   * - 19
+     - A lane acts a PLAY 20 cycles after the last word of its own plain LRU measure, so the play and
+       the LRU trigger both want the drive port 23 cycles after that word. Release 1.0 only asserted
+       that a lane and its engine never meet there.
+     - high
+     - Specified: the engine's trigger goes out, the lane's is dropped and the shot is marked with cause
+       drive, as for a channel that is not ready. A conditional trigger would win over an LRU slot
+       inside the engine. The assertion that no collision happens is replaced by one that two lane
+       triggers never meet.
+     - Top case ``lru_play_collision`` (engine trigger at the port, no lane trigger, cause drive in the
+       shot's record) and the engine unit test (``make test-engine``).

@@ -76,35 +76,117 @@ pnr-place: $(PNR_RESULTS)/1_2_yosys.v
 	$(call pnr_flow,place) > $(PNR_DIR)/place.log 2>&1 || { tail -30 $(PNR_DIR)/place.log; exit 1; }
 
 # ---------------------------------------------------------------------------------------------
-# Equivalence of the layout's netlists with the RTL. The macros are cells of their Liberty
-# models, so they are compared at their pins. Each check runs in its own folder with the inputs
-# one level below, and passes only on exit 0.
+# Equivalence of the layout's netlists with the RTL, one unit at a time. Each unit's module in the
+# netlist is compared with the reference of that unit under the parameters of its place, and the
+# top's own logic with the units as black boxes, so that the whole design is covered. The macros
+# are cells of their Liberty models, so they are compared at their pins. Each check runs in its own
+# folder with the inputs one level below, on one thread, and passes only on exit 0.
 
 EQUIV_NETLIST_DIR := $(BUILD)/equiv-$(PNR_BUILD)
-EQUIV_NETLIST_BUDGET_S ?= 3600
+EQUIV_NETLIST_BUDGET_S ?= 1800
+EQUIV_JOBS ?= 3
+EQUIV_QUBITS := $(shell echo $$(( $(call feedlines,$(PNR_BUILD)) * $(call qubits,$(PNR_BUILD)) )))
+equiv_qubit_list := $(shell seq 0 $$(( $(EQUIV_QUBITS) - 1 )))
+equiv_macro_libs = $(addprefix --lib ,$(addprefix $(PNR_LIB_DIR)/,$(PNR_MACRO_LIBS)))
 equiv_netlist_libs = $(subst $(equiv_space),$(equiv_comma) ,$(strip $(patsubst %,'%',$(PNR_LIBS))))
 
-# equiv_netlist(folder, netlist, hints): reference from the RTL, then the check after a reset on
-# rst_ni, clocked by clk_i. The routed netlist takes the synthesis stages as hints too, because
-# layout renames no register.
-equiv_netlist = rm -rf $(1) && mkdir -p $(1)/in && \
-  gatesyn ref --top aq_qcu $(PNR_PARAMS) -Irtl/include $(addprefix --lib ,$(addprefix $(PNR_LIB_DIR)/,$(PNR_MACRO_LIBS))) \
-    --findings $(1)/findings.txt -o $(1)/in/golden.v -f $(RTL_SYN) > $(1)/ref.log 2>&1 && \
-  cp $(2) $(1)/in/netlist.v && \
-  $(if $(3),cp -r $(3) $(1)/in/hints &&) \
-  printf '%s\n' "input_paths:" "  - ['in/golden.v', 'in/golden.v.boxes']" "  - ['in/netlist.v', 'in/golden.v.boxes']" \
-    "verilog_design1_top: 'aq_qcu'" "verilog_design2_top: 'aq_qcu'" "liberty_files: [$(equiv_netlist_libs)]" \
-    "mode: reset" "reset: {rst_ni: 0}" "reset_cycles: 2" "coarse_cells: true" "clock: ['clk_i']" \
-    "golden_x: free" "control_rule: off" $(if $(3),"hints: ['in/hints']") "threads: $(PNR_THREADS)" \
-    "budget_wall_s: $(EQUIV_NETLIST_BUDGET_S)" > $(1)/job.yaml && \
-  cd $(1) && { eqcheck --config job.yaml > check.log 2>&1; status=$$?; \
-    grep -m1 'Verdict:' check.log | sed 's/.*Verdict: //' | cut -c1-160; \
-    echo "equivalence checker exit $$status"; exit $$status; }
+# Unit: instance in aq_qcu, module, parameters of that instance
+equiv_unit_rst_sync := u_rst_sync aq_rst_sync
+equiv_unit_regs := u_regs aq_regs $(PNR_PARAMS)
+equiv_unit_timebase := u_timebase aq_timebase
+equiv_unit_adc_if := u_adc_if aq_adc_if $(PNR_PARAMS)
+equiv_unit_ddc_bank := u_ddc_bank aq_ddc_bank $(PNR_PARAMS)
+equiv_unit_integrator := u_integrator aq_integrator -G NUM_QUBITS=$(EQUIV_QUBITS)
+equiv_unit_discriminator := u_discriminator aq_discriminator -G NUM_QUBITS=$(EQUIV_QUBITS)
+equiv_unit_feedback := u_feedback aq_feedback -G NUM_QUBITS=$(EQUIV_QUBITS)
+equiv_unit_group_ctrl := u_group_ctrl aq_group_ctrl -G NUM_QUBITS=$(EQUIV_QUBITS)
+equiv_unit_drive_if := u_drive_if aq_drive_if -G NUM_QUBITS=$(EQUIV_QUBITS)
+equiv_unit_result_stream := u_result_stream aq_result_stream -G NUM_QUBITS=$(EQUIV_QUBITS)
+$(foreach q,$(equiv_qubit_list),$(eval equiv_unit_lane$(q) := g_qubit[$(q)].u_lane aq_seq_lane -G LANE=$(q)))
+$(foreach q,$(equiv_qubit_list),$(eval equiv_unit_engine$(q) := g_qubit[$(q)].u_engine aq_reset_engine -G QUBIT=$(q)))
 
-.PHONY: equiv-synth equiv-routed
+# Largest first, so that the parallel checks end close together
+EQUIV_UNITS := ddc_bank discriminator integrator regs result_stream $(addprefix engine,$(equiv_qubit_list)) \
+  $(addprefix lane,$(equiv_qubit_list)) feedback group_ctrl drive_if adc_if timebase rst_sync
+EQUIV_CHECKS := $(EQUIV_UNITS) glue
+
+# equiv_job(folder, reference top, netlist top, hints): the check after two cycles of reset on
+# rst_ni, clocked by clk_i
+equiv_job = printf '%s\n' "input_paths:" "  - ['in/golden.v', 'in/golden.v.boxes']" \
+    "  - ['in/netlist.v', 'in/golden.v.boxes']" "verilog_design1_top: '$(2)'" "verilog_design2_top: '$(3)'" \
+    "liberty_files: [$(equiv_netlist_libs)]" "mode: reset" "reset: {rst_ni: 0}" "reset_cycles: 2" \
+    "coarse_cells: true" "clock: ['clk_i']" "golden_x: free" $(if $(4),"hints: ['$(4)']") "threads: 1" \
+    "budget_wall_s: $(EQUIV_NETLIST_BUDGET_S)" > $(1)/job.yaml
+
+# equiv_check(folder): runs the job and keeps its exit status, time and verdict
+equiv_check = cd $(1) && start=$$(date +%s) && \
+  { eqcheck --config job.yaml > check.log 2>&1 && status=0 || status=$$?; } && \
+  echo "$$status $$(( $$(date +%s) - start ))" > status && \
+  { grep -m1 'Verdict:' check.log | sed 's/.*Verdict: //' > verdict || true; } && \
+  echo "$(notdir $(1)): $$(cut -c1-160 verdict), exit $$status" && exit $$status
+
+# Units whose check is guided by the stages of a synthesis of that unit alone, with the options of
+# the build. The build of the whole design writes its stages flat, under the names of the top, so
+# they cannot guide the check of one unit. A unit built alone sees other port times than in its
+# place and can lead the search astray: with its stages the integrator took 658 s instead of 12 s
+# and the DDC bank gave no answer in 30 minutes. The discriminator gave no answer without them.
+EQUIV_GUIDED := discriminator
+
+# equiv_unit(folder, netlist, unit)
+equiv_unit = rm -rf $(1) && mkdir -p $(1)/in && \
+  gatesyn ref --top $(word 2,$(equiv_unit_$(3))) $(wordlist 3,99,$(equiv_unit_$(3))) -Irtl/include \
+    $(equiv_macro_libs) --findings $(1)/findings.txt -o $(1)/in/golden.v -f $(RTL_SYN) > $(1)/ref.log 2>&1 && \
+  $(if $(filter $(3),$(EQUIV_GUIDED)),TMPDIR=/tmp gatesyn --top $(word 2,$(equiv_unit_$(3))) \
+    $(wordlist 3,99,$(equiv_unit_$(3))) $(pnr_synth_flags) --stages $(1)/in/hints -o $(1)/guide.v \
+    -f $(RTL_SYN) > $(1)/guide.log 2>&1 &&) \
+  $(PYTHON) tools/equiv_split.py unit $(2) '$(word 1,$(equiv_unit_$(3)))' $(1)/in/netlist.v > $(1)/module && \
+  $(call equiv_job,$(1),$(word 2,$(equiv_unit_$(3))),$$(cut -d' ' -f1 $(1)/module),$(if \
+    $(filter $(3),$(EQUIV_GUIDED)),in/hints)) && \
+  $(call equiv_check,$(1))
+
+# equiv_glue(folder, netlist): the top's own logic, with every unit a box. The reset synchronizer
+# is a box too, because inside the glue the pulse rule finds no partner for its last stage in the
+# word register of the reference and gives no answer.
+equiv_glue = rm -rf $(1) && mkdir -p $(1)/in && \
+  gatesyn ref --top aq_qcu $(PNR_PARAMS) -Irtl/include $(equiv_macro_libs) \
+    $(addprefix --blackbox ,$(PNR_UNITS)) --findings $(1)/findings.txt \
+    -o $(1)/in/golden.v -f $(RTL_SYN) > $(1)/ref.log 2>&1 && \
+  $(PYTHON) tools/equiv_split.py glue $(2) $(1)/in/golden.v $(1)/in/netlist.v > $(1)/module && \
+  $(call equiv_job,$(1),aq_qcu,aq_qcu) && \
+  $(call equiv_check,$(1))
+
+# equiv_summary(folder): one line for each check; fails unless every check ended with exit 0
+equiv_summary = for check in $(EQUIV_CHECKS); do \
+    set -- $$(cat $(1)/$$check/status 2>/dev/null || echo none -); \
+    printf '%-14s exit %-4s %5s s  %-40s %s\n' $$check $$1 $$2 "$$(cat $(1)/$$check/module 2>/dev/null)" \
+      "$$(cut -c1-60 $(1)/$$check/verdict 2>/dev/null)"; \
+  done | tee $(1)/summary.txt && \
+  awk '$$3 != "0" { bad = 1 } END { exit bad }' $(1)/summary.txt
+
+.PHONY: equiv-synth equiv-routed equiv-routed-present
+equiv-synth-%: $(PNR_NETLIST)
+	$(call equiv_unit,$(EQUIV_NETLIST_DIR)/synth/$*,$(PNR_NETLIST),$*)
+
+equiv-synth-glue: $(PNR_NETLIST)
+	$(call equiv_glue,$(EQUIV_NETLIST_DIR)/synth/glue,$(PNR_NETLIST))
+
 equiv-synth: $(PNR_NETLIST)
-	$(call equiv_netlist,$(EQUIV_NETLIST_DIR)/synth,$(CURDIR)/$(PNR_NETLIST),$(CURDIR)/$(PNR_STAGES))
+	$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) $(addprefix equiv-synth-,$(EQUIV_CHECKS)) || true
+	$(call equiv_summary,$(EQUIV_NETLIST_DIR)/synth)
 
-equiv-routed:
+# The router flattens the design unless the flow keeps the hierarchy, and a flat netlist has no
+# units to compare
+equiv-routed-present:
 	test -f $(PNR_ROUTED) || { echo "no routed netlist $(PNR_ROUTED): run make pnr" >&2; exit 1; }
-	$(call equiv_netlist,$(EQUIV_NETLIST_DIR)/routed,$(CURDIR)/$(PNR_ROUTED),$(CURDIR)/$(PNR_STAGES))
+	grep -qE '^module aq_regs ?\(' $(PNR_ROUTED) || \
+	  { echo "the routed netlist $(PNR_ROUTED) is flat, so its units cannot be compared" >&2; exit 1; }
+
+equiv-routed-%: equiv-routed-present
+	$(call equiv_unit,$(EQUIV_NETLIST_DIR)/routed/$*,$(PNR_ROUTED),$*)
+
+equiv-routed-glue: equiv-routed-present
+	$(call equiv_glue,$(EQUIV_NETLIST_DIR)/routed/glue,$(PNR_ROUTED))
+
+equiv-routed: equiv-routed-present
+	$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) $(addprefix equiv-routed-,$(EQUIV_CHECKS)) || true
+	$(call equiv_summary,$(EQUIV_NETLIST_DIR)/routed)

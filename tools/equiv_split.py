@@ -10,7 +10,6 @@ INSTANCE = re.compile(r"^\s*(?!module\b)([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$
 
 def read_modules(path):
     modules = {}
-    order = []
     name = None
     lines = []
     with open(path) as netlist:
@@ -23,9 +22,8 @@ def read_modules(path):
             lines.append(line)
             if line.startswith("endmodule"):
                 modules[name] = lines
-                order.append(name)
                 name = None
-    return modules, order
+    return modules
 
 
 def instances(lines, modules):
@@ -43,7 +41,7 @@ def cell_count(lines):
 
 
 def unit(args):
-    modules, _ = read_modules(args.netlist)
+    modules = read_modules(args.netlist)
     top = modules[args.top]
     for _, module, instance in instances(top, modules):
         if instance == args.instance:
@@ -56,7 +54,7 @@ def unit(args):
 
 
 def glue(args):
-    modules, _ = read_modules(args.netlist)
+    modules = read_modules(args.netlist)
     boxes = {}
     with open(args.golden) as golden:
         for line in golden:

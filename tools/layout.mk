@@ -110,13 +110,13 @@ EQUIV_UNITS := ddc_bank discriminator integrator regs result_stream $(addprefix 
   $(addprefix lane,$(equiv_qubit_list)) feedback group_ctrl drive_if adc_if timebase rst_sync
 EQUIV_CHECKS := $(EQUIV_UNITS) glue
 
-# equiv_job(folder, reference top, netlist top, hints): the check after two cycles of reset on
-# rst_ni, clocked by clk_i
+# equiv_job(folder, reference top, netlist top, hints, threads, further keys): the check after two
+# cycles of reset on rst_ni, clocked by clk_i
 equiv_job = printf '%s\n' "input_paths:" "  - ['in/golden.v', 'in/golden.v.boxes']" \
     "  - ['in/netlist.v', 'in/golden.v.boxes']" "verilog_design1_top: '$(2)'" "verilog_design2_top: '$(3)'" \
     "liberty_files: [$(equiv_netlist_libs)]" "mode: reset" "reset: {rst_ni: 0}" "reset_cycles: 2" \
-    "coarse_cells: true" "clock: ['clk_i']" "golden_x: free" $(if $(4),"hints: ['$(4)']") "threads: 1" \
-    "budget_wall_s: $(EQUIV_NETLIST_BUDGET_S)" > $(1)/job.yaml
+    "coarse_cells: true" "clock: ['clk_i']" "golden_x: free" $(if $(4),"hints: ['$(4)']") \
+    "threads: $(or $(5),1)" $(6) "budget_wall_s: $(EQUIV_NETLIST_BUDGET_S)" > $(1)/job.yaml
 
 # equiv_check(folder): runs the job and keeps its exit status, time and verdict
 equiv_check = cd $(1) && start=$$(date +%s) && \
@@ -155,6 +155,17 @@ equiv_glue = rm -rf $(1) && mkdir -p $(1)/in && \
   $(call equiv_job,$(1),aq_qcu,aq_qcu) && \
   $(call equiv_check,$(1))
 
+# equiv_whole(folder, netlist): the whole design in one check, guided by the stages of the build,
+# for a netlist that layout has flattened. The pulse rule is off, because in a flat netlist it
+# finds no partner for the synchronizer's last stage and gives no answer, so glitches on clocks and
+# resets go unchecked.
+equiv_whole = rm -rf $(1) && mkdir -p $(1)/in && \
+  gatesyn ref --top aq_qcu $(PNR_PARAMS) -Irtl/include $(equiv_macro_libs) --findings $(1)/findings.txt \
+    -o $(1)/in/golden.v -f $(RTL_SYN) > $(1)/ref.log 2>&1 && \
+  cp $(2) $(1)/in/netlist.v && cp -r $(PNR_STAGES) $(1)/in/hints && echo aq_qcu > $(1)/module && \
+  $(call equiv_job,$(1),aq_qcu,aq_qcu,in/hints,$(EQUIV_JOBS),"control_rule: off") && \
+  $(call equiv_check,$(1))
+
 # equiv_summary(folder): one line for each check; fails unless every check ended with exit 0
 equiv_summary = for check in $(EQUIV_CHECKS); do \
     set -- $$(cat $(1)/$$check/status 2>/dev/null || echo none -); \
@@ -163,7 +174,7 @@ equiv_summary = for check in $(EQUIV_CHECKS); do \
   done | tee $(1)/summary.txt && \
   awk '$$3 != "0" { bad = 1 } END { exit bad }' $(1)/summary.txt
 
-.PHONY: equiv-synth equiv-routed equiv-routed-present
+.PHONY: equiv-synth equiv-routed equiv-routed-present equiv-routed-whole
 equiv-synth-%: $(PNR_NETLIST)
 	$(call equiv_unit,$(EQUIV_NETLIST_DIR)/synth/$*,$(PNR_NETLIST),$*)
 
@@ -190,3 +201,8 @@ equiv-routed-glue: equiv-routed-present
 equiv-routed: equiv-routed-present
 	$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) $(addprefix equiv-routed-,$(EQUIV_CHECKS)) || true
 	$(call equiv_summary,$(EQUIV_NETLIST_DIR)/routed)
+
+# Not part of make equiv, because it leaves out the pulse rule
+equiv-routed-whole:
+	test -f $(PNR_ROUTED) || { echo "no routed netlist $(PNR_ROUTED): run make pnr" >&2; exit 1; }
+	$(call equiv_whole,$(EQUIV_NETLIST_DIR)/routed-whole,$(PNR_ROUTED))

@@ -36,10 +36,10 @@ pnr_synth_flags = $(addprefix --lib ,$(PNR_LIBS)) $(foreach pattern,$(PNR_DONT_U
 
 # Synthesis of the build for layout. Registers without a reset keep a flip-flop of their own
 # wherever their first value can still be seen after the reset (--keep-power-up), so that the
-# netlist matches the RTL from any power-up. Without it synthesis took 2,280 such register bits
-# for constants or merged them, among them the low AXI address bits and the data into the record
-# FIFO's macro, and the equivalence check found the netlist different where those first values
-# reach a port or a macro pin.
+# netlist matches the RTL from any power-up. Without it synthesis dropped or merged 2,280 such
+# register bits, among them the low AXI address bits and the data into the record FIFO's macro,
+# and the equivalence check found the netlist different where those first values reach a port or
+# a macro pin.
 $(PNR_NETLIST): $(PNR_SOURCES) $(RTL_SYN) $(PNR_SDC)
 	rm -rf $(PNR_STAGES) && mkdir -p $(@D)
 	TMPDIR=/tmp gatesyn --top aq_qcu $(pnr_synth_flags) $(addprefix --keep ,$(PNR_UNITS)) --in-place \

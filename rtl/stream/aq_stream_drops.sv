@@ -65,9 +65,27 @@ module aq_stream_drops
     end
   end
 
+  // The backlog counts in two halves, so that no carry runs through more than
+  // 16 bits. The high half steps on flags that are set a cycle ahead, when the
+  // low half is all ones or all zeros.
+  localparam int unsigned HalfWidth = BacklogWidth / 2;
+
+  typedef logic [HalfWidth-1:0] half_t;
+
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_backlog
-    logic more_than_one;
-    logic exactly_one;
+    logic  more_than_one;
+    logic  exactly_one;
+    logic  up;
+    logic  down;
+    half_t low;
+    half_t high;
+    logic  low_ones_q;
+    logic  low_zeros_q;
+
+    assign low = backlog_q[q][HalfWidth-1:0];
+    assign high = backlog_q[q][BacklogWidth-1:HalfWidth];
+    assign up = drop_i[q] && !picked_q[q];
+    assign down = !drop_i[q] && picked_q[q];
 
     // Drops left to report, once the last grant is taken off
     assign more_than_one = picked_q[q] ? backlog_q[q] > backlog_t'(2) : backlog_q[q] > backlog_t'(1);
@@ -76,12 +94,23 @@ module aq_stream_drops
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         backlog_q[q] <= '0;
+        low_ones_q   <= 1'b0;
+        low_zeros_q  <= 1'b1;
         pending_q[q] <= 1'b0;
       end else begin
-        if (drop_i[q] && !picked_q[q]) begin
-          backlog_q[q] <= backlog_q[q] + backlog_t'(1);
-        end else if (!drop_i[q] && picked_q[q]) begin
-          backlog_q[q] <= backlog_q[q] - backlog_t'(1);
+        if (up) begin
+          backlog_q[q][HalfWidth-1:0] <= low + 1'b1;
+          low_ones_q <= low == half_t'('1 - 1);
+          low_zeros_q <= low == '1;
+        end else if (down) begin
+          backlog_q[q][HalfWidth-1:0] <= low - 1'b1;
+          low_ones_q <= low == '0;
+          low_zeros_q <= low == half_t'(1);
+        end
+        if (up && low_ones_q) begin
+          backlog_q[q][BacklogWidth-1:HalfWidth] <= high + 1'b1;
+        end else if (down && low_zeros_q) begin
+          backlog_q[q][BacklogWidth-1:HalfWidth] <= high - 1'b1;
         end
         pending_q[q] <= drop_i[q] || more_than_one || (exactly_one && !pick[q]);
       end
@@ -91,6 +120,7 @@ module aq_stream_drops
                rst_ni)
     `AQ_ASSERT(a_picked_counted, picked_q[q] |-> backlog_q[q] != '0, clk_i, rst_ni)
     `AQ_ASSERT(a_backlog_no_wrap, drop_i[q] |-> backlog_q[q] != '1, clk_i, rst_ni)
+    `AQ_ASSERT(a_low_flags, low_ones_q == (low == '1) && low_zeros_q == (low == '0), clk_i, rst_ni)
   end
 
   // Report one drop per cycle

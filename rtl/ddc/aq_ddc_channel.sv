@@ -91,15 +91,40 @@ module aq_ddc_channel
   // Input copy
 
   // Every data stage loads only while its own tag is in a window, to save power between windows.
-  adc_sample_t [SAMPLES_PER_WORD-1:0] word_q;
+  //
+  // Each product is the sum of the LO's upper byte and of its lower byte times the sample, and
+  // each of these four byte products reads a copy of the word of its own. A digit select of the
+  // sample then drives one byte of the LO instead of all 16 bits. The copies carry keep, because
+  // synthesis would join the equal registers again.
+  (* keep *)
+  adc_sample_t [SAMPLES_PER_WORD-1:0] word_cos_upper_q;
+  (* keep *)
+  adc_sample_t [SAMPLES_PER_WORD-1:0] word_cos_lower_q;
+  (* keep *)
+  adc_sample_t [SAMPLES_PER_WORD-1:0] word_sin_upper_q;
+  (* keep *)
+  adc_sample_t [SAMPLES_PER_WORD-1:0] word_sin_lower_q;
 
   always_ff @(posedge clk_i) begin
     if (tag_i.in_window) begin
-      word_q <= aligned_i;
+      word_cos_upper_q <= aligned_i;
+      word_cos_lower_q <= aligned_i;
+      word_sin_upper_q <= aligned_i;
+      word_sin_lower_q <= aligned_i;
     end
   end
 
   // Mixer products
+
+  localparam int unsigned ByteWidth = 8;
+
+  function automatic product_t mix(adc_sample_t upper_word, adc_sample_t lower_word, lo_t lo);
+    product_t upper;
+    product_t lower;
+    upper = product_t'($signed(lo[LO_WIDTH-1:ByteWidth]));
+    lower = product_t'(lo[ByteWidth-1:0]);
+    return ((product_t'(upper_word) * upper) <<< ByteWidth) + product_t'(lower_word) * lower;
+  endfunction
 
   product_t [SAMPLES_PER_WORD-1:0] product_i_q;
   product_t [SAMPLES_PER_WORD-1:0] product_q_q;
@@ -107,8 +132,8 @@ module aq_ddc_channel
   always_ff @(posedge clk_i) begin
     if (tag_q[0].in_window) begin
       for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-        product_i_q[k] <= product_t'(word_q[k]) * product_t'(lo_cos[k]);
-        product_q_q[k] <= product_t'(word_q[k]) * product_t'(lo_sin[k]);
+        product_i_q[k] <= mix(word_cos_upper_q[k], word_cos_lower_q[k], lo_cos[k]);
+        product_q_q[k] <= mix(word_sin_upper_q[k], word_sin_lower_q[k], lo_sin[k]);
       end
     end
   end

@@ -76,4 +76,24 @@ foreach {label from to} {
   report_checks -from $from -to $to -path_count 1 -format end
 }
 
+# Paths inside the datapath units that hold copied registers or split adds, and the reset engine's
+# in-flight list
+foreach {label from to} {
+  "NCO phase accumulators" {u_ddc_bank.*u_nco.theta_* u_ddc_bank.*u_nco.ahead_q* u_ddc_bank.*u_nco.carry_q*}
+    {u_ddc_bank.*u_nco.theta_* u_ddc_bank.*u_nco.ahead_q* u_ddc_bank.*u_nco.carry_q*}
+  "NCO restart phases" {u_ddc_bank.*u_nco.*} {u_ddc_bank.*u_nco.restart_*}
+  "NCO table index to the table read" {u_ddc_bank.*u_nco.*_index_q*} {u_ddc_bank.*u_nco.*_magnitude*}
+  "NCO slope products" {u_ddc_bank.*u_nco.*_magnitude* u_ddc_bank.*u_nco.*_error*}
+    {u_ddc_bank.*u_nco.*_high_q* u_ddc_bank.*u_nco.*_low_q*}
+  "NCO correction" {u_ddc_bank.*u_nco.*} {u_ddc_bank.*u_nco.lo_*}
+  "mixer words to the products" {u_ddc_bank.*word_*} {u_ddc_bank.*product_*}
+  "NCO output to the mixer products" {u_ddc_bank.*u_nco.lo_*} {u_ddc_bank.*product_*}
+  "integrator samples and weights to the products" {u_integrator.*in_*} {u_integrator.*prod_*}
+  "drop backlog" {u_result_stream.u_drops.*} {u_result_stream.u_drops.*}
+  "reset engine in-flight list" {g_qubit*u_engine.*} {g_qubit*u_engine.list_q*}
+} {
+  puts "Unit path: $label"
+  report_checks -from $from -to $to -path_count 1 -format end
+}
+
 write_netlist $out/aq_qcu.v

@@ -81,17 +81,35 @@ module aq_stream_fifo
       .second_o  (write_second)
   );
 
+  // The LRU counts are kept in a narrow RAM of their own beside the three 64-bit register files of
+  // the record. Padded into a fourth register file, 60 of its 64 data pins were tied off, and the
+  // ties beside its pins left spacing faults that the router could not clear.
+  localparam int unsigned MainWidth = EntryWidth - LRU_COUNT_WIDTH;
+
   aq_ram_1r1w #(
       .DEPTH(Depth),
-      .WIDTH(EntryWidth)
+      .WIDTH(MainWidth)
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (move_valid_i),
       .waddr_i(write_ptr_q[AddrWidth-1:0]),
-      .wdata_i({write_second, write_beat}),
+      .wdata_i({write_second[2*IQ_WIDTH-1:0], write_beat}),
       .re_i   (fetch),
       .raddr_i(read_ptr_q[AddrWidth-1:0]),
-      .rdata_o(fetch_data)
+      .rdata_o(fetch_data[MainWidth-1:0])
+  );
+
+  aq_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH(LRU_COUNT_WIDTH)
+  ) u_lru_ram (
+      .clk_i  (clk_i),
+      .we_i   (move_valid_i),
+      .waddr_i(write_ptr_q[AddrWidth-1:0]),
+      .wdata_i(write_second[SecondWidth-1:2*IQ_WIDTH]),
+      .re_i   (fetch),
+      .raddr_i(read_ptr_q[AddrWidth-1:0]),
+      .rdata_o(fetch_data[EntryWidth-1:MainWidth])
   );
 
   // Pointers

@@ -214,7 +214,8 @@ equiv-routed: equiv-routed-present
 	$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) $(addprefix equiv-routed-,$(EQUIV_CHECKS)) || true
 	$(call equiv_summary,$(EQUIV_NETLIST_DIR)/routed)
 
-# Not part of make equiv, because it leaves out the pulse rule
+# The routed netlist as a whole, with the pulse rule left out, because the flat netlist has no units
+# and the rule finds no partner for the reset synchronizer's last stage in a flat reference
 equiv-routed-whole:
 	test -f $(PNR_ROUTED) || { echo "no routed netlist $(PNR_ROUTED): run make pnr" >&2; exit 1; }
 	$(call equiv_whole,$(EQUIV_NETLIST_DIR)/routed-whole,$(PNR_ROUTED))

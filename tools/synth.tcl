@@ -90,7 +90,7 @@ foreach {label from to} {
   "NCO output to the mixer products" {u_ddc_bank.*u_nco.lo_*} {u_ddc_bank.*product_*}
   "integrator samples and weights to the products" {u_integrator.*in_*} {u_integrator.*prod_*}
   "drop backlog" {u_result_stream.u_drops.*} {u_result_stream.u_drops.*}
-  "reset engine in-flight list" {g_qubit*u_engine.*} {g_qubit*u_engine.list_q*}
+  "reset engine in-flight list" {g_qubit*u_engine.*} {g_qubit*u_engine.u_inflight.list_q*}
 } {
   puts "Unit path: $label"
   report_checks -from $from -to $to -path_count 1 -format end

@@ -38,11 +38,14 @@ export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SYN_DIR)/dont_use.tcl
 # Repair every violating endpoint, not only the worst few
 export TNS_END_PERCENT = 100
 
-# Hold is repaired with 20 ps to spare at the clock tree and after global route, because routed
-# wires took up to 5 ps of hold slack at the fast corner from the macros' data pins
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired with 30 ps to spare at the clock tree and after global route, because routed
+# wires took up to 20 ps of hold slack at the fast corner from the macros' data pins
+export HOLD_SLACK_MARGIN = 30
 
 # Timing at each corner after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corners.tcl
 
 export NUM_CORES ?= 4
+
+# Setup is repaired with 10 ps to spare, because routing took back up to 30 ps at the AXI4 write data
+export SETUP_SLACK_MARGIN = 10

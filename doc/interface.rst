@@ -78,9 +78,11 @@ constant              cycles  meaning
 ===================== ======= =====================================================================
 WINDOW_LEAD           4       window request to the port cycle of the window's first word
 MEAS_LEAD             6       act cycle of a measure to the port cycle of its window's first word
-PLAY_LATENCY          3       act cycle of a play to its trigger at the drive port
+PLAY_LATENCY          6       act cycle of a lane trigger (PLAY or FEEDFORWARD) to the drive port
 RESULT_LATENCY        19      port cycle of a window's last word to the result at the feedback network
 FEEDBACK_LATENCY      23      port cycle of a first window's last word to the conditional trigger
+FEEDFORWARD_LATENCY   25      port cycle of the last source window's last word to the correction,
+                              with FEEDFORWARD acting at the earliest deadline
 REFETCH_GAP           6       act cycle of a taken jump to the earliest act cycle of its target
 STROBE_GAP            2       cycle a lane takes a shot strobe to its earliest next act cycle
 RELEASE_GAP           2       barrier release to the earliest next act cycle
@@ -90,14 +92,18 @@ BARRIER_LATENCY       2       last arrival at a barrier to the release, at most
 
 FEEDBACK_LATENCY is the specification's limit of 32 cycles or less, and it is the same for every qubit and
 both branches of a conditional reset. RESULT_LATENCY + ENGINE_LATENCY (2) + BARRIER_LATENCY is also held
-at 32 or less, so a group always finishes within (limit + 1) rounds plus 32 cycles. Both rules are checked
-when the design elaborates.
+at 32 or less, so a group always finishes within (limit + 1) rounds plus 32 cycles. FEEDFORWARD_LATENCY,
+which is RESULT_LATENCY + PLAY_LATENCY, is held at 32 or less and PLAY_LATENCY at 8 or less. These rules
+are checked when the design elaborates. The testbenches and the reference model take every constant of
+this table from the design's package, never from a copy.
 
 .. include:: spec/signal_path.rst
 
 .. include:: spec/sequencer.rst
 
 .. include:: spec/feedback_reset.rst
+
+.. include:: spec/feedforward.rst
 
 .. include:: spec/records.rst
 

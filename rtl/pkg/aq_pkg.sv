@@ -67,6 +67,16 @@ package aq_pkg;
   localparam int unsigned EXT_SUBOP_LSB = 18;
   localparam int unsigned EXT_SUBOP_WIDTH = 3;
 
+  // Syndrome feedforward
+  localparam int unsigned FF_TABLES = 4;
+  localparam int unsigned FF_TABLE_WIDTH = 2;
+  localparam int unsigned FF_MAX_SOURCES = 8;
+  localparam int unsigned FF_SYNDROME_WIDTH = FF_MAX_SOURCES;
+  localparam int unsigned FF_TABLE_DEPTH = 2 ** FF_SYNDROME_WIDTH;
+  localparam int unsigned FF_CODE_WIDTH = 2;
+  localparam int unsigned FF_ENTRY_WIDTH = MAX_QUBITS * FF_CODE_WIDTH;
+  localparam int unsigned FF_PULSES = 3;
+
   // Conditional reset
   localparam int unsigned RETRY_WIDTH = 3;
   localparam int unsigned ATTEMPT_WIDTH = 4;
@@ -96,6 +106,7 @@ package aq_pkg;
   localparam int unsigned DISC_DEPTH = 5;
   localparam int unsigned FEEDBACK_DEPTH = 3;
   localparam int unsigned ENGINE_DEPTH = 2;
+  localparam int unsigned FEEDFORWARD_DEPTH = 3;
   localparam int unsigned DRIVE_DEPTH = 2;
 
   // Control-side delays
@@ -113,7 +124,11 @@ package aq_pkg;
   localparam int unsigned RESULT_LATENCY =
       ADC_IF_DEPTH + DDC_DEPTH + INTEG_DEPTH + DISC_DEPTH + FEEDBACK_DEPTH;
   localparam int unsigned FEEDBACK_LATENCY = RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH;
-  localparam int unsigned PLAY_LATENCY = LANE_ISSUE_DEPTH + DRIVE_DEPTH;
+  // Every lane trigger (PLAY and FEEDFORWARD) waits out the feedforward lookup, so lane triggers
+  // leave in act order and never meet each other at the port
+  localparam int unsigned PLAY_LATENCY = LANE_ISSUE_DEPTH + FEEDFORWARD_DEPTH + DRIVE_DEPTH;
+  localparam int unsigned PLAY_LATENCY_LIMIT = 8;
+  localparam int unsigned FEEDFORWARD_LATENCY = RESULT_LATENCY + PLAY_LATENCY;
   localparam int unsigned MEAS_LEAD = LANE_ISSUE_DEPTH + ENGINE_REQ_DEPTH + WINDOW_LEAD;
   localparam int unsigned FEEDBACK_LIMIT = 32;
   localparam int unsigned GROUP_MARGIN_LIMIT = 32;
@@ -137,6 +152,9 @@ package aq_pkg;
   typedef logic [PULSE_ID_WIDTH-1:0] pulse_id_t;
   typedef logic [WINDOW_LEN_WIDTH-1:0] window_len_t;
   typedef logic [KERNEL_ADDR_WIDTH-1:0] kernel_addr_t;
+  typedef logic [FF_TABLE_WIDTH-1:0] ff_table_t;
+  typedef logic [FF_SYNDROME_WIDTH-1:0] ff_syndrome_t;
+  typedef logic [FF_ENTRY_WIDTH-1:0] ff_entry_t;
 
   // One converter word as it arrives, sample 0 first in time
   typedef struct packed {
@@ -295,6 +313,20 @@ package aq_pkg;
     logic adc_fault;
   } capture_rsp_t;
 
+  // Feedforward lookup of a lane, with the index it expects from every source (base + i)
+  typedef struct packed {
+    ff_table_t table_id;
+    shot_t shot;
+    logic [MAX_QUBITS-1:0][MEAS_INDEX_WIDTH-1:0] index;
+  } ff_req_t;
+
+  // Settings of one feedforward table
+  typedef struct packed {
+    logic enable;
+    logic [MAX_QUBITS-1:0] mask;
+    logic [2**$bits(qstate_e)-1:0] states;
+  } ff_table_cfg_t;
+
   // Drive request from lane or engine
   typedef struct packed {
     pulse_id_t pulse;
@@ -347,6 +379,7 @@ package aq_pkg;
     pulse_id_t pi_pulse;
     pulse_id_t identity_pulse;
     pulse_id_t lru_pulse;
+    pulse_id_t [FF_PULSES-1:0] ff_pulse;
     logic [SLOT_WIDTH-1:0] pulse_slot;
     logic [SLOT_WIDTH-1:0] settle;
     window_len_t herald_length;
@@ -386,7 +419,9 @@ package aq_pkg;
   function automatic bit latency_budget_ok();
     return (FEEDBACK_LATENCY <= FEEDBACK_LIMIT)
         && (RESULT_LATENCY + ENGINE_LATENCY + BARRIER_LATENCY <= GROUP_MARGIN_LIMIT)
-        && (BARRIER_LATENCY <= 2);
+        && (BARRIER_LATENCY <= 2)
+        && (RESULT_LATENCY + PLAY_LATENCY <= FEEDBACK_LIMIT)
+        && (PLAY_LATENCY <= PLAY_LATENCY_LIMIT);
   endfunction
 
 endpackage

@@ -62,6 +62,7 @@ module aq_regs_qubit
       pi_pulse: '0,
       identity_pulse: '0,
       lru_pulse: '0,
+      ff_pulse: '0,
       pulse_slot: '0,
       settle: '0,
       herald_length: '0,

@@ -168,3 +168,24 @@ the same way before their design, and their findings join the table as each feat
        triggers never meet.
      - Top case ``lru_play_collision`` (engine trigger at the port, no lane trigger, cause drive in the
        shot's record) and the engine unit test (``make test-engine``).
+   * - 20
+     - With a play latency of 3 and a feedforward lookup of 7, a FEEDFORWARD at ts 100 and a PLAY at
+       ts 104 of one lane both wanted the drive port at T0 + 107, and plays that acted after the
+       correction reached the port before it.
+     - high
+     - Every lane trigger has one latency, PLAY_LATENCY (now 6), long enough for the lookup. The lane
+       keeps its port slot from the act on and the lookup fills it or leaves it empty. The package
+       checks RESULT_LATENCY + PLAY_LATENCY <= 32 and PLAY_LATENCY <= 8 when the design elaborates.
+     - Top case ``ff_play_order`` (a FEEDFORWARD followed by a PLAY in each of the next eight cycles,
+       every trigger at the port in act order), the drive channel part of the engine unit test
+       (``make test-engine``) and the elaboration check (``make lint``, ``make elab``).
+   * - 21
+     - Group 1 stopped after shot n while group 2 ran FEEDFORWARD on group 1's qubits in every shot. The
+       old entries would have matched again 2^32 shots later, about 36 minutes at 500 ns a shot, and a
+       stale correction would have gone out unmarked. A BRANCH had the same fault.
+     - medium
+     - The feedback network clears a source's entry when its lane stops or takes its next shot strobe,
+       as a halt does, for FEEDFORWARD and BRANCH alike.
+     - Top cases ``ff_source_stopped`` and ``ff_source_next_strobe`` (timeout marked, no trigger, and a
+       BRANCH on the same source times out) and the feedback network unit test (``make
+       test-feedback``).

@@ -25,8 +25,8 @@ The syndrome bit j belongs to the j-th source of the mask in ascending qubit ord
 0x00A6 (qubits 1, 2, 5 and 7) bit 0 comes from qubit 1, bit 1 from qubit 2, bit 2 from qubit 5 and bit 3
 from qubit 7, and bits 7:4 are 0. The bit is 1 when the source's entry in the feedback network holds a
 state that is in the state set. With a state set of 0010 an excited source gives 1 and every other
-state gives 0. A syndrome is formed from the entries as they are, valid or not. Whether the entries
-belong to the lane is decided by the match below, and a lookup that does not match reads no word.
+state gives 0, and so does a source whose entry is not valid. Whether the entries belong to the lane
+is decided by the match below, and a lookup that does not match plays no word.
 
 The code of qubit q picks its pulse:
 

@@ -25,9 +25,30 @@ PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 PNR_PARAMS = -G NUM_FEEDLINES=$(call feedlines,$(PNR_BUILD)) -G QUBITS_PER_FEEDLINE=$(call qubits,$(PNR_BUILD))
 
-# Units kept whole with the ports of their text, so that each can be proved on its own
-PNR_UNITS := aq_rst_sync aq_regs aq_timebase aq_adc_if aq_ddc_bank aq_integrator aq_discriminator \
-  aq_feedback aq_seq_lane aq_reset_engine aq_group_ctrl aq_drive_if aq_result_stream
+PNR_QUBITS := $(shell echo $$(( $(call feedlines,$(PNR_BUILD)) * $(call qubits,$(PNR_BUILD)) )))
+pnr_qubit_list := $(shell seq 0 $$(( $(PNR_QUBITS) - 1 )))
+
+# pnr_unit(check, instance in aq_qcu, module, parameters of that instance): a unit that synthesis
+# keeps whole with the ports of its text, so that each can be proved on its own
+EQUIV_UNITS :=
+pnr_unit = $(eval equiv_unit_$(1) := $(2) $(3) $(4))$(eval EQUIV_UNITS += $(1))
+
+# Units, largest first so that their parallel checks end close together
+$(call pnr_unit,ddc_bank,u_ddc_bank,aq_ddc_bank,$(PNR_PARAMS))
+$(call pnr_unit,discriminator,u_discriminator,aq_discriminator,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,integrator,u_integrator,aq_integrator,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,regs,u_regs,aq_regs,$(PNR_PARAMS))
+$(call pnr_unit,result_stream,u_result_stream,aq_result_stream,-G NUM_QUBITS=$(PNR_QUBITS))
+$(foreach q,$(pnr_qubit_list),$(call pnr_unit,engine$(q),g_qubit[$(q)].u_engine,aq_reset_engine,-G QUBIT=$(q)))
+$(foreach q,$(pnr_qubit_list),$(call pnr_unit,lane$(q),g_qubit[$(q)].u_lane,aq_seq_lane,-G LANE=$(q)))
+$(call pnr_unit,feedback,u_feedback,aq_feedback,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,group_ctrl,u_group_ctrl,aq_group_ctrl,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,drive_if,u_drive_if,aq_drive_if,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,adc_if,u_adc_if,aq_adc_if,$(PNR_PARAMS))
+$(call pnr_unit,timebase,u_timebase,aq_timebase)
+$(call pnr_unit,rst_sync,u_rst_sync,aq_rst_sync)
+
+PNR_UNITS := $(sort $(foreach unit,$(EQUIV_UNITS),$(word 2,$(equiv_unit_$(unit)))))
 PNR_SOURCES := $(filter %.sv %.v,$(shell cat $(RTL_SYN)))
 
 # Options of every synthesis of the build, that of a unit alone included
@@ -97,29 +118,9 @@ pnr-cts-build: $(PNR_RESULTS)/1_2_yosys.v
 EQUIV_NETLIST_DIR := $(BUILD)/equiv-$(PNR_BUILD)
 EQUIV_NETLIST_BUDGET_S ?= 1800
 EQUIV_JOBS ?= 3
-EQUIV_QUBITS := $(shell echo $$(( $(call feedlines,$(PNR_BUILD)) * $(call qubits,$(PNR_BUILD)) )))
-equiv_qubit_list := $(shell seq 0 $$(( $(EQUIV_QUBITS) - 1 )))
 equiv_macro_libs = $(addprefix --lib ,$(addprefix $(PNR_LIB_DIR)/,$(PNR_MACRO_LIBS)))
 equiv_netlist_libs = $(subst $(equiv_space),$(equiv_comma) ,$(strip $(patsubst %,'%',$(PNR_LIBS))))
 
-# Unit: instance in aq_qcu, module, parameters of that instance
-equiv_unit_rst_sync := u_rst_sync aq_rst_sync
-equiv_unit_regs := u_regs aq_regs $(PNR_PARAMS)
-equiv_unit_timebase := u_timebase aq_timebase
-equiv_unit_adc_if := u_adc_if aq_adc_if $(PNR_PARAMS)
-equiv_unit_ddc_bank := u_ddc_bank aq_ddc_bank $(PNR_PARAMS)
-equiv_unit_integrator := u_integrator aq_integrator -G NUM_QUBITS=$(EQUIV_QUBITS)
-equiv_unit_discriminator := u_discriminator aq_discriminator -G NUM_QUBITS=$(EQUIV_QUBITS)
-equiv_unit_feedback := u_feedback aq_feedback -G NUM_QUBITS=$(EQUIV_QUBITS)
-equiv_unit_group_ctrl := u_group_ctrl aq_group_ctrl -G NUM_QUBITS=$(EQUIV_QUBITS)
-equiv_unit_drive_if := u_drive_if aq_drive_if -G NUM_QUBITS=$(EQUIV_QUBITS)
-equiv_unit_result_stream := u_result_stream aq_result_stream -G NUM_QUBITS=$(EQUIV_QUBITS)
-$(foreach q,$(equiv_qubit_list),$(eval equiv_unit_lane$(q) := g_qubit[$(q)].u_lane aq_seq_lane -G LANE=$(q)))
-$(foreach q,$(equiv_qubit_list),$(eval equiv_unit_engine$(q) := g_qubit[$(q)].u_engine aq_reset_engine -G QUBIT=$(q)))
-
-# Largest first, so that the parallel checks end close together
-EQUIV_UNITS := ddc_bank discriminator integrator regs result_stream $(addprefix engine,$(equiv_qubit_list)) \
-  $(addprefix lane,$(equiv_qubit_list)) feedback group_ctrl drive_if adc_if timebase rst_sync
 EQUIV_CHECKS := $(EQUIV_UNITS) glue
 
 # equiv_job(folder, reference top, netlist top, hints, threads, further keys): the check after two
@@ -219,3 +220,4 @@ equiv-routed: equiv-routed-present
 equiv-routed-whole:
 	test -f $(PNR_ROUTED) || { echo "no routed netlist $(PNR_ROUTED): run make pnr" >&2; exit 1; }
 	$(call equiv_whole,$(EQUIV_NETLIST_DIR)/routed-whole,$(PNR_ROUTED))
+

@@ -221,3 +221,53 @@ equiv-routed-whole:
 	test -f $(PNR_ROUTED) || { echo "no routed netlist $(PNR_ROUTED): run make pnr" >&2; exit 1; }
 	$(call equiv_whole,$(EQUIV_NETLIST_DIR)/routed-whole,$(PNR_ROUTED))
 
+# ---------------------------------------------------------------------------------------------
+# The routed netlist against the synthesized netlist that went into the layout, gate to gate. The
+# layout keeps the names of registers, so each pairs by name with its own, and the check compares
+# every pin of each pair, every output port and every macro pin in each cycle, from any power-up
+# in which paired registers hold the same value, so no start value is assumed. The flow writes
+# 6_final.v without its fill, tap and decap cells, which have no function. A register of the
+# synthesized netlist without a partner passes only if the layout's own record lists it as removed
+# because nothing reads it.
+
+EQUIV_LAYOUT_DIR := $(EQUIV_NETLIST_DIR)/layout
+EQUIV_LAYOUT_BUDGET_S ?= 600
+EQUIV_LAYOUT_FAULTS := and-or invert-d
+
+# equiv_layout_job(folder): registers paired and no mode named, which is the strict claim
+equiv_layout_job = printf '%s\n' "input_paths: ['in/golden.v', 'in/netlist.v']" \
+    "verilog_design1_top: 'aq_qcu'" "verilog_design2_top: 'aq_qcu'" "liberty_files: [$(equiv_netlist_libs)]" \
+    "registers: paired" "clock: ['clk_i']" "threads: $(EQUIV_JOBS)" "report_json: report.json" \
+    "budget_wall_s: $(EQUIV_LAYOUT_BUDGET_S)" > $(1)/job.yaml
+
+# equiv_layout_inputs(folder, netlist): the synthesized netlist as golden and a copy of the other
+equiv_layout_inputs = rm -rf $(1) && mkdir -p $(1)/in && cp $(PNR_NETLIST) $(1)/in/golden.v && \
+  $(if $(2),cp $(2) $(1)/in/netlist.v &&) $(call equiv_layout_job,$(1))
+
+# What became of registers in the layout, from the routed database
+equiv_layout_record = printf '%s\n' $(foreach lib,$(PNR_LIBS),"read_liberty $(lib)") \
+    "read_db $(CURDIR)/$(PNR_RESULTS)/6_final.odb" "write_register_changes registers.tsv" > $(1)/record.tcl && \
+  (cd $(1) && $(PNR_EXE) -exit record.tcl > record.log 2>&1) || { tail -5 $(1)/record.log; exit 1; }
+
+.PHONY: equiv-layout-present equiv-layout equiv-layout-faults
+equiv-layout-present:
+	test -f $(PNR_ROUTED) || { echo "no routed netlist $(PNR_ROUTED): run make pnr" >&2; exit 1; }
+	cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || \
+	  { echo "$(PNR_ROUTED) was laid out from another synthesized netlist: run make pnr" >&2; exit 1; }
+
+equiv-layout: equiv-layout-present
+	$(call equiv_layout_inputs,$(EQUIV_LAYOUT_DIR),$(PNR_ROUTED))
+	$(call equiv_check,$(EQUIV_LAYOUT_DIR))
+	$(call equiv_layout_record,$(EQUIV_LAYOUT_DIR))
+	cd $(EQUIV_LAYOUT_DIR) && $(PYTHON) $(CURDIR)/tools/equiv_routed.py registers in/golden.v in/netlist.v registers.tsv \
+	  report.json | tee registers.txt
+
+# A copy of the routed netlist with one gate changed must be found different (exit 1), so that a
+# pass of equiv-layout is known to mean something
+equiv-layout-fault-%: equiv-layout-present
+	$(call equiv_layout_inputs,$(EQUIV_LAYOUT_DIR)-fault-$*)
+	$(PYTHON) tools/equiv_routed.py fault $* $(PNR_ROUTED) $(EQUIV_LAYOUT_DIR)-fault-$*/in/netlist.v
+	($(call equiv_check,$(EQUIV_LAYOUT_DIR)-fault-$*)) && status=0 || status=$$?; \
+	  test $$status -eq 1 || { echo "the planted fault $* was not found (exit $$status)" >&2; exit 1; }
+
+equiv-layout-faults: $(addprefix equiv-layout-fault-,$(EQUIV_LAYOUT_FAULTS))

@@ -61,7 +61,7 @@ include tools/layout.mk
 pnr: pnr-flow
 	$(PYTHON) syn/report.py $(PNR_DIR) | tee $(PNR_DIR)/summary.txt
 
-equiv: equiv-synth equiv-routed-whole
+equiv: equiv-synth equiv-layout equiv-layout-faults
 
 include dv/tests.mk
 include dv/netlist.mk

@@ -37,7 +37,8 @@ lane requested. Every lane sees the same table, which holds one entry per source
 =========== ====== ==============================================================================
 field       bits   value
 =========== ====== ==============================================================================
-valid       1      set by a result, cleared by a flush of the source
+valid       1      set by a result, cleared by a flush of the source and when its lane takes a
+                   shot strobe or stops
 state       2      the result's state
 adc_fault   1      the result's ADC fault flag
 shot        32     the source lane's whole shot number in the arrival cycle
@@ -72,7 +73,17 @@ branch with deadline 99 asks                100      miss
 
 Only the latest result of a source is kept. If a source is measured twice in a shot, a branch on the
 first measure misses once the second one has arrived, and a branch on the second measure hits. A result
-stays in the table until the next result of its source or a flush, however long ago it arrived.
+stays in the table until the next result of its source, a flush, or the next shot strobe or stop of the
+source's lane, however long ago it arrived.
+
+The entry of source s is cleared when lane s takes a shot strobe or stops. The entry is empty from the
+next cycle, so a request in the cycle of the take or the stop still sees it and a later one misses.
+A lane takes a strobe or stops only once its own measures have drained, so no result of the source is
+in flight at that moment. A consumer in another group that still works on the source's old shot
+therefore times out instead of deciding on a result that the source has left behind. For example,
+lane 4 measures qubit 4 with index 0 in shot 9, the result arrives in cycle 300 and lane 4 takes the
+strobe of shot 10 in cycle 340. A branch of a lane of another group, still in shot 9, that asks for
+(4, index 0) in 340 hits, and one that asks in 341 misses and times out.
 
 A loop that measures and branches in every pass names a new index in each pass with ADVANCE (see
 Measure bases). Say qubit 0 measures with index 0 in pass 1 and with index 1 in pass 2 of shot 7. If the
@@ -80,10 +91,11 @@ result of pass 2 arrives one cycle after the deadline of its branch, the branch 
 entry still holds (7, 0) from pass 1, so it misses and times out. It never decides on the result of
 pass 1.
 
-The whole shot number also keeps old results out of later shots. Qubit 2 measures with index 0 in shot
-0x105 and not again until shot 0x205, where a branch on (2, index 0) acts before the new result arrives.
-The entry still holds the result of shot 0x105. The two numbers agree in their low 8 bits, but the entry
-does not match, so the branch times out.
+The whole shot number also keeps old results out of later shots when the groups drift apart. Qubit 2
+measures with index 0 in shot 0x105, and its group then loses strobes and stays in that shot while a
+lane of another group runs on to shot 0x205 and branches on (2, index 0). The entry still holds the
+result of shot 0x105. The two numbers agree in their low 8 bits, but the entry does not match, so the
+branch times out.
 
 Measurement control
 ~~~~~~~~~~~~~~~~~~~

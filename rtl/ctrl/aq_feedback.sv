@@ -4,7 +4,9 @@
 // to spread it to all lanes, and arrives in the last stage. There it goes to its own reset engine, and a
 // non-herald result also replaces its source's entry in the table, with the source lane's whole
 // shot number in place of the 4-bit tag. Each lane can compare one source entry against the shot
-// and index it expects per cycle, and gets a registered hit, state and ADC fault.
+// and index it expects per cycle, and gets a registered hit, state and ADC fault. The table itself
+// is also offered as it is, for the feedforward lookups. A source's entry is emptied by a flush of its
+// group and when its lane takes a shot strobe or stops.
 
 `include "aq_assert.svh"
 
@@ -13,23 +15,28 @@ module aq_feedback
 #(
     parameter int unsigned NUM_QUBITS = 16
 ) (
-    input  logic                          clk_i,
+    input  logic                             clk_i,
     // verilator lint_off SYNCASYNCNET // assertions read the reset in disable iff
-    input  logic                          rst_ni,
+    input  logic                             rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic         [NUM_QUBITS-1:0] result_valid_i,
-    input  result_t      [NUM_QUBITS-1:0] result_i,
-    input  logic         [NUM_QUBITS-1:0] flush_i,
+    input  logic            [NUM_QUBITS-1:0] result_valid_i,
+    input  result_t         [NUM_QUBITS-1:0] result_i,
+    input  logic            [NUM_QUBITS-1:0] flush_i,
+    // source lane takes a shot strobe or stops, the entry is empty from the next cycle
+    input  logic            [NUM_QUBITS-1:0] clear_i,
     // current shot number of each source's lane
-    input  shot_t        [NUM_QUBITS-1:0] shot_i,
+    input  shot_t           [NUM_QUBITS-1:0] shot_i,
     // a result arrives FEEDBACK_DEPTH cycles after result_valid_i
-    output logic         [NUM_QUBITS-1:0] own_valid_o,
-    output result_t      [NUM_QUBITS-1:0] own_result_o,
+    output logic            [NUM_QUBITS-1:0] own_valid_o,
+    output result_t         [NUM_QUBITS-1:0] own_result_o,
     // capture port per lane: a request in cycle c sees arrivals up to c-1, answer in c+1
-    input  logic         [NUM_QUBITS-1:0] capture_valid_i,
-    input  capture_req_t [NUM_QUBITS-1:0] capture_i,
-    output logic         [NUM_QUBITS-1:0] capture_rsp_valid_o,
-    output capture_rsp_t [NUM_QUBITS-1:0] capture_rsp_o
+    input  logic            [NUM_QUBITS-1:0] capture_valid_i,
+    input  capture_req_t    [NUM_QUBITS-1:0] capture_i,
+    output logic            [NUM_QUBITS-1:0] capture_rsp_valid_o,
+    output capture_rsp_t    [NUM_QUBITS-1:0] capture_rsp_o,
+    // result table as it is
+    output logic            [NUM_QUBITS-1:0] entry_valid_o,
+    output feedback_entry_t [NUM_QUBITS-1:0] entry_o
 );
 
   localparam int unsigned LastStage = FEEDBACK_DEPTH - 1;
@@ -95,7 +102,7 @@ module aq_feedback
     if (!rst_ni) begin
       entry_valid_q <= '0;
     end else begin
-      entry_valid_q <= (entry_valid_q | table_write) & ~flush_i;
+      entry_valid_q <= (entry_valid_q | table_write) & ~flush_i & ~clear_i;
     end
   end
 
@@ -109,6 +116,9 @@ module aq_feedback
       end
     end
   end
+
+  assign entry_valid_o = entry_valid_q;
+  assign entry_o = entry_q;
 
   // Sources beyond NUM_QUBITS read as empty so that every 4-bit source ID is a legal index
   logic            [TableSize-1:0] read_valid;
@@ -172,6 +182,7 @@ module aq_feedback
   `AQ_ASSERT_KNOWN(a_rsp_valid_known, capture_rsp_valid_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_result_valid_known, result_valid_i, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_capture_valid_known, capture_valid_i, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_clear_known, clear_i, clk_i, rst_ni)
 
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_assert
     `AQ_ASSERT(a_arrival_depth,
@@ -179,6 +190,11 @@ module aq_feedback
                |=> own_valid_o[q] || flush_i[q],
                clk_i, rst_ni)
     `AQ_ASSERT(a_flush_clears_entry, flush_i[q] |=> !entry_valid_q[q], clk_i, rst_ni)
+    `AQ_ASSERT(a_clear_clears_entry, clear_i[q] |=> !entry_valid_q[q], clk_i, rst_ni)
+    // A lane takes a strobe or stops only once its own results are in, so a clear never meets
+    // one in flight.
+    `AQ_ASSERT(a_clear_drained, clear_i[q] |-> !stage_valid_for[q] && !table_write[q], clk_i,
+               rst_ni)
     `AQ_ASSERT(a_arrival_known, own_valid_o[q] |-> !$isunknown(own_result_o[q]), clk_i, rst_ni)
     `AQ_ASSERT(a_capture_known, capture_valid_i[q] |-> !$isunknown(capture_i[q]), clk_i, rst_ni)
     `AQ_ASSERT(a_hit_in_range,
@@ -201,6 +217,7 @@ module aq_feedback
     `AQ_COVER(c_hit, capture_rsp_valid_o[q] && capture_rsp_o[q].hit, clk_i, rst_ni)
     `AQ_COVER(c_fault_hit, capture_rsp_valid_o[q] && capture_rsp_o[q].adc_fault, clk_i, rst_ni)
     `AQ_COVER(c_miss, capture_rsp_valid_o[q] && !capture_rsp_o[q].hit, clk_i, rst_ni)
+    `AQ_COVER(c_clear_valid, clear_i[q] && entry_valid_q[q], clk_i, rst_ni)
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Unit testbench of aq_feedback: arrival timing, capture deadline, whole-shot match and flush
+// Unit testbench of aq_feedback: arrival timing, capture deadline, whole-shot match, flush and clear
 
 module feedback_tb;
   import aq_pkg::*;
@@ -14,16 +14,19 @@ module feedback_tb;
 
   always #1 clk = ~clk;
 
-  logic         [NumQubits-1:0] result_valid;
-  result_t      [NumQubits-1:0] result;
-  logic         [NumQubits-1:0] flush;
-  shot_t        [NumQubits-1:0] shot_of;
-  logic         [NumQubits-1:0] own_valid;
-  result_t      [NumQubits-1:0] own_result;
-  logic         [NumQubits-1:0] capture_valid;
-  capture_req_t [NumQubits-1:0] capture;
-  logic         [NumQubits-1:0] capture_rsp_valid;
-  capture_rsp_t [NumQubits-1:0] capture_rsp;
+  logic            [NumQubits-1:0] result_valid;
+  result_t         [NumQubits-1:0] result;
+  logic            [NumQubits-1:0] flush;
+  logic            [NumQubits-1:0] clear;
+  shot_t           [NumQubits-1:0] shot_of;
+  logic            [NumQubits-1:0] own_valid;
+  result_t         [NumQubits-1:0] own_result;
+  logic            [NumQubits-1:0] capture_valid;
+  capture_req_t    [NumQubits-1:0] capture;
+  logic            [NumQubits-1:0] capture_rsp_valid;
+  capture_rsp_t    [NumQubits-1:0] capture_rsp;
+  logic            [NumQubits-1:0] entry_valid;
+  feedback_entry_t [NumQubits-1:0] entry;
 
   aq_feedback #(
       .NUM_QUBITS(NumQubits)
@@ -33,13 +36,16 @@ module feedback_tb;
       .result_valid_i     (result_valid),
       .result_i           (result),
       .flush_i            (flush),
+      .clear_i            (clear),
       .shot_i             (shot_of),
       .own_valid_o        (own_valid),
       .own_result_o       (own_result),
       .capture_valid_i    (capture_valid),
       .capture_i          (capture),
       .capture_rsp_valid_o(capture_rsp_valid),
-      .capture_rsp_o      (capture_rsp)
+      .capture_rsp_o      (capture_rsp),
+      .entry_valid_o      (entry_valid),
+      .entry_o            (entry)
   );
 
   // Cycle count and watchdog
@@ -57,8 +63,9 @@ module feedback_tb;
   // Reference model of the rules: a result driven in cycle t arrives in t + Arrival unless its source
   // is flushed in any cycle from t to the arrival, and a non-herald arrival replaces the source's
   // entry from the next cycle, with the source lane's whole shot number of the arrival cycle. A
-  // flush in cycle f empties the entry from f + 1. A request hits when the entry is valid, shot and
-  // index are equal, and the index is not 255.
+  // flush or a clear in cycle f empties the entry from f + 1. A request hits when the entry is valid,
+  // shot and index are equal, and the index is not 255. The table outputs show the entries as they
+  // are.
   typedef struct {
     bit      valid;
     longint  shot;
@@ -96,6 +103,20 @@ module feedback_tb;
   task automatic model_step();
     bit      arrive     [NumQubits];
     result_t arrive_data[NumQubits];
+
+    // Table as it is
+    for (int q = 0; q < NumQubits; q++) begin
+      check(entry_valid[q] == model_table[q].valid, $sformatf(
+            "source %0d entry valid %0b, expected %0b", q, entry_valid[q], model_table[q].valid));
+      if (model_table[q].valid && entry_valid[q]) begin
+        check(
+            longint'(entry[q].shot) == model_table[q].shot
+            && int'(entry[q].index) == model_table[q].index
+            && entry[q].state == model_table[q].state
+            && entry[q].adc_fault == model_table[q].adc_fault,
+            $sformatf("source %0d entry fields", q));
+      end
+    end
 
     // Answers to last cycle's captures
     for (int l = 0; l < NumQubits; l++) begin
@@ -166,11 +187,14 @@ module feedback_tb;
       end
     end
 
-    // Flush
+    // Flush and clear
     for (int q = 0; q < NumQubits; q++) begin
       if (flush[q]) begin
         model_table[q].valid = 1'b0;
         model_flight[q].delete();
+      end
+      if (clear[q]) begin
+        model_table[q].valid = 1'b0;
       end
     end
   endtask
@@ -182,6 +206,7 @@ module feedback_tb;
     @(negedge clk);
     result_valid = '0;
     flush = '0;
+    clear = '0;
     capture_valid = '0;
     #0.05;
   endtask
@@ -274,6 +299,7 @@ module feedback_tb;
     result_valid = '0;
     result = '0;
     flush = '0;
+    clear = '0;
     capture_valid = '0;
     capture = '0;
     shot_of = '0;
@@ -460,6 +486,40 @@ module feedback_tb;
     expect_answer(0, 1'b1, STATE_GROUND, "case 12 pass 1 result arrived");
     step();
 
+    // Case 13: source 6 takes its next strobe. A request in that cycle still sees the entry, its own
+    // lane gets an answer, and from the next cycle every request misses.
+    send(6, 1'b0, 32'h0000_0090, 4, STATE_EXCITED);
+    steps(Arrival + 3);
+    clear[6] = 1'b1;
+    ask(6, 6, 32'h0000_0090, 4);
+    ask(11, 6, 32'h0000_0090, 4);
+    step();
+    expect_answer(6, 1'b1, STATE_EXCITED, "case 13 own lane asks in the clear cycle");
+    expect_answer(11, 1'b1, STATE_EXCITED, "case 13 request in the clear cycle");
+    ask(11, 6, 32'h0000_0090, 4);
+    step();
+    expect_answer(11, 1'b0, STATE_GROUND, "case 13 entry cleared");
+    checks++;
+    if (entry_valid[6] !== 1'b0) begin
+      errors++;
+      directed_errors++;
+      $error("cycle %0d: case 13 entry output still valid", cycle);
+    end
+
+    // Case 14: the next shot's result fills the cleared entry again, and a clear of one source
+    // leaves its neighbour alone
+    send(6, 1'b0, 32'h0000_0091, 0, STATE_LEAKAGE);
+    send(7, 1'b0, 32'h0000_0091, 0, STATE_GROUND);
+    steps(Arrival + 1);
+    clear[7] = 1'b1;
+    step();
+    ask(11, 6, 32'h0000_0091, 0);
+    ask(12, 7, 32'h0000_0091, 0);
+    step();
+    expect_answer(11, 1'b1, STATE_LEAKAGE, "case 14 refilled after clear");
+    expect_answer(12, 1'b0, STATE_GROUND, "case 14 neighbour cleared");
+    step();
+
     // Random traffic against the model, with shots that share low bits
     for (int n = 0; n < RandomCycles; n++) begin
       for (int q = 0; q < NumQubits; q++) begin
@@ -473,6 +533,10 @@ module feedback_tb;
         end
         if ($urandom_range(0, 999) < 8) begin
           flush[q] = 1'b1;
+        end
+        // A source lane takes a strobe or stops only with none of its results in flight
+        if (model_flight[q].size() == 0 && !result_valid[q] && $urandom_range(0, 999) < 15) begin
+          clear[q] = 1'b1;
         end
         if ($urandom_range(0, 99) < 40) begin
           ask(q, $urandom_range(0, NumQubits - 1), random_shot(), random_index());

@@ -34,11 +34,14 @@ module aq_ram_1p #(
     localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
 
     logic [Banks-1:0][31:0] bank_rdata;
-    logic [BankWidth-1:0] bank_sel_q;
 
     for (genvar b = 0; b < Banks; b++) begin : g_bank
       logic bank_ce;
-      assign bank_ce = req_i && (Banks == 1 || addr_i[AddrWidth-1:8] == b);
+      if (Banks == 1) begin : g_whole
+        assign bank_ce = req_i;
+      end else begin : g_part
+        assign bank_ce = req_i && (addr_i[AddrWidth-1:8] == b);
+      end
       fakeram7_256x32 u_macro (
           .clk    (clk_i),
           .ce_in  (bank_ce),
@@ -49,13 +52,19 @@ module aq_ram_1p #(
       );
     end
 
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        bank_sel_q <= (Banks > 1) ? BankWidth'(addr_i >> 8) : '0;
-      end
-    end
+    if (Banks == 1) begin : g_one_bank
+      assign rdata_o = WIDTH'(bank_rdata[0]);
+    end else begin : g_bank_read
+      logic [BankWidth-1:0] bank_sel_q;
 
-    assign rdata_o = WIDTH'(bank_rdata[bank_sel_q]);
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          bank_sel_q <= BankWidth'(addr_i >> 8);
+        end
+      end
+
+      assign rdata_o = WIDTH'(bank_rdata[bank_sel_q]);
+    end
 
   end else if (WIDTH <= 64 && DEPTH % 256 == 0) begin : g_ram256x64
 
@@ -63,11 +72,14 @@ module aq_ram_1p #(
     localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
 
     logic [Banks-1:0][63:0] bank_rdata;
-    logic [BankWidth-1:0] bank_sel_q;
 
     for (genvar b = 0; b < Banks; b++) begin : g_bank
       logic bank_ce;
-      assign bank_ce = req_i && (Banks == 1 || addr_i[AddrWidth-1:8] == b);
+      if (Banks == 1) begin : g_whole
+        assign bank_ce = req_i;
+      end else begin : g_part
+        assign bank_ce = req_i && (addr_i[AddrWidth-1:8] == b);
+      end
       fakeram_256x64 u_macro (
           .clk    (clk_i),
           .ce_in  (bank_ce),
@@ -78,13 +90,19 @@ module aq_ram_1p #(
       );
     end
 
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        bank_sel_q <= (Banks > 1) ? BankWidth'(addr_i >> 8) : '0;
-      end
-    end
+    if (Banks == 1) begin : g_one_bank
+      assign rdata_o = WIDTH'(bank_rdata[0]);
+    end else begin : g_bank_read
+      logic [BankWidth-1:0] bank_sel_q;
 
-    assign rdata_o = WIDTH'(bank_rdata[bank_sel_q]);
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          bank_sel_q <= BankWidth'(addr_i >> 8);
+        end
+      end
+
+      assign rdata_o = WIDTH'(bank_rdata[bank_sel_q]);
+    end
 
   end else begin : g_unsupported
     $error("aq_ram_1p: no macro for %0d x %0d", DEPTH, WIDTH);

@@ -56,7 +56,14 @@ TEST_engine_GEN =
 TEST_engine_ARGS =
 TEST_engine_CHECK =
 
-UNIT_TESTS := nco accuracy feedback lane stream regs engine
+# Syndrome feedforward lookups and host access to the tables
+TEST_feedforward_TOP := feedforward_tb
+TEST_feedforward_FILES := -f dv/unit/feedforward/feedforward_tb.f
+TEST_feedforward_GEN =
+TEST_feedforward_ARGS =
+TEST_feedforward_CHECK =
+
+UNIT_TESTS := nco accuracy feedback lane stream regs engine feedforward
 
 # test_rules(name): generate, then run and check in both simulators
 define test_rules

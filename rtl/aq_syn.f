@@ -18,6 +18,7 @@ rtl/ctrl/aq_seq_decode.sv
 rtl/ctrl/aq_seq_shot.sv
 rtl/ctrl/aq_seq_lane.sv
 rtl/ctrl/aq_feedback.sv
+rtl/ctrl/aq_feedforward.sv
 rtl/ctrl/aq_engine_inflight.sv
 rtl/ctrl/aq_engine_records.sv
 rtl/ctrl/aq_reset_engine.sv

@@ -1,0 +1,2 @@
+dv/unit/feedforward/feedforward_bench.sv
+dv/unit/feedforward/feedforward_tb.sv

@@ -1,0 +1,408 @@
+// Syndrome feedforward: lookup tables over the feedback network's entries.
+//
+// Every enabled table forms its syndrome from the entries of its mask's sources in every cycle and
+// reads its entry RAM there, so a lane's lookup only has to find out whether those entries belong to
+// its shot and measure. A lookup that the lane presents in cycle A + 1 is compared against the
+// entries in A + 1, decided over the table's mask in A + 2, picks the lane's code from the word in
+// A + 3 and leaves as a drive request or a miss in A + 4. The host reaches a table's RAM only while
+// the table is open, that is disabled and with no lookup of it in flight.
+
+`include "aq_assert.svh"
+
+module aq_feedforward
+  import aq_pkg::*;
+#(
+    parameter int unsigned NUM_QUBITS = 16
+) (
+    input  logic                                            clk_i,
+    // verilator lint_off SYNCASYNCNET // assertions read the reset in disable iff
+    input  logic                                            rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  ff_table_cfg_t   [ FF_TABLES-1:0]                cfg_i,
+    // feedback network table as it is
+    input  logic            [NUM_QUBITS-1:0]                entry_valid_i,
+    input  feedback_entry_t [NUM_QUBITS-1:0]                entry_i,
+    // lookups of the lanes, the cycle after their act
+    input  logic            [NUM_QUBITS-1:0]                req_valid_i,
+    input  ff_req_t         [NUM_QUBITS-1:0]                req_i,
+    input  logic            [NUM_QUBITS-1:0]                flush_i,
+    input  pulse_id_t       [NUM_QUBITS-1:0]                identity_pulse_i,
+    input  pulse_id_t       [NUM_QUBITS-1:0][FF_PULSES-1:0] ff_pulse_i,
+    // answers, three cycles after the lookup
+    output logic            [NUM_QUBITS-1:0]                trig_valid_o,
+    output drive_req_t      [NUM_QUBITS-1:0]                trig_o,
+    output logic            [NUM_QUBITS-1:0]                timeout_o,
+    output logic            [NUM_QUBITS-1:0]                adc_o,
+    output logic            [NUM_QUBITS-1:0]                busy_o,
+    // host access to a table's settings and RAM
+    output logic            [ FF_TABLES-1:0]                open_o,
+    input  logic            [ FF_TABLES-1:0]                host_req_i,
+    input  logic                                            host_we_i,
+    input  ff_syndrome_t                                    host_addr_i,
+    input  ff_entry_t                                       host_wdata_i,
+    output ff_entry_t       [ FF_TABLES-1:0]                host_rdata_o
+);
+
+  localparam int unsigned Sources = MAX_QUBITS;
+  localparam int unsigned States = 2 ** $bits(qstate_e);
+  localparam int unsigned CountWidth = $clog2(Sources + 1);
+  // Cycles after A + 1 through the port cycle A + PLAY_LATENCY in which a lookup keeps its table
+  localparam int unsigned FlightStages = PLAY_LATENCY - LANE_ISSUE_DEPTH;
+
+  `AQ_STATIC_ASSERT(g_qubits, NUM_QUBITS >= 1 && NUM_QUBITS <= Sources)
+  `AQ_STATIC_ASSERT(g_depth, FEEDFORWARD_DEPTH == 3)
+  `AQ_STATIC_ASSERT(g_entry, FF_ENTRY_WIDTH >= FF_CODE_WIDTH * NUM_QUBITS)
+  `AQ_STATIC_ASSERT(g_pulses, FF_PULSES == 2 ** FF_CODE_WIDTH - 1)
+  `AQ_STATIC_ASSERT(g_states, $bits(cfg_i[0].states) == States)
+
+  // Entries of all 16 source IDs, those the build does not have stay empty
+  logic            [Sources-1:0] source_valid;
+  feedback_entry_t [Sources-1:0] source_entry;
+
+  always_comb begin
+    source_valid = '0;
+    source_entry = '0;
+    source_valid[NUM_QUBITS-1:0] = entry_valid_i;
+    source_entry[NUM_QUBITS-1:0] = entry_i;
+  end
+
+  // Settings copies. Settings change only while their table is open, and never in a cycle in which
+  // it is enabled, so a copy is settled whenever a lookup can use it.
+  logic [FF_TABLES-1:0] enable_q;
+  logic [FF_TABLES-1:0][Sources-1:0] mask_q;
+  logic [FF_TABLES-1:0][States-1:0] states_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= '0;
+    end else begin
+      for (int t = 0; t < FF_TABLES; t++) begin
+        enable_q[t] <= cfg_i[t].enable;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < FF_TABLES; t++) begin
+      mask_q[t]   <= cfg_i[t].mask;
+      states_q[t] <= cfg_i[t].states;
+    end
+  end
+
+  // Source of each syndrome bit: bit j comes from the j-th set bit of the mask
+  qubit_id_t [FF_TABLES-1:0][FF_SYNDROME_WIDTH-1:0] pick_q;
+  logic [FF_TABLES-1:0][FF_SYNDROME_WIDTH-1:0] pick_valid_q;
+
+  for (genvar t = 0; t < FF_TABLES; t++) begin : g_pick
+    logic [Sources-1:0][CountWidth-1:0] below;
+    qubit_id_t [FF_SYNDROME_WIDTH-1:0] pick;
+    logic [FF_SYNDROME_WIDTH-1:0] pick_valid;
+
+    always_comb begin
+      for (int s = 0; s < Sources; s++) begin
+        below[s] = '0;
+        for (int r = 0; r < s; r++) begin
+          below[s] += CountWidth'(cfg_i[t].mask[r]);
+        end
+      end
+    end
+
+    always_comb begin
+      pick = '0;
+      pick_valid = '0;
+      for (int j = 0; j < FF_SYNDROME_WIDTH; j++) begin
+        for (int s = 0; s < Sources; s++) begin
+          if (cfg_i[t].mask[s] && below[s] == CountWidth'(j)) begin
+            pick[j] |= qubit_id_t'(s);
+            pick_valid[j] = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      pick_q[t] <= pick;
+      pick_valid_q[t] <= pick_valid;
+    end
+  end
+
+  // Syndromes from the entries in A + 1
+  ff_syndrome_t [FF_TABLES-1:0] syndrome;
+  ff_syndrome_t [FF_TABLES-1:0] syndrome_q;
+
+  for (genvar t = 0; t < FF_TABLES; t++) begin : g_syndrome
+    logic [Sources-1:0] in_set;
+
+    // An empty entry counts as 0, which keeps unwritten entries off the RAM address
+    for (genvar s = 0; s < Sources; s++) begin : g_source
+      assign in_set[s] = source_valid[s] && states_q[t][source_entry[s].state];
+    end
+
+    for (genvar j = 0; j < FF_SYNDROME_WIDTH; j++) begin : g_bit
+      assign syndrome[t][j] = pick_valid_q[t][j] && in_set[pick_q[t][j]];
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (cfg_i[t].enable) begin
+        syndrome_q[t] <= syndrome[t];
+      end
+    end
+  end
+
+  // Source checks of every lane in A + 1
+  logic [NUM_QUBITS-1:0][Sources-1:0] match;
+  logic [Sources-1:0] fault;
+
+  for (genvar s = 0; s < Sources; s++) begin : g_fault
+    assign fault[s] = source_valid[s] && source_entry[s].adc_fault;
+  end
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_match
+    for (genvar s = 0; s < Sources; s++) begin : g_source
+      assign match[q][s] = source_valid[s]
+          && source_entry[s].shot == req_i[q].shot
+          && source_entry[s].index == req_i[q].index[s]
+          && req_i[q].index[s] != MEAS_INDEX_NONE;
+    end
+  end
+
+  logic      [NUM_QUBITS-1:0]              check_valid_q;
+  ff_table_t [NUM_QUBITS-1:0]              check_table_q;
+  logic      [NUM_QUBITS-1:0][Sources-1:0] check_match_q;
+  logic      [   Sources-1:0]              check_fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= '0;
+    end else begin
+      check_valid_q <= req_valid_i & ~flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      if (req_valid_i[q]) begin
+        check_table_q[q] <= req_i[q].table_id;
+        check_match_q[q] <= match[q];
+      end
+    end
+    if (|req_valid_i) begin
+      check_fault_q <= fault;
+    end
+  end
+
+  // Entry RAMs, read at the syndrome in A + 2 while enabled. A host request that meets a read is
+  // dropped so the macro never sees two users, and the open rule keeps that from happening.
+  logic      [FF_TABLES-1:0] host_go;
+  ff_entry_t [FF_TABLES-1:0] word;
+
+  for (genvar t = 0; t < FF_TABLES; t++) begin : g_table
+    logic         ram_req;
+    logic         ram_we;
+    ff_syndrome_t ram_addr;
+
+    assign host_go[t] = host_req_i[t] && !enable_q[t];
+    assign ram_req = enable_q[t] || host_go[t];
+    assign ram_we = host_go[t] && host_we_i;
+    assign ram_addr = host_go[t] ? host_addr_i : syndrome_q[t];
+
+    aq_ram_1p #(
+        .DEPTH(FF_TABLE_DEPTH),
+        .WIDTH(FF_ENTRY_WIDTH)
+    ) u_entries (
+        .clk_i  (clk_i),
+        .req_i  (ram_req),
+        .we_i   (ram_we),
+        .addr_i (ram_addr),
+        .wdata_i(host_wdata_i),
+        .rdata_o(word[t])
+    );
+  end
+
+  assign host_rdata_o = word;
+
+  // Decision over the mask in A + 2
+  logic [NUM_QUBITS-1:0] hit;
+  logic [NUM_QUBITS-1:0] hit_fault;
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_decide
+    logic [Sources-1:0] mask;
+
+    assign mask = mask_q[check_table_q[q]];
+    assign hit[q] = enable_q[check_table_q[q]] && &(check_match_q[q] | ~mask);
+    assign hit_fault[q] = hit[q] && |(check_fault_q & mask);
+  end
+
+  logic      [NUM_QUBITS-1:0] select_valid_q;
+  logic      [NUM_QUBITS-1:0] select_hit_q;
+  logic      [NUM_QUBITS-1:0] select_fault_q;
+  ff_table_t [NUM_QUBITS-1:0] select_table_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_valid_q <= '0;
+    end else begin
+      select_valid_q <= check_valid_q & ~flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      if (check_valid_q[q]) begin
+        select_hit_q[q]   <= hit[q];
+        select_fault_q[q] <= hit_fault[q];
+        select_table_q[q] <= check_table_q[q];
+      end
+    end
+  end
+
+  // Code and pulse in A + 3
+  logic      [NUM_QUBITS-1:0][FF_CODE_WIDTH-1:0] code;
+  pulse_id_t [NUM_QUBITS-1:0]                    pulse;
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_code
+    logic [FF_TABLES-1:0][FF_CODE_WIDTH-1:0] table_code;
+
+    for (genvar t = 0; t < FF_TABLES; t++) begin : g_table
+      assign table_code[t] = word[t][FF_CODE_WIDTH*q+:FF_CODE_WIDTH];
+    end
+
+    assign code[q] = table_code[select_table_q[q]];
+
+    always_comb begin
+      unique case (code[q])
+        2'd1: pulse[q] = ff_pulse_i[q][0];
+        2'd2: pulse[q] = ff_pulse_i[q][1];
+        2'd3: pulse[q] = ff_pulse_i[q][2];
+        default: pulse[q] = identity_pulse_i[q];
+      endcase
+    end
+  end
+
+  logic      [NUM_QUBITS-1:0] out_valid_q;
+  logic      [NUM_QUBITS-1:0] out_hit_q;
+  logic      [NUM_QUBITS-1:0] out_fault_q;
+  pulse_id_t [NUM_QUBITS-1:0] out_pulse_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= '0;
+    end else begin
+      out_valid_q <= select_valid_q & ~flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      if (select_valid_q[q]) begin
+        out_hit_q[q]   <= select_hit_q[q];
+        out_fault_q[q] <= select_fault_q[q];
+        out_pulse_q[q] <= pulse[q];
+      end
+    end
+  end
+
+  // Answers in A + 4. A flush in this cycle still cancels the answer, so the cause never reaches
+  // the halt record.
+  assign trig_valid_o = out_valid_q & out_hit_q & ~flush_i;
+  assign timeout_o = out_valid_q & ~out_hit_q & ~flush_i;
+  assign adc_o = out_valid_q & out_fault_q & ~flush_i;
+  assign busy_o = req_valid_i | check_valid_q | select_valid_q | out_valid_q;
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_trig
+    assign trig_o[q].pulse = out_pulse_q[q];
+    assign trig_o[q].phase_reset = 1'b0;
+  end
+
+  // Lookups in flight per table, from A + 1 through the port cycle, whether they hit, miss or were
+  // cancelled
+  logic [FF_TABLES-1:0] lookup;
+  logic [FF_TABLES-1:0][FlightStages-1:0] flight_q;
+
+  always_comb begin
+    lookup = '0;
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      if (req_valid_i[q]) begin
+        lookup[req_i[q].table_id] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      for (int t = 0; t < FF_TABLES; t++) begin
+        flight_q[t] <= {flight_q[t][FlightStages-2:0], lookup[t]};
+      end
+    end
+  end
+
+  // A table is open when its enable is off in this and the last cycle, so its RAM makes no read in
+  // this cycle, and no lookup of it is in flight. The host's request reaches the RAM two cycles
+  // after the check, when the table still makes no read.
+  for (genvar t = 0; t < FF_TABLES; t++) begin : g_open
+    assign open_o[t] = !cfg_i[t].enable && !enable_q[t] && !lookup[t] && !(|flight_q[t]);
+  end
+
+  // Assertions
+  `AQ_ASSERT_KNOWN(a_req_valid_known, req_valid_i, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_flush_known, flush_i, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_host_req_known, host_req_i, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_answers_known, {trig_valid_o, timeout_o, adc_o, busy_o, open_o}, clk_i, rst_ni)
+
+  for (genvar t = 0; t < FF_TABLES; t++) begin : g_assert_table
+    // The one RAM port never has two users
+    `AQ_ASSERT(a_no_meeting, !(host_req_i[t] && enable_q[t]), clk_i, rst_ni)
+    `AQ_ASSERT(a_host_checked, host_req_i[t] |-> $past(open_o[t], 2), clk_i, rst_ni)
+    `AQ_ASSERT(a_host_known, host_req_i[t] |-> !$isunknown({host_we_i, host_addr_i}), clk_i, rst_ni)
+    `AQ_ASSERT(a_settings_while_open,
+               !$stable(cfg_i[t].mask) || !$stable(cfg_i[t].states) |-> $past(open_o[t]), clk_i,
+               rst_ni)
+    `AQ_ASSERT(a_settled_while_enabled,
+               cfg_i[t].enable |-> $stable(cfg_i[t].mask) && $stable(cfg_i[t].states), clk_i,
+               rst_ni)
+    `AQ_ASSERT(a_mask_limit, $countones(cfg_i[t].mask) <= FF_MAX_SOURCES, clk_i, rst_ni)
+    `AQ_COVER(c_host_write, host_req_i[t] && host_we_i, clk_i, rst_ni)
+    `AQ_COVER(c_host_read, host_req_i[t] && !host_we_i, clk_i, rst_ni)
+    `AQ_COVER(c_open_after_disable, $fell(enable_q[t]) ##1 open_o[t], clk_i, rst_ni)
+    `AQ_COVER(c_full_mask_read, enable_q[t] && $countones(mask_q[t]) == FF_MAX_SOURCES, clk_i,
+              rst_ni)
+  end
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_assert_lane
+    `AQ_ASSERT(a_req_known, req_valid_i[q] |-> !$isunknown(req_i[q]), clk_i, rst_ni)
+    // One answer per lookup, in A + 4, unless a flush cancels it
+    `AQ_ASSERT(a_answer_cycle,
+               req_valid_i[q] && !flush_i[q] ##1 !flush_i[q] [* FEEDFORWARD_DEPTH]
+               |-> trig_valid_o[q] ^ timeout_o[q],
+               clk_i, rst_ni)
+    `AQ_ASSERT(a_answer_has_lookup,
+               trig_valid_o[q] || timeout_o[q] |-> $past(req_valid_i[q], FEEDFORWARD_DEPTH), clk_i,
+               rst_ni)
+    `AQ_ASSERT(a_adc_on_hit, adc_o[q] |-> trig_valid_o[q], clk_i, rst_ni)
+    `AQ_ASSERT(a_quiet_in_flush, flush_i[q] |-> !(trig_valid_o[q] || timeout_o[q] || adc_o[q]),
+               clk_i, rst_ni)
+    `AQ_ASSERT(a_quiet_after_flush,
+               flush_i[q] |=> !(trig_valid_o[q] || timeout_o[q] || adc_o[q]) [* FEEDFORWARD_DEPTH],
+               clk_i, rst_ni)
+    // Busy from the lookup through its answer, as long as no flush has cancelled it
+    `AQ_ASSERT(a_busy_at_lookup, req_valid_i[q] |-> busy_o[q], clk_i, rst_ni)
+    for (genvar k = 1; k <= FEEDFORWARD_DEPTH; k++) begin : g_busy
+      `AQ_ASSERT(a_busy_in_flight, req_valid_i[q] ##0 !flush_i[q] [* k] |=> busy_o[q], clk_i,
+                 rst_ni)
+    end
+    `AQ_ASSERT(a_trigger_known, trig_valid_o[q] |-> !$isunknown(trig_o[q]), clk_i, rst_ni)
+    `AQ_COVER(c_hit, trig_valid_o[q], clk_i, rst_ni)
+    `AQ_COVER(c_miss, timeout_o[q], clk_i, rst_ni)
+    `AQ_COVER(c_adc, adc_o[q], clk_i, rst_ni)
+    `AQ_COVER(c_disabled_miss, check_valid_q[q] && !enable_q[check_table_q[q]], clk_i, rst_ni)
+    `AQ_COVER(c_cancelled, (check_valid_q[q] || select_valid_q[q] || out_valid_q[q]) && flush_i[q],
+              clk_i, rst_ni)
+    for (genvar k = 0; k < 2 ** FF_CODE_WIDTH; k++) begin : g_code_cover
+      `AQ_COVER(c_code, select_valid_q[q] && select_hit_q[q] && code[q] == FF_CODE_WIDTH'(k), clk_i,
+                rst_ni)
+    end
+  end
+
+endmodule

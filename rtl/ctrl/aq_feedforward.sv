@@ -46,6 +46,8 @@ module aq_feedforward
   localparam int unsigned Sources = MAX_QUBITS;
   localparam int unsigned States = 2 ** $bits(qstate_e);
   localparam int unsigned CountWidth = $clog2(Sources + 1);
+  // Cycles from a mask setting to its source picks
+  localparam int unsigned PickLag = 3;
   // Cycles after A + 1 through the port cycle A + PLAY_LATENCY in which a lookup keeps its table
   localparam int unsigned FlightStages = PLAY_LATENCY - LANE_ISSUE_DEPTH;
 
@@ -89,22 +91,24 @@ module aq_feedforward
     end
   end
 
-  // Source of each syndrome bit: bit j comes from the j-th set bit of the mask
+  // Source of each syndrome bit: bit j comes from the j-th set bit of the mask. We count the mask
+  // bits below each source in one stage and pick the sources in the next, since the two together
+  // would not fit into one cycle. The picks follow a mask write three cycles later, well before
+  // the register bus can write the enable that lets a lookup use them.
   qubit_id_t [FF_TABLES-1:0][FF_SYNDROME_WIDTH-1:0] pick_q;
   logic [FF_TABLES-1:0][FF_SYNDROME_WIDTH-1:0] pick_valid_q;
 
   for (genvar t = 0; t < FF_TABLES; t++) begin : g_pick
     logic [Sources-1:0][CountWidth-1:0] below;
+    logic [Sources-1:0][CountWidth-1:0] below_q;
     qubit_id_t [FF_SYNDROME_WIDTH-1:0] pick;
     logic [FF_SYNDROME_WIDTH-1:0] pick_valid;
 
-    always_comb begin
-      for (int s = 0; s < Sources; s++) begin
-        below[s] = '0;
-        for (int r = 0; r < s; r++) begin
-          below[s] += CountWidth'(cfg_i[t].mask[r]);
-        end
-      end
+    for (genvar s = 0; s < Sources; s++) begin : g_below
+      logic [Sources-1:0] lower;
+
+      assign lower = mask_q[t] & ((Sources'(1) << s) - Sources'(1));
+      assign below[s] = CountWidth'($countones(lower));
     end
 
     always_comb begin
@@ -112,7 +116,7 @@ module aq_feedforward
       pick_valid = '0;
       for (int j = 0; j < FF_SYNDROME_WIDTH; j++) begin
         for (int s = 0; s < Sources; s++) begin
-          if (cfg_i[t].mask[s] && below[s] == CountWidth'(j)) begin
+          if (mask_q[t][s] && below_q[s] == CountWidth'(j)) begin
             pick[j] |= qubit_id_t'(s);
             pick_valid[j] = 1'b1;
           end
@@ -121,6 +125,7 @@ module aq_feedforward
     end
 
     always_ff @(posedge clk_i) begin
+      below_q <= below;
       pick_q[t] <= pick;
       pick_valid_q[t] <= pick_valid;
     end
@@ -186,9 +191,7 @@ module aq_feedforward
         check_match_q[q] <= match[q];
       end
     end
-    if (|req_valid_i) begin
-      check_fault_q <= fault;
-    end
+    check_fault_q <= fault;
   end
 
   // Entry RAMs, read at the syndrome in A + 2 while enabled. A host request that meets a read is
@@ -359,9 +362,12 @@ module aq_feedforward
     `AQ_ASSERT(a_settings_while_open,
                !$stable(cfg_i[t].mask) || !$stable(cfg_i[t].states) |-> $past(open_o[t]), clk_i,
                rst_ni)
-    `AQ_ASSERT(a_settled_while_enabled,
-               cfg_i[t].enable |-> $stable(cfg_i[t].mask) && $stable(cfg_i[t].states), clk_i,
-               rst_ni)
+    // Settings are written with the table disabled, and the source picks need PickLag cycles
+    `AQ_ASSERT(a_states_settled, cfg_i[t].enable |-> $stable(cfg_i[t].states), clk_i, rst_ni)
+    for (genvar k = 1; k <= PickLag; k++) begin : g_settled
+      `AQ_ASSERT(a_mask_settled, cfg_i[t].enable |-> $past(cfg_i[t].mask, k) == cfg_i[t].mask,
+                 clk_i, rst_ni)
+    end
     `AQ_ASSERT(a_mask_limit, $countones(cfg_i[t].mask) <= FF_MAX_SOURCES, clk_i, rst_ni)
     `AQ_COVER(c_host_write, host_req_i[t] && host_we_i, clk_i, rst_ni)
     `AQ_COVER(c_host_read, host_req_i[t] && !host_we_i, clk_i, rst_ni)

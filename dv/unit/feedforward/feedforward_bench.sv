@@ -16,6 +16,9 @@ module feedforward_bench
   localparam int Depth = FF_TABLE_DEPTH;
   localparam int IndexNone = int'(MEAS_INDEX_NONE);
   localparam int MaxCycles = 200000;
+  // The design needs a mask three cycles before the enable that uses it, and the register bus
+  // writes at most every six cycles
+  localparam int SettingLead = 3;
 
   localparam shot_t ShotNow = 32'h0000_0205;
   localparam shot_t ShotOld = 32'h0000_0105;
@@ -147,6 +150,7 @@ module feedforward_bench
   bit          model_written   [         FF_TABLES] [    Depth];
   bit          enable_last     [         FF_TABLES];
   longint      last_lookup     [         FF_TABLES];
+  longint      last_setting    [         FF_TABLES];
   lookup_t     model_pending   [        NUM_QUBITS] [        $];
   longint      last_flush      [        NUM_QUBITS];
   pulse_id_t   identity_last   [        NUM_QUBITS];
@@ -381,6 +385,11 @@ module feedforward_bench
       end else begin
         setting_e what = (write_kind == WRITE_ENABLE) ? SET_ENABLE :
                          (write_kind == WRITE_MASK) ? SET_MASK : SET_STATES;
+        if (what != SET_ENABLE) begin
+          last_setting[write_table] = cycle;
+        end else if (write_value != 0 && cycle - last_setting[write_table] < SettingLead) begin
+          $fatal(1, "testbench enables table %0d too soon after a setting", write_table);
+        end
         setting_queue.push_back(setting_op_t'{cycle + 1, write_table, what, write_value});
       end
     end
@@ -524,6 +533,7 @@ module feedforward_bench
     wait_open(t);
     write_setting(WRITE_MASK, t, mask);
     write_setting(WRITE_STATES, t, states);
+    steps(SettingLead - 1);
     write_setting(WRITE_ENABLE, t, 1);
     step();
   endtask
@@ -920,7 +930,9 @@ module feedforward_bench
         end
         default: begin
           int pick = $urandom_range(0, 9);
-          if (countdown[t] == 0) begin
+          if (countdown[t] == 0 && cycle - last_setting[t] < SettingLead) begin
+            continue;
+          end else if (countdown[t] == 0) begin
             try_write(WRITE_ENABLE, t, 1);
             phase[t] = PHASE_RUN;
             countdown[t] = $urandom_range(20, 400);
@@ -966,8 +978,9 @@ module feedforward_bench
     read_due = 1'b0;
     draw_pulses();
     for (int t = 0; t < FF_TABLES; t++) begin
-      enable_last[t] = 1'b0;
-      last_lookup[t] = -100;
+      enable_last[t]  = 1'b0;
+      last_lookup[t]  = -100;
+      last_setting[t] = -100;
       for (int a = 0; a < Depth; a++) begin
         model_written[t][a] = 1'b0;
       end

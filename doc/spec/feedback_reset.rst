@@ -550,28 +550,43 @@ stays there, and no fault is reported for it.
 Drive channels
 ~~~~~~~~~~~~~~
 
-Drive channel q takes the plays of lane q and the triggers of engine q and puts them on the ports
-``drive_valid_o[q]``, ``drive_pulse_o[q]`` and ``drive_phase_reset_o[q]``.
+Drive channel q takes the lane triggers of lane q and the triggers of engine q and puts them on the
+ports ``drive_valid_o[q]``, ``drive_pulse_o[q]`` and ``drive_phase_reset_o[q]``. A lane trigger is a
+play of a PLAY or the trigger of a FEEDFORWARD that hit (see Syndrome feedforward).
 
-A request in cycle c passes two register stages (DRIVE_DEPTH) and is on the port in cycle c + 2. The
-channel takes it if ``drive_ready_i`` is high in that cycle. Every trigger is on the port for exactly one
-cycle and is never held. A trigger that meets a low ready is dropped, because a late pulse would shift the
-qubit's timeline, and the fault is reported to the engine in cycle c + 3. This holds for plays and
-conditional triggers alike. ``drive_valid_o`` comes straight from a register and does not depend on
-``drive_ready_i``.
+A request that enters the channel's stages in cycle c passes two register stages (DRIVE_DEPTH) and is on
+the port in cycle c + 2. The channel takes it if ``drive_ready_i`` is high in that cycle. Every trigger is
+on the port for exactly one cycle and is never held. A trigger that meets a low ready is dropped, because
+a late pulse would shift the qubit's timeline, and the fault is reported to the engine in cycle c + 3.
+This holds for lane and engine triggers alike. ``drive_valid_o`` comes straight from a register and does
+not depend on ``drive_ready_i``.
 
-A channel is busy from the cycle of a request to the cycle of its fault report (c to c + 3), so a lane
-that sees the channel idle knows that every fault of its triggers has been reported. In reset
-``drive_valid_o`` is low.
+Every lane trigger is on the port PLAY_LATENCY (6) cycles after its instruction acts. The lane puts a
+play request out in A + 1, and the channel holds it for FEEDFORWARD_DEPTH (3) cycles, so that it enters
+the stages in A + 4, the cycle in which the feedforward block hands over the trigger of a FEEDFORWARD
+that acted in A. Engine triggers enter the stages in the cycle they are requested.
 
-A lane and its engine can request in the same cycle, for example a PLAY that lands in an LRU slot. The
-engine's trigger goes to the port and the lane's is dropped, because an engine trigger is part of a
-fixed feedback latency. The channel reports a fault in c + 3 for the dropped play, so the lane's shot is
-marked with cause drive, and the engine's trigger is taken or not by ``drive_ready_i`` as usual. A low
-ready in that port cycle gives the same single fault report. The channel also reports ``played`` in
-c + 3 when an engine trigger was taken at the port, which the engine needs for its LRU count. Two lane
-triggers never meet in one port cycle, since a lane acts at most one PLAY per cycle and every lane trigger
-has the same latency.
+======================== ================= ================= ========== ==============
+trigger                  reaches channel   enters stages     port       fault report
+======================== ================= ================= ========== ==============
+PLAY acting in A         A + 1             A + 4             A + 6      A + 7
+FEEDFORWARD acting in A  A + 4             A + 4             A + 6      A + 7
+engine trigger in c      c                 c                 c + 2      c + 3
+======================== ================= ================= ========== ==============
+
+A channel is busy from the cycle a request reaches it to the cycle of its fault report, so a lane that
+sees its drive channels idle knows that every fault of its triggers has been reported. For a
+FEEDFORWARD the feedforward block is busy from A + 1 to A + 4, and the lane's drive busy is the OR of
+the two, which covers A + 1 to A + 7 for every lane trigger. In reset ``drive_valid_o`` is low.
+
+Two lane triggers never meet in one port cycle, since a lane acts at most one instruction per cycle and
+every lane trigger has the same latency. A lane trigger and an engine trigger can meet, for example a
+PLAY that lands in an LRU slot. The engine's trigger goes to the port and the lane's is dropped, because
+an engine trigger is part of a fixed feedback latency. The channel reports a fault in the cycle after
+the port cycle for the dropped trigger, so the lane's shot is marked with cause drive, and the engine's
+trigger is taken or not by ``drive_ready_i`` as usual. A low ready in that port cycle gives the same
+single fault report. The channel also reports ``played`` in the cycle after the port cycle when an
+engine trigger was taken, which the engine needs for its LRU count.
 
 ============================================= =========================================================
 port cycle                                    outcome
@@ -582,3 +597,7 @@ engine and lane trigger, ready high           engine trigger taken and played re
                                               dropped, fault reported (cause drive)
 any trigger, ready low                        dropped, one fault reported (cause drive)
 ============================================= =========================================================
+
+A halt of the qubit's group in cycle h flushes the channel. Every trigger whose port cycle is later than
+h is cancelled, whether it is still held as a play or already in the stages, and the channel is idle
+from h + 1. A trigger that is on the port in h itself goes out, but nothing is reported for it.

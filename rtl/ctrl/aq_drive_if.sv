@@ -1,10 +1,12 @@
-// Drive channel interface: plays and engine triggers to the drive ports.
+// Drive channel interface: lane and engine triggers to the drive ports.
 //
 // Each channel passes its requests through DRIVE_DEPTH register stages to the port, where the
-// channel samples drive_ready_i in the port cycle. A request that meets a low ready is dropped
-// rather than held, because a late pulse would corrupt the qubit's timeline, and fault_o reports it
-// one cycle later. When a play and an engine trigger meet, the engine's goes out and the play is
-// reported as a fault. played_o tells the engine that its trigger was taken.
+// channel samples drive_ready_i in the port cycle. A lane play first waits FEEDFORWARD_DEPTH cycles,
+// so that it leaves at the same distance from its act as a feedforward trigger. A request that
+// meets a low ready is dropped rather than held, because a late pulse would corrupt the qubit's
+// timeline, and fault_o reports it one cycle later. When a lane trigger and an engine trigger meet,
+// the engine's goes out and the lane's is reported as a fault. played_o tells the engine that its
+// trigger was taken.
 
 `include "aq_assert.svh"
 
@@ -17,9 +19,12 @@ module aq_drive_if
     // verilator lint_off SYNCASYNCNET // assertions read the reset in disable iff
     input  logic                        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    // play from the lanes, at the port PLAY_LATENCY after the lane's act cycle
+    // lane plays one cycle after the act, and feedforward triggers FEEDFORWARD_DEPTH later, both
+    // at the port PLAY_LATENCY after the lane's act cycle
     input  logic       [NUM_QUBITS-1:0] play_valid_i,
     input  drive_req_t [NUM_QUBITS-1:0] play_i,
+    input  logic       [NUM_QUBITS-1:0] ff_valid_i,
+    input  drive_req_t [NUM_QUBITS-1:0] ff_i,
     // triggers from the engines
     input  logic       [NUM_QUBITS-1:0] trig_valid_i,
     input  drive_req_t [NUM_QUBITS-1:0] trig_i,
@@ -35,19 +40,69 @@ module aq_drive_if
 );
 
   localparam int unsigned PortStage = DRIVE_DEPTH - 1;
+  localparam int unsigned DelayStage = FEEDFORWARD_DEPTH - 1;
 
   `AQ_STATIC_ASSERT(g_depth, DRIVE_DEPTH >= 1)
+  `AQ_STATIC_ASSERT(g_delay, FEEDFORWARD_DEPTH >= 1)
+  `AQ_STATIC_ASSERT(g_play_latency,
+                    PLAY_LATENCY == LANE_ISSUE_DEPTH + FEEDFORWARD_DEPTH + DRIVE_DEPTH)
+
+  // Play delay
+  logic       [FEEDFORWARD_DEPTH-1:0][NUM_QUBITS-1:0] delay_valid_q;
+  drive_req_t [FEEDFORWARD_DEPTH-1:0][NUM_QUBITS-1:0] delay_request_q;
+  logic       [       NUM_QUBITS-1:0]                 delay_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q <= '0;
+    end else begin
+      delay_valid_q[0] <= play_valid_i & ~flush_i;
+      for (int s = 1; s < FEEDFORWARD_DEPTH; s++) begin
+        delay_valid_q[s] <= delay_valid_q[s-1] & ~flush_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      if (play_valid_i[q]) begin
+        delay_request_q[0][q] <= play_i[q];
+      end
+      for (int s = 1; s < FEEDFORWARD_DEPTH; s++) begin
+        if (delay_valid_q[s-1][q]) begin
+          delay_request_q[s][q] <= delay_request_q[s-1][q];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    delay_busy = play_valid_i;
+    for (int s = 0; s < FEEDFORWARD_DEPTH; s++) begin
+      delay_busy |= delay_valid_q[s];
+    end
+  end
 
   // Request select, the engine wins a meeting
+  logic       [NUM_QUBITS-1:0] lane_valid;
   logic       [NUM_QUBITS-1:0] request_valid;
   logic       [NUM_QUBITS-1:0] collision;
   drive_req_t [NUM_QUBITS-1:0] request;
 
-  assign request_valid = play_valid_i | trig_valid_i;
-  assign collision = play_valid_i & trig_valid_i;
+  assign lane_valid = delay_valid_q[DelayStage] | ff_valid_i;
+  assign request_valid = lane_valid | trig_valid_i;
+  assign collision = lane_valid & trig_valid_i;
 
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_select
-    assign request[q] = trig_valid_i[q] ? trig_i[q] : play_i[q];
+    always_comb begin
+      if (trig_valid_i[q]) begin
+        request[q] = trig_i[q];
+      end else if (ff_valid_i[q]) begin
+        request[q] = ff_i[q];
+      end else begin
+        request[q] = delay_request_q[DelayStage][q];
+      end
+    end
   end
 
   // Request stages, the last one drives the port
@@ -112,9 +167,9 @@ module aq_drive_if
     end
   end
 
-  // Busy from the request cycle through the fault cycle
+  // Busy from the request cycle through the fault cycle, a play from its arrival
   always_comb begin
-    busy_o = request_valid | check_q;
+    busy_o = delay_busy | request_valid | check_q;
     for (int s = 0; s < DRIVE_DEPTH; s++) begin
       busy_o |= stage_valid_q[s];
     end
@@ -125,6 +180,7 @@ module aq_drive_if
   `AQ_ASSERT_KNOWN(a_fault_known, fault_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_played_known, played_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_play_valid_known, play_valid_i, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_ff_valid_known, ff_valid_i, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_trig_valid_known, trig_valid_i, clk_i, rst_ni)
 
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_assert
@@ -132,6 +188,14 @@ module aq_drive_if
         a_port_depth,
         request_valid[q] && !flush_i[q] ##1 !flush_i[q] [* DRIVE_DEPTH - 1] |=> drive_valid_o[q],
         clk_i, rst_ni)
+    `AQ_ASSERT(a_play_port_depth,
+               play_valid_i[q] && !flush_i[q] ##1 !flush_i[q] [* FEEDFORWARD_DEPTH + DRIVE_DEPTH - 1]
+        |=> drive_valid_o[q],
+               clk_i, rst_ni)
+    // One act per cycle and lane, and every lane trigger has the same latency
+    `AQ_ASSERT(a_lane_triggers_apart, !(delay_valid_q[DelayStage][q] && ff_valid_i[q]), clk_i,
+               rst_ni)
+    `AQ_ASSERT(a_busy_covers_delay, delay_valid_q[DelayStage][q] |-> busy_o[q], clk_i, rst_ni)
     `AQ_ASSERT(a_ready_known, drive_valid_o[q] |-> !$isunknown(drive_ready_i[q]), clk_i, rst_ni)
     `AQ_ASSERT(a_payload_known, drive_valid_o[q] |-> !$isunknown(stage_request_q[PortStage][q]),
                clk_i, rst_ni)
@@ -147,9 +211,11 @@ module aq_drive_if
                clk_i, rst_ni)
     `AQ_COVER(c_taken, drive_valid_o[q] && drive_ready_i[q], clk_i, rst_ni)
     `AQ_COVER(c_dropped, drive_valid_o[q] && !drive_ready_i[q], clk_i, rst_ni)
+    `AQ_COVER(c_ff_collision, ff_valid_i[q] && trig_valid_i[q], clk_i, rst_ni)
+    `AQ_COVER(c_play_flushed, flush_i[q] && delay_valid_q[DelayStage][q], clk_i, rst_ni)
 
-    // A play that meets an engine trigger is dropped with one fault report, and the engine's
-    // trigger goes to the port
+    // A lane trigger that meets an engine trigger is dropped with one fault report, and the
+    // engine's trigger goes to the port
     `AQ_ASSERT(a_collision_engine_port,
                collision[q] && !flush_i[q] ##1 !flush_i[q] [* DRIVE_DEPTH - 1]
                |=> drive_valid_o[q] && stage_engine_q[PortStage][q]

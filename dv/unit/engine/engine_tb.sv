@@ -15,7 +15,10 @@ module engine_tb;
   localparam longint ResetRecordDelay = 25;  // E of the last window to the reset record
   localparam longint MeasureRecordDelay = 20;  // E to a plain record without the LRU flag
   localparam longint LruRecordDelay = 25;  // E to a plain record with the LRU flag
-  localparam longint PlayLead = 2;  // play request to its trigger at the drive port
+  localparam longint Issue = longint'(LANE_ISSUE_DEPTH);
+  localparam longint PlayLatency = longint'(PLAY_LATENCY);  // lane act to its trigger at the port
+  localparam longint PlayLead = PlayLatency - Issue;  // play request to its trigger at the port
+  localparam longint LookupLead = longint'(DRIVE_DEPTH);  // feedforward trigger to the port
   localparam longint ReleaseDelay = 2;  // last arrival to the release
   localparam longint HeraldRequest = 3;  // E(k) - W - 3 is the herald window's request
   localparam longint GroupMargin = 32;
@@ -134,6 +137,8 @@ module engine_tb;
   // Drive channel ports
   logic           [NumEngines-1:0]       play_valid;
   drive_req_t     [NumEngines-1:0]       play;
+  logic           [NumEngines-1:0]       ff_valid;
+  drive_req_t     [NumEngines-1:0]       ff;
   logic           [NumEngines-1:0]       drive_valid;
   pulse_id_t      [NumEngines-1:0]       drive_pulse;
   logic           [NumEngines-1:0]       drive_phase_reset;
@@ -213,6 +218,8 @@ module engine_tb;
       .rst_ni             (rst_n),
       .play_valid_i       (play_valid),
       .play_i             (play),
+      .ff_valid_i         (ff_valid),
+      .ff_i               (ff),
       .trig_valid_i       (trig_valid),
       .trig_i             (trig),
       .flush_i            (member_halt[NumEngines-1:0]),
@@ -231,6 +238,7 @@ module engine_tb;
   result_t        pending          [NumEngines] [longint];
   bit             plan_not_ready   [NumEngines] [longint];
   drive_req_t     plan_play        [NumEngines] [longint];
+  drive_req_t     plan_ff          [NumEngines] [longint];
   cause_t         plan_cause       [NumEngines] [longint];
   shot_t          plan_start       [NumEngines] [longint];
   shot_t          plan_shot        [NumEngines] [longint];
@@ -246,6 +254,10 @@ module engine_tb;
   longint         shot_begin       [NumEngines];
   cause_t         reported         [NumEngines];
   shot_t          shot_number      [NumEngines];
+
+  // Cycles in which a drive channel must be busy, checked only where a test asks for it
+  bit             check_busy;
+  bit             busy_due         [NumEngines] [longint];
 
   // Expectations
   event_t         expected         [         $];
@@ -478,7 +490,9 @@ module engine_tb;
   // whether the pulse was taken.
   function automatic bit expect_trigger(int unit, longint port, pulse_id_t pulse, bit lru);
     expect_event(EV_TRIGGER, unit, port, longint'(pulse));
-    if (plan_play[unit].exists(port - PlayLead)) add_found(unit, port + 1, cause_bit("drive"));
+    if (plan_play[unit].exists(port - PlayLead) || plan_ff[unit].exists(port - LookupLead)) begin
+      add_found(unit, port + 1, cause_bit("drive"));
+    end
     if (plan_not_ready[unit].exists(port)) begin
       add_found(unit, port + 1, cause_bit("drive"));
       return 1'b0;
@@ -674,6 +688,8 @@ module engine_tb;
       drive_ready[q] <= !plan_not_ready[q].exists(cycle);
       play_valid[q] <= plan_play[q].exists(cycle);
       play[q] <= plan_play[q].exists(cycle) ? plan_play[q][cycle] : '0;
+      ff_valid[q] <= plan_ff[q].exists(cycle);
+      ff[q] <= plan_ff[q].exists(cycle) ? plan_ff[q][cycle] : '0;
       lane_cause[q] <= plan_cause[q].exists(cycle) ? plan_cause[q][cycle] : '0;
       shot_start[q] <= plan_start[q].exists(cycle);
       if (!rst_n) begin
@@ -738,8 +754,10 @@ module engine_tb;
           end
         end
         if (drive_valid[q]) begin
-          if (drive_phase_reset[q]) fail("trigger with phase reset");
-          observe(EV_TRIGGER, q, longint'(drive_pulse[q]));
+          observe(EV_TRIGGER, q, longint'({drive_phase_reset[q], drive_pulse[q]}));
+        end
+        if (check_busy && drive_busy[q] != busy_due[q].exists(cycle)) begin
+          fail($sformatf("drive channel %0d busy %0b", q, drive_busy[q]));
         end
         if (engine_arrive[q] && !arrive_q[q]) observe(EV_ARRIVE, q, 0);
         if (busy_q[q] && !busy[q]) observe(EV_BUSY_FALL, q, 0);
@@ -783,6 +801,8 @@ module engine_tb;
       pending[q].delete();
       plan_not_ready[q].delete();
       plan_play[q].delete();
+      plan_ff[q].delete();
+      busy_due[q].delete();
       plan_cause[q].delete();
       plan_start[q].delete();
       plan_shot[q].delete();
@@ -809,6 +829,7 @@ module engine_tb;
     run_cmd = '0;
     stop_cmd = '0;
     pc_follows_cycle = 1'b0;
+    check_busy = 1'b0;
     expected.delete();
     expected_records.delete();
     repeat (3) @(negedge clk);
@@ -1577,6 +1598,119 @@ module engine_tb;
     end_test(done + 60);
   endtask
 
+  // Lane trigger of an act in cycle a, at the drive port in a + PLAY_LATENCY: a play request in
+  // a + 1, or a feedforward trigger in a + 1 + FEEDFORWARD_DEPTH. The channel is busy from the
+  // request through the fault report. A flush in cycle h cancels the trigger if its port cycle
+  // comes after h, and a trigger on the port in h itself goes out without a report.
+  function automatic void lane_trigger(int unit, longint act, pulse_id_t pulse, bit lookup,
+                                       bit phase_reset = 1'b0, longint flush_at = -1);
+    drive_req_t request;
+    longint port;
+    longint arrival;
+    longint last;
+    request = '{pulse: pulse, phase_reset: phase_reset};
+    port = act + PlayLatency;
+    arrival = lookup ? port - LookupLead : port - PlayLead;
+    if (lookup) begin
+      plan_ff[unit][arrival] = request;
+    end else begin
+      plan_play[unit][arrival] = request;
+    end
+    if (flush_at >= 0 && port > flush_at) begin
+      last = flush_at;
+    end else begin
+      expect_event(EV_TRIGGER, unit, port, longint'({phase_reset, pulse}));
+      last = port == flush_at ? port : port + 1;
+      if (plan_not_ready[unit].exists(port) && port != flush_at) begin
+        add_found(unit, port + 1, cause_bit("drive"));
+      end
+    end
+    for (longint c = arrival; c <= last; c++) busy_due[unit][c] = 1'b1;
+  endfunction
+
+  // Lane triggers alone on both channels: delayed plays, feedforward triggers, a phase reset, and
+  // a play and a feedforward trigger that meet a low ready, each with one drive fault
+  task automatic test_lane_triggers();
+    begin_test("lane_triggers");
+    check_busy = 1'b1;
+    start_shot(0, 10, shot_t'(301));
+    start_shot(1, 10, shot_t'(302));
+    lane_trigger(0, 30, 8'h11, 1'b0);
+    lane_trigger(1, 30, 8'h91, 1'b1);
+    lane_trigger(0, 50, 8'h12, 1'b1);
+    lane_trigger(1, 50, 8'h92, 1'b0, 1'b1);
+    lane_trigger(0, 70, 8'h13, 1'b0, 1'b1);
+    plan_not_ready[0][90+PlayLatency] = 1'b1;
+    lane_trigger(0, 90, 8'h14, 1'b1);
+    plan_not_ready[0][110+PlayLatency] = 1'b1;
+    lane_trigger(0, 110, 8'h15, 1'b0);
+    end_shot(0, 140);
+    end_shot(1, 140);
+    end_test(180);
+  endtask
+
+  // Plays and feedforward triggers of acts in consecutive cycles leave in act order, one per port
+  // cycle: alternating, and a feedforward trigger followed by a play in each of the next eight
+  // cycles
+  task automatic test_lane_sequence();
+    begin_test("lane_trigger_sequence");
+    check_busy = 1'b1;
+    start_shot(0, 10, shot_t'(311));
+    start_shot(1, 10, shot_t'(312));
+    for (int k = 0; k < 9; k++) begin
+      lane_trigger(0, 40 + k, pulse_id_t'(8'h20 + k), k % 2 == 1);
+      lane_trigger(1, 40 + k, pulse_id_t'(8'ha0 + k), k % 2 == 0);
+      lane_trigger(0, 80 + k, pulse_id_t'(8'h30 + k), k == 0);
+      lane_trigger(1, 80 + k, pulse_id_t'(8'hb0 + k), k == 8);
+    end
+    end_shot(0, 120);
+    end_shot(1, 120);
+    end_test(160);
+  endtask
+
+  // A lane trigger that meets an engine trigger at the port is dropped with cause drive, and the
+  // engine's trigger goes out, taken or not by the channel's ready
+  task automatic test_lookup_collision();
+    longint done;
+    longint last;
+    begin_test("lookup_collision");
+    start_shot(0, 10, shot_t'(321));
+    last = 20 + 4 + WindowEnd;
+    plan_ff[0][last+Feedback-LookupLead] = '{pulse: 8'h7b, phase_reset: 1'b0};
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, 20, 4, 0, 1'b1);
+    last = done + 2 + 4 + WindowEnd;
+    plan_ff[0][last+Feedback-LookupLead] = '{pulse: 8'h7c, phase_reset: 1'b0};
+    plan_not_ready[0][last+Feedback] = 1'b1;
+    give(0, STATE_GROUND);
+    done = expect_measure(0, done + 2, 4, 1, 1'b1);
+    last = done + 2 + 4 + WindowEnd;
+    plan_play[0][last+Feedback-PlayLead] = '{pulse: 8'h7d, phase_reset: 1'b0};
+    give(0, STATE_EXCITED);
+    done = expect_measure(0, done + 2, 4, 2, 1'b1);
+    end_shot(0, done + 1);
+    end_test(done + 60);
+  endtask
+
+  // A halt of the lane's group in h cancels the lane triggers due after h, in the play delay, at
+  // the channel's input and in its stages, and the channel is idle from h + 1
+  task automatic test_lane_flush();
+    longint h;
+    begin_test("lane_flush");
+    check_busy = 1'b1;
+    start_shot(0, 10, shot_t'(331));
+    h = 60;
+    for (longint k = 7; k >= 1; k--) begin
+      lane_trigger(0, h - k, pulse_id_t'(8'h40 + k), k inside {4, 5}, 1'b0, h);
+    end
+    plan_halt_req[0][h-1] = HALT_WINDOW;
+    expect_event(EV_HALT, 0, h, 0);
+    expect_halt_record(0, h);
+    wait_cycle(h + 1);
+    lane_running[0] = 1'b0;
+    end_test(h + 40);
+  endtask
+
   // Conditional resets with the LRU flag
   task automatic test_lru_reset();
     longint last;
@@ -1736,6 +1870,10 @@ module engine_tb;
     test_lru_back_to_back();
     test_lru_deferral();
     test_lru_collision();
+    test_lane_triggers();
+    test_lane_sequence();
+    test_lookup_collision();
+    test_lane_flush();
     test_lru_reset();
     test_lru_halt();
   endtask

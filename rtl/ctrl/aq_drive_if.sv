@@ -1,12 +1,12 @@
 // Drive channel interface: lane and engine triggers to the drive ports.
 //
 // Each channel passes its requests through DRIVE_DEPTH register stages to the port, where the
-// channel samples drive_ready_i in the port cycle. A lane play first waits FEEDFORWARD_DEPTH cycles,
-// so that it leaves at the same distance from its act as a feedforward trigger. A request that
-// meets a low ready is dropped rather than held, because a late pulse would corrupt the qubit's
-// timeline, and fault_o reports it one cycle later. When a lane trigger and an engine trigger meet,
-// the engine's goes out and the lane's is reported as a fault. played_o tells the engine that its
-// trigger was taken.
+// channel samples drive_ready_i in the port cycle. A lane play first waits FEEDFORWARD_DEPTH
+// cycles, so that it leaves at the same distance from its act as a feedforward trigger. A request
+// that meets a low ready is dropped rather than held, because a late pulse would corrupt the
+// qubit's timeline, and fault_o reports it one cycle later. When a lane trigger and an engine
+// trigger meet, the engine's goes out and the lane's is reported as a fault. played_o tells the
+// engine that its trigger was taken.
 
 `include "aq_assert.svh"
 
@@ -41,6 +41,7 @@ module aq_drive_if
 
   localparam int unsigned PortStage = DRIVE_DEPTH - 1;
   localparam int unsigned DelayStage = FEEDFORWARD_DEPTH - 1;
+  localparam int unsigned PlayStages = FEEDFORWARD_DEPTH + DRIVE_DEPTH;
 
   `AQ_STATIC_ASSERT(g_depth, DRIVE_DEPTH >= 1)
   `AQ_STATIC_ASSERT(g_delay, FEEDFORWARD_DEPTH >= 1)
@@ -188,10 +189,10 @@ module aq_drive_if
         a_port_depth,
         request_valid[q] && !flush_i[q] ##1 !flush_i[q] [* DRIVE_DEPTH - 1] |=> drive_valid_o[q],
         clk_i, rst_ni)
-    `AQ_ASSERT(a_play_port_depth,
-               play_valid_i[q] && !flush_i[q] ##1 !flush_i[q] [* FEEDFORWARD_DEPTH + DRIVE_DEPTH - 1]
-        |=> drive_valid_o[q],
-               clk_i, rst_ni)
+    `AQ_ASSERT(
+        a_play_port_depth,
+        play_valid_i[q] && !flush_i[q] ##1 !flush_i[q] [* PlayStages - 1] |=> drive_valid_o[q],
+        clk_i, rst_ni)
     // One act per cycle and lane, and every lane trigger has the same latency
     `AQ_ASSERT(a_lane_triggers_apart, !(delay_valid_q[DelayStage][q] && ff_valid_i[q]), clk_i,
                rst_ni)

@@ -25,44 +25,57 @@ bits      field   meaning
 
 The operands are:
 
-======== ======= ========= ================================================================
-opcode   name    bits      operand
-======== ======= ========= ================================================================
-0        WAIT    0         stop: 0 waits for the next shot strobe, 1 ends the run
-                 20:1      reserved
-1        PLAY    7:0       pulse ID
-                 8         phase reset
-                 20:9      reserved
-2        MEASURE 10:0      window length, 4 to 1,024
-                 11        mode: 0 plain, 1 conditional reset
-                 12        LRU: leakage-reduction pulse (see Leakage-reduction pulses)
-                 13        SHELVE, reserved (not built)
-                 14        DEPLETE, reserved (not built)
-                 20:15     reserved
-3        BRANCH  3:0       source qubit
-                 7:4       measure index of the source's measure, counted from the lane's
-                           measure base of that source
-                 11:8      state set, bit s set means taken when the result's state is s
-                 20:12     target PC
-4        COUNT   1:0       loop counter
-                 11:2      iterations, 1 to 1,023
-                 20:12     target PC
-5        BARRIER 20:0      reserved
-6        ADVANCE 3:0       source qubit
-                 11:4      count, 0 to 255, added to the lane's measure base of the source
-                 12        table form, reserved (not built)
-                 20:13     reserved
-7        EXT     20:18     sub-opcode: 0 FEEDFORWARD (not built), 1 to 7 undefined
-                 17:0      operands of the sub-opcode
-======== ======= ========= ================================================================
+======== =========== ========= ============================================================
+opcode   name        bits      operand
+======== =========== ========= ============================================================
+0        WAIT        0         stop: 0 waits for the next shot strobe, 1 ends the run
+                     20:1      reserved
+1        PLAY        7:0       pulse ID
+                     8         phase reset
+                     20:9      reserved
+2        MEASURE     10:0      window length, 4 to 1,024
+                     11        mode: 0 plain, 1 conditional reset
+                     12        LRU: leakage-reduction pulse (see Leakage-reduction pulses)
+                     13        SHELVE, reserved (not built)
+                     14        DEPLETE, reserved (not built)
+                     20:15     reserved
+3        BRANCH      3:0       source qubit
+                     7:4       measure index of the source's measure, counted from the
+                               lane's measure base of that source
+                     11:8      state set, bit s set means taken when the result's state is s
+                     20:12     target PC
+4        COUNT       1:0       loop counter
+                     11:2      iterations, 1 to 1,023
+                     20:12     target PC
+5        BARRIER     20:0      reserved
+6        ADVANCE     3:0       source qubit
+                     11:4      count, 0 to 255, added to the lane's measure base of the source
+                     12        table form, 0
+                     20:13     reserved
+6        ADVANCE     1:0       table
+         (table      3:2       reserved
+         form)       11:4      count, 0 to 255, added to the lane's measure base of every
+                               source of the table
+                     12        table form, 1
+                     20:13     reserved
+7        FEEDFORWARD 1:0       table
+                     3:2       reserved
+                     7:4       measure index, counted from the lane's measure bases of the
+                               table's sources
+                     17:8      reserved
+                     20:18     sub-opcode, 0
+7        EXT         20:18     sub-opcode 1 to 7, undefined
+======== =========== ========= ============================================================
 
-Reserved bits must be 0. The SHELVE and DEPLETE flags of MEASURE and the table form of ADVANCE belong to
-features that this release does not contain, so they are reserved bits and halt the group with
-HALT_RESERVED, and every EXT instruction halts it with HALT_OPCODE. A program therefore never runs with
-an instruction that the lane does not carry out. The state numbers of a state set are those of ``qstate_e`` (0 ground, 1
-excited, 2 leakage, 3 ambiguous), so a state set of 0010 branches on an excited result. For example,
-PLAY of pulse 0x11 at ts 10 is 0x2000_0140_0011, a BRANCH at ts 10 on source 3, index 2, state set
-0010 with target 5 is 0x6000_0140_5223, and an ADVANCE at ts 12 of source 0 by 1 is 0xC000_0180_0010.
+Reserved bits must be 0. The SHELVE and DEPLETE flags of MEASURE belong to features that this release
+does not contain, so they are reserved bits and halt the group with HALT_RESERVED, and an EXT instruction
+with a sub-opcode other than 0 halts it with HALT_OPCODE. A program therefore never runs with an
+instruction that the lane does not carry out. The state numbers of a state set are those of
+``qstate_e`` (0 ground, 1 excited, 2 leakage, 3 ambiguous), so a state set of 0010 branches on an
+excited result. For example, PLAY of pulse 0x11 at ts 10 is 0x2000_0140_0011, a BRANCH at ts 10 on
+source 3, index 2, state set 0010 with target 5 is 0x6000_0140_5223, an ADVANCE at ts 12 of source 0 by
+1 is 0xC000_0180_0010, a FEEDFORWARD at ts 20 on table 2 with index 3 is 0xE000_0280_0032, and an
+ADVANCE at ts 21 of table 1 by 2 is 0xC000_02A0_1021.
 
 When instructions act
 ~~~~~~~~~~~~~~~~~~~~~
@@ -71,7 +84,8 @@ An instruction acts in A = T0 + ts if the lane can act it then. If A has already
 act in A for one of the reasons below, the instruction acts in the first cycle it can and is late. The
 lane then raises ``cause_o.late`` for one cycle, in the cycle after the late act. Timestamps keep
 counting from T0, so a late lane catches up as soon as the following timestamps allow it. A WAIT is never
-late.
+late. A FEEDFORWARD acts like a PLAY. It can be late, and the lane goes on to the next instruction
+without waiting for the lookup.
 
 The first cycle in which an instruction can act is the latest of these:
 
@@ -94,7 +108,10 @@ The requests of an instruction that acts in cycle A are:
 instruction requests in A + 1                                  later
 =========== ============================================= ==============================================
 PLAY        ``play_valid_o``, ``play_o`` = {pulse, phase   trigger at the drive port in A + PLAY_LATENCY
-            reset}                                         (A + 3)
+            reset}                                         (A + 6)
+FEEDFORWARD ``ff_valid_o``, ``ff_o`` = {table,             on a hit, trigger at the drive port in
+            ``shot_o``, base(s) + index for each of the    A + PLAY_LATENCY (A + 6), see Syndrome
+            16 sources s}                                  feedforward
 MEASURE     ``meas_valid_o``, ``meas_o`` = {length, mode,  first window word at the ADC port in
             lru, index}, held until ``meas_ready_i``       A + MEAS_LEAD (A + 6) if accepted in A + 1
 BRANCH      ``capture_valid_o``, ``capture_o`` = {source,  answer in A + 2
@@ -123,12 +140,17 @@ cycle from A + 2 on in which ``engine_busy_i`` and ``drive_busy_i`` are low and 
 request waiting for ``meas_ready_i``. The lane raises ``shot_end_o`` in t + 1 and then either stops or
 waits for a strobe from t + 2 on. The engine and the drive channel must raise their busy outputs no later
 than the cycle after they take a request, so that t comes after every request has been handed on.
+``drive_busy_i`` is the OR of the drive channel's busy and the feedforward block's, which together stay
+high from the request of a lane trigger in A + 1 through its fault report in A + PLAY_LATENCY + 1. For
+example, a PLAY that acts in 1010 followed by a WAIT in 1011 keeps the lane draining until its fault
+report in 1017, so t is 1018 and ``shot_end_o`` is high in 1019.
 
 The lane takes a strobe in cycle k, which is the cycle the strobe arrives, or t + 2 if a strobe was held
 (see below). In cycle k it does the following:
 
 * T0 becomes the cycle the strobe arrived,
 * ``shot_start_o`` is high and ``shot_o`` shows the strobe's ``shot_number_i`` from k on,
+* ``entry_clear_o`` is high, so the feedback network drops the lane's own entry from k + 1,
 * the measure index, the measure bases and the four loop counters are cleared.
 
 The next instruction acts in T0 + ts, but not before k + 2. The segment from ``run_i`` to the first WAIT
@@ -146,7 +168,7 @@ lane waits for the strobe               from 109
 strobe arrives and is taken, new T0     120
 PLAY at ts 10 acts                      130
 ``play_valid_o``                        131
-trigger at the drive port               133
+trigger at the drive port               136
 ======================================= =========
 
 Held and lost strobes
@@ -222,12 +244,19 @@ Measure bases
 A measure index counts the measures of the whole shot, so a loop body that measures and then branches
 on that measure needs a different index in every pass. Each lane keeps an 8-bit measure base per source
 qubit (16 in all) for this. ADVANCE adds its count to the base of its source, and a BRANCH names the
-measure at base + index, with the 4-bit index of its operands. Both sums stop at 255, and a branch on
-index 255 always times out. The bases are cleared at ``run_i``, at every shot start and at
-``restart_i``.
+measure at base + index, with the 4-bit index of its operands. A FEEDFORWARD names base(s) + index for
+every source s at once, and the lane forms all 16 sums in the act cycle. Every sum stops at 255, and a
+branch or lookup on index 255 always misses. The bases are cleared at ``run_i``, at every shot start and
+at ``restart_i``.
+
+The table form ADVANCE t, n adds n to the base of every source in the mask of table t, as ``ff_mask_i``
+holds it in the act cycle and whether or not the table is enabled. With a mask of 0x00A6 for table 1,
+ADVANCE 1, 2 moves the bases of qubits 1, 2, 5 and 7 by 2 and leaves the others. This keeps the
+sources of a code round in step with one instruction per round.
 
 ADVANCE acts at its timestamp like any other instruction. It takes one act cycle, can be late, and
-requests nothing. A BRANCH that acts in the cycle after an ADVANCE already uses the new base.
+requests nothing. A BRANCH or FEEDFORWARD that acts in the cycle after an ADVANCE already uses the new
+bases.
 
 For example, this loop measures its own qubit 0 and branches on that measure in every pass:
 
@@ -283,7 +312,8 @@ at 0. ``run_i`` in any other state is ignored.
 stops, and a ``stop_i`` that reaches the lane while it drains after a WAIT for the strobe turns that WAIT
 into one that stops. A lane that already waits for a strobe stops in the next cycle, and a strobe in the same cycle as
 ``stop_i`` is not taken. A WAIT that stops drains like any WAIT, raises ``shot_end_o`` in t + 1 and is
-stopped from t + 2.
+stopped from t + 2. The lane raises ``entry_clear_o`` in the last cycle before it is stopped, which is
+t + 1 after a WAIT that stops and the cycle of ``stop_i`` for a lane that waits for a strobe.
 
 ``halt_i`` halts the lane in the next cycle from any state. The lane drops its measure request, its
 pending capture and its held strobe, and raises nothing further. ``restart_i`` returns it to the stopped
@@ -302,9 +332,9 @@ gives the cause:
 ================= ==================================================================================
 cause             instruction
 ================= ==================================================================================
-HALT_OPCODE       opcode 7 (EXT), whatever its sub-opcode
-HALT_RESERVED     a reserved bit set (MEASURE bits 20:13 and ADVANCE bits 20:12 among them), or COUNT
-                  with 0 iterations
+HALT_OPCODE       opcode 7 (EXT) with a sub-opcode other than 0, whatever its other bits
+HALT_RESERVED     a reserved bit set (MEASURE bits 20:13, ADVANCE bits 20:13 and bits 3:2 of its table
+                  form, and FEEDFORWARD bits 17:8 and 3:2 among them), or COUNT with 0 iterations
 HALT_WINDOW       MEASURE with a length below 4 or above 1,024
 HALT_TARGET       BRANCH or COUNT with a target of DEPTH or more, whether it would be taken or not
 HALT_RUNOFF       the lane ran past PC DEPTH - 1
@@ -364,7 +394,13 @@ shot_start_o, shot_end_o  out    one-cycle strobes, with the shot number on shot
 cause_o                   out    one-cycle strobes of late, timeout, adc and state, other bits
                                  always 0
 play_valid_o              out    play request with play_o, one cycle
-drive_busy_i              in     the drive channel has work in flight
+ff_valid_o                out    feedforward lookup with ff_o, one cycle
+ff_mask_i                 in     source masks of the feedforward tables, for the table form of
+                                 ADVANCE
+drive_busy_i              in     the drive channel or the feedforward block has work of the lane
+                                 in flight
+entry_clear_o             out    the lane takes a strobe or stops in this cycle, so its own entry
+                                 in the feedback network is dropped from the next cycle
 arrive_o                  out    the lane waits at a barrier, or is stopped or halted
 halt_req_o                out    one-cycle halt request with halt_cause_o and halt_pc_o
 running_o, halted_o       out    state, see the table above

@@ -2,18 +2,20 @@
 
 `include "aq_assert.svh"
 
-// A lane acts at most one instruction per cycle, and each PLAY becomes a play request exactly
-// LANE_ISSUE_DEPTH later, with no other source of lane triggers. Every lane trigger then reaches
-// the port PLAY_LATENCY after its act, so two of them never meet in one port cycle. Only a meeting
-// with an engine trigger is possible, and the drive channel resolves that one.
+// A lane acts at most one instruction per cycle, and each PLAY or FEEDFORWARD becomes its request
+// exactly LANE_ISSUE_DEPTH later, with no other source of lane triggers. Every lane trigger then
+// reaches the port PLAY_LATENCY after its act, so two of them never meet in one port cycle. Only a
+// meeting with an engine trigger is possible, and the drive channel resolves that one.
 module aq_lane_play_props
   import aq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
     input logic act_play,
+    input logic act_feedforward,
     input logic clear,
-    input logic play_valid_o
+    input logic play_valid_o,
+    input logic ff_valid_o
 );
 
 `ifdef AQ_ASSERTIONS_ON
@@ -21,18 +23,26 @@ module aq_lane_play_props
   `AQ_STATIC_ASSERT(g_issue_depth, LANE_ISSUE_DEPTH == 1)
 
   logic act_play_q;
+  logic act_feedforward_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       act_play_q <= 1'b0;
+      act_feedforward_q <= 1'b0;
     end else begin
       act_play_q <= act_play && !clear;
+      act_feedforward_q <= act_feedforward && !clear;
     end
   end
 
   `AQ_ASSERT(a_play_after_act, act_play && !clear |=> play_valid_o, clk_i, rst_ni)
   `AQ_ASSERT(a_play_from_act, play_valid_o |-> act_play_q, clk_i, rst_ni)
+  `AQ_ASSERT(a_lookup_after_act, act_feedforward && !clear |=> ff_valid_o, clk_i, rst_ni)
+  `AQ_ASSERT(a_lookup_from_act, ff_valid_o |-> act_feedforward_q, clk_i, rst_ni)
+  `AQ_ASSERT(a_one_trigger_per_act, !(act_play && act_feedforward), clk_i, rst_ni)
   `AQ_COVER(c_play_back_to_back, play_valid_o && act_play, clk_i, rst_ni)
+  `AQ_COVER(c_lookup_after_play, play_valid_o && act_feedforward, clk_i, rst_ni)
+  `AQ_COVER(c_play_after_lookup, ff_valid_o && act_play, clk_i, rst_ni)
 
 `endif
 

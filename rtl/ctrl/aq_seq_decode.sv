@@ -9,10 +9,11 @@
 module aq_seq_decode
   import aq_pkg::*;
 #(
-    parameter int unsigned DEPTH        = INSTR_DEPTH,
-    parameter int unsigned PLAY_BITS    = PULSE_ID_WIDTH + 1,
-    parameter int unsigned MEASURE_BITS = WINDOW_LEN_WIDTH + 1,
-    parameter int unsigned ADVANCE_BITS = QUBIT_ID_WIDTH + MEAS_INDEX_WIDTH
+    parameter int unsigned DEPTH            = INSTR_DEPTH,
+    parameter int unsigned PLAY_BITS        = PULSE_ID_WIDTH + 1,
+    parameter int unsigned MEASURE_BITS     = WINDOW_LEN_WIDTH + 2,
+    parameter int unsigned ADVANCE_BITS     = QUBIT_ID_WIDTH + MEAS_INDEX_WIDTH,
+    parameter int unsigned FEEDFORWARD_BITS = QUBIT_ID_WIDTH + BRANCH_INDEX_WIDTH
 ) (
     input  logic        [ OPCODE_WIDTH-1:0] opcode_i,
     input  logic        [OPERAND_WIDTH-1:0] operands_i,
@@ -25,15 +26,23 @@ module aq_seq_decode
   localparam int unsigned TargetLsb = OPERAND_WIDTH - PC_WIDTH;
   localparam logic [PC_WIDTH:0] Depth = (PC_WIDTH + 1)'(DEPTH);
 
-  // Reserved operand bits: everything above the fields, and the flags of features not built
+  // Reserved operand bits: everything above the fields, and the flags of features not built.
+  // A table operand sits in the place of a source qubit, and the source bits above it are reserved.
   typedef logic [OPERAND_WIDTH-1:0] operands_t;
   localparam operands_t MeasureReserved = (operands_t'('1) << MEASURE_BITS)
       | (operands_t'(1) << MEASURE_SHELVE_BIT) | (operands_t'(1) << MEASURE_DEPLETE_BIT);
+  localparam operands_t TableReserved = ((operands_t'(1) << QUBIT_ID_WIDTH) - 1'b1)
+      & ~((operands_t'(1) << FF_TABLE_WIDTH) - 1'b1);
   localparam operands_t AdvanceReserved = (operands_t'('1) << ADVANCE_BITS)
-      | (operands_t'(1) << ADVANCE_TABLE_BIT);
+      & ~(operands_t'(1) << ADVANCE_TABLE_BIT);
+  localparam operands_t AdvanceTableReserved = AdvanceReserved | TableReserved;
+  localparam operands_t FeedforwardReserved = ((operands_t'(1) << EXT_SUBOP_LSB) - 1'b1)
+      & ((operands_t'('1) << FEEDFORWARD_BITS) | TableReserved);
 
   `AQ_STATIC_ASSERT(lru_in_fields, MEASURE_LRU_BIT < MEASURE_BITS)
   `AQ_STATIC_ASSERT(ext_subop_on_top, EXT_SUBOP_LSB + EXT_SUBOP_WIDTH == OPERAND_WIDTH)
+  `AQ_STATIC_ASSERT(table_bit_above_count, ADVANCE_TABLE_BIT == ADVANCE_BITS)
+  `AQ_STATIC_ASSERT(table_in_source, FF_TABLE_WIDTH <= QUBIT_ID_WIDTH)
 
   // Illegal instruction checks
   function automatic halt_cause_e check(logic [OPCODE_WIDTH-1:0] opcode,
@@ -82,11 +91,18 @@ module aq_seq_decode
         end
       end
       OP_ADVANCE: begin
-        if ((operands & AdvanceReserved) != '0) begin
+        if ((operands & (operands[ADVANCE_TABLE_BIT] ? AdvanceTableReserved : AdvanceReserved))
+            != '0) begin
           cause = HALT_RESERVED;
         end
       end
-      OP_EXT: cause = HALT_OPCODE;
+      OP_EXT: begin
+        if (operands[EXT_SUBOP_LSB+:EXT_SUBOP_WIDTH] != EXT_FEEDFORWARD) begin
+          cause = HALT_OPCODE;
+        end else if ((operands & FeedforwardReserved) != '0) begin
+          cause = HALT_RESERVED;
+        end
+      end
     endcase
     return cause;
   endfunction

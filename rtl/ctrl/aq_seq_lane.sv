@@ -3,7 +3,7 @@
 `include "aq_assert.svh"
 
 // A lane runs its qubit's program and acts each instruction in cycle T0 + timestamp, with the
-// resulting play, measure and capture requests registered onto its outputs one cycle later.
+// resulting play, lookup, measure and capture requests registered onto its outputs one cycle later.
 // We never form T0 + timestamp. The lane counts the offset of the next cycle from T0 instead, so
 // the prepare and head stages learn a cycle ahead, from a 25-bit compare, whether their word is
 // due or late. Shots, barriers, conditional resets and taken jumps move T0 by reloading the count.
@@ -14,57 +14,63 @@ module aq_seq_lane
     parameter int unsigned LANE  = 0,
     parameter int unsigned DEPTH = INSTR_DEPTH
 ) (
-    input  logic                           clk_i,
+    input  logic                                           clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions disable on this reset
-    input  logic                           rst_ni,
+    input  logic                                           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  time_t                          now_i,
-    input  logic                           shot_strobe_i,
-    input  shot_t                          shot_number_i,
+    input  time_t                                          now_i,
+    input  logic                                           shot_strobe_i,
+    input  shot_t                                          shot_number_i,
     // strobe ownership shared by the group
-    output logic                           strobe_held_o,
-    input  logic                           strobe_lose_i,
+    output logic                                           strobe_held_o,
+    input  logic                                           strobe_lose_i,
     // group commands and barrier
-    input  logic                           run_i,
-    input  logic                           stop_i,
-    input  logic                           halt_i,
-    input  logic                           restart_i,
-    input  logic                           release_i,
+    input  logic                                           run_i,
+    input  logic                                           stop_i,
+    input  logic                                           halt_i,
+    input  logic                                           restart_i,
+    input  logic                                           release_i,
     // feedback capture port
-    output logic                           capture_valid_o,
-    output capture_req_t                   capture_o,
-    input  logic                           capture_rsp_valid_i,
-    input  capture_rsp_t                   capture_rsp_i,
+    output logic                                           capture_valid_o,
+    output capture_req_t                                   capture_o,
+    input  logic                                           capture_rsp_valid_i,
+    input  capture_rsp_t                                   capture_rsp_i,
     // engine
-    output logic                           meas_valid_o,
-    output meas_req_t                      meas_o,
-    input  logic                           meas_ready_i,
-    input  logic                           engine_busy_i,
-    output logic                           shot_start_o,
-    output shot_t                          shot_o,
-    output logic                           shot_end_o,
-    output cause_t                         cause_o,
+    output logic                                           meas_valid_o,
+    output meas_req_t                                      meas_o,
+    input  logic                                           meas_ready_i,
+    input  logic                                           engine_busy_i,
+    output logic                                           shot_start_o,
+    output shot_t                                          shot_o,
+    output logic                                           shot_end_o,
+    output cause_t                                         cause_o,
     // drive
-    output logic                           play_valid_o,
-    output drive_req_t                     play_o,
-    input  logic                           drive_busy_i,
+    output logic                                           play_valid_o,
+    output drive_req_t                                     play_o,
+    input  logic                                           drive_busy_i,
+    // feedforward lookups and the source masks of the tables
+    output logic                                           ff_valid_o,
+    output ff_req_t                                        ff_o,
+    input  logic         [  FF_TABLES-1:0][MAX_QUBITS-1:0] ff_mask_i,
+    // the lane's own entry in the feedback network is stale from the next cycle
+    output logic                                           entry_clear_o,
     // group controller
-    output logic                           arrive_o,
-    output logic                           halt_req_o,
-    output halt_cause_e                    halt_cause_o,
-    output pc_t                            halt_pc_o,
+    output logic                                           arrive_o,
+    output logic                                           halt_req_o,
+    output halt_cause_e                                    halt_cause_o,
+    output pc_t                                            halt_pc_o,
     // status
-    output logic                           running_o,
-    output logic                           halted_o,
-    output logic                           idle_o,
-    output pc_t                            pc_o,
+    output logic                                           running_o,
+    output logic                                           halted_o,
+    output logic                                           idle_o,
+    output pc_t                                            pc_o,
     // host access to the instruction RAM, refused unless stopped or halted
-    input  logic                           host_req_i,
-    input  logic                           host_we_i,
-    input  pc_t                            host_addr_i,
-    input  logic         [INSTR_WIDTH-1:0] host_wdata_i,
-    output logic         [INSTR_WIDTH-1:0] host_rdata_o,
-    output logic                           host_error_o
+    input  logic                                           host_req_i,
+    input  logic                                           host_we_i,
+    input  pc_t                                            host_addr_i,
+    input  logic         [INSTR_WIDTH-1:0]                 host_wdata_i,
+    output logic         [INSTR_WIDTH-1:0]                 host_rdata_o,
+    output logic                                           host_error_o
 );
 
   localparam int unsigned NumStates = 4;
@@ -101,6 +107,13 @@ module aq_seq_lane
     qubit_id_t                   source;
   } advance_ops_t;
 
+  // A table operand takes the low bits of the source field
+  typedef struct packed {
+    logic [BRANCH_INDEX_WIDTH-1:0]            index;
+    logic [QUBIT_ID_WIDTH-FF_TABLE_WIDTH-1:0] reserved;
+    ff_table_t                                table_id;
+  } feedforward_ops_t;
+
   typedef logic [MEAS_INDEX_WIDTH-1:0] meas_index_t;
 
   // One instruction in the prepare or head stage
@@ -136,10 +149,12 @@ module aq_seq_lane
   `AQ_STATIC_ASSERT(count_layout, $bits(count_ops_t) == OPERAND_WIDTH)
   `AQ_STATIC_ASSERT(state_set_width, NumStates == 2 ** $bits(qstate_e))
   `AQ_STATIC_ASSERT(measure_lru_bit, $bits(measure_ops_t) == MEASURE_LRU_BIT + 1)
+  `AQ_STATIC_ASSERT(table_bit, $bits(advance_ops_t) == ADVANCE_TABLE_BIT)
 
   localparam int unsigned PlayBits = $bits(play_ops_t);
   localparam int unsigned MeasureBits = $bits(measure_ops_t);
   localparam int unsigned AdvanceBits = $bits(advance_ops_t);
+  localparam int unsigned FeedforwardBits = $bits(feedforward_ops_t);
 
   lane_state_e state_q;
   lane_state_e state_d;
@@ -187,12 +202,15 @@ module aq_seq_lane
   branch_ops_t head_branch;
   count_ops_t head_count;
   advance_ops_t head_advance;
+  feedforward_ops_t head_feedforward;
+  logic head_table_form;
   logic act_wait;
   logic act_play;
   logic act_measure;
   logic act_branch;
   logic act_count;
   logic act_advance;
+  logic act_feedforward;
   logic meas_free;
 
   // Loops and jumps
@@ -218,10 +236,13 @@ module aq_seq_lane
   shot_t current_shot;
   logic strobe_missed;
 
-  // Measure index and the capture index of a branch
+  // Measure index, the capture index of a branch and the lookup indices of a feedforward
   meas_index_t meas_index;
   meas_index_t branch_index;
   logic count_clear;
+  logic [MAX_QUBITS-1:0] advance_bases;
+  meas_index_t base_step;
+  logic [MAX_QUBITS-1:0][MEAS_INDEX_WIDTH-1:0] step_index;
 
   // Control
   logic stop_pending_q;
@@ -240,6 +261,9 @@ module aq_seq_lane
   // Registered outputs
   logic play_valid_q;
   drive_req_t play_q;
+  logic ff_valid_q;
+  logic ff_load;
+  ff_req_t ff_q;
   logic meas_valid_q;
   logic meas_first_q;
   meas_req_t meas_q;
@@ -306,10 +330,11 @@ module aq_seq_lane
 
   // Decode of the queued word
   aq_seq_decode #(
-      .DEPTH       (DEPTH),
-      .PLAY_BITS   (PlayBits),
-      .MEASURE_BITS(MeasureBits),
-      .ADVANCE_BITS(AdvanceBits)
+      .DEPTH           (DEPTH),
+      .PLAY_BITS       (PlayBits),
+      .MEASURE_BITS    (MeasureBits),
+      .ADVANCE_BITS    (AdvanceBits),
+      .FEEDFORWARD_BITS(FeedforwardBits)
   ) u_decode (
       .opcode_i  (queue_instr.opcode),
       .operands_i(queue_instr.operands),
@@ -341,37 +366,37 @@ module aq_seq_lane
   assign lane_waiting = state_q == LANE_STROBE;
 
   aq_seq_shot u_shot (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .shot_strobe_i   (shot_strobe_i),
-      .shot_number_i   (shot_number_i),
-      .strobe_held_o   (strobe_held_o),
-      .strobe_lose_i   (strobe_lose_i),
-      .stopped_i       (lane_stopped),
-      .inactive_i      (lane_inactive),
-      .waiting_i       (lane_waiting),
-      .run_i           (run_i),
-      .start_i         (start),
-      .restart_i       (restart_i),
-      .clear_i         (clear),
-      .stop_request_i  (stop_request),
-      .stop_now_i      (stop_now),
-      .released_i      (release_load),
-      .retime_i        (retime_load),
-      .retime_ts_i     (queue_instr.timestamp),
-      .measure_i       (act_measure),
-      .advance_i       (act_advance),
-      .advance_source_i(head_advance.source),
-      .advance_count_i (head_advance.count),
-      .branch_source_i (head_branch.source),
-      .branch_index_i  (head_branch.index),
-      .take_o          (take),
-      .take_shot_o     (take_shot),
-      .shot_o          (current_shot),
-      .lost_o          (strobe_missed),
-      .offset_o        (next_offset),
-      .meas_index_o    (meas_index),
-      .capture_index_o (branch_index)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .shot_strobe_i  (shot_strobe_i),
+      .shot_number_i  (shot_number_i),
+      .strobe_held_o  (strobe_held_o),
+      .strobe_lose_i  (strobe_lose_i),
+      .stopped_i      (lane_stopped),
+      .inactive_i     (lane_inactive),
+      .waiting_i      (lane_waiting),
+      .run_i          (run_i),
+      .start_i        (start),
+      .restart_i      (restart_i),
+      .clear_i        (clear),
+      .stop_request_i (stop_request),
+      .stop_now_i     (stop_now),
+      .released_i     (release_load),
+      .retime_i       (retime_load),
+      .retime_ts_i    (queue_instr.timestamp),
+      .measure_i      (act_measure),
+      .advance_i      (advance_bases),
+      .step_i         (base_step),
+      .branch_source_i(head_branch.source),
+      .branch_index_i (head_branch.index),
+      .take_o         (take),
+      .take_shot_o    (take_shot),
+      .shot_o         (current_shot),
+      .lost_o         (strobe_missed),
+      .offset_o       (next_offset),
+      .meas_index_o   (meas_index),
+      .capture_index_o(branch_index),
+      .step_index_o   (step_index)
   );
 
   // Prepare stage
@@ -440,6 +465,8 @@ module aq_seq_lane
   assign head_branch = head_q.instr.operands;
   assign head_count = head_q.instr.operands;
   assign head_advance = head_q.instr.operands[AdvanceBits-1:0];
+  assign head_feedforward = head_q.instr.operands[FeedforwardBits-1:0];
+  assign head_table_form = head_q.instr.operands[ADVANCE_TABLE_BIT];
 
   assign meas_free = !meas_valid_q || meas_ready_i;
   assign head_ready = head_valid_q && head_due_q && state_q == LANE_RUN && jump_age_q == '0;
@@ -454,11 +481,27 @@ module aq_seq_lane
   assign act_branch = head_legal && head_q.instr.opcode == OP_BRANCH;
   assign act_count = head_legal && head_q.instr.opcode == OP_COUNT;
   assign act_advance = head_legal && head_q.instr.opcode == OP_ADVANCE;
+  assign act_feedforward = head_legal && head_q.instr.opcode == OP_EXT;
+
+  // Measure bases of an ADVANCE and lookup indices of a FEEDFORWARD, one saturating add per source
+  assign base_step = head_q.instr.opcode == OP_EXT ? meas_index_t'(head_feedforward.index)
+                                                   : head_advance.count;
+
+  always_comb begin
+    advance_bases = '0;
+    if (act_advance) begin
+      if (head_table_form) begin
+        advance_bases = ff_mask_i[head_feedforward.table_id];
+      end else begin
+        advance_bases[head_advance.source] = 1'b1;
+      end
+    end
+  end
 
   // Loop counters
   assign count_clear = clear || start || take;
-  assign loop_next = loops_q[head_count.counter] + 1'b1;
-  assign loop_again = loop_next < head_count.iterations;
+  assign loop_next   = loops_q[head_count.counter] + 1'b1;
+  assign loop_again  = loop_next < head_count.iterations;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -587,6 +630,7 @@ module aq_seq_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       play_valid_q <= 1'b0;
+      ff_valid_q <= 1'b0;
       meas_valid_q <= 1'b0;
       meas_first_q <= 1'b0;
       capture_valid_q <= 1'b0;
@@ -597,6 +641,7 @@ module aq_seq_lane
       pc_q <= '0;
     end else begin
       play_valid_q <= act_play && !clear;
+      ff_valid_q <= act_feedforward && !clear;
       capture_valid_q <= act_branch && !clear;
       halt_req_q <= head_fault && !clear;
       meas_first_q <= act_measure && !clear;
@@ -648,9 +693,21 @@ module aq_seq_lane
     end
   end
 
+  // The lookup loads in every cycle that a FEEDFORWARD waits in the head, so the wide register's
+  // enable comes from registers alone. Its last load is the act cycle's, and ff_valid_o marks it.
+  assign ff_load = head_valid_q && head_q.instr.opcode == OP_EXT;
+
+  always_ff @(posedge clk_i) begin
+    if (ff_load) begin
+      ff_q <= '{table_id: head_feedforward.table_id, shot: current_shot, index: step_index};
+    end
+  end
+
   // Outputs
   assign play_valid_o = play_valid_q;
   assign play_o = play_q;
+  assign ff_valid_o = ff_valid_q;
+  assign ff_o = ff_q;
   assign meas_valid_o = meas_valid_q;
   assign meas_o = meas_q;
   assign capture_valid_o = capture_valid_q;
@@ -663,6 +720,7 @@ module aq_seq_lane
   assign shot_start_o = take;
   assign shot_o = take ? take_shot : current_shot;
   assign shot_end_o = state_q == LANE_SHOT_END;
+  assign entry_clear_o = take || stop_now;
 
   // At the barrier of a conditional reset the engine arrives for the member, once the reset is done
   assign arrive_o = state_q inside {LANE_STOPPED, LANE_HALTED, LANE_BARRIER};
@@ -696,22 +754,37 @@ module aq_seq_lane
              act_measure |-> head_q.instr.operands[OPERAND_WIDTH-1:MeasureBits] == '0, clk_i,
              rst_ni)
   `AQ_ASSERT(acted_advance_clean,
-             act_advance |-> head_q.instr.operands[OPERAND_WIDTH-1:AdvanceBits] == '0, clk_i,
+             act_advance |-> head_q.instr.operands[OPERAND_WIDTH-1:AdvanceBits+1] == '0, clk_i,
              rst_ni)
-  `AQ_ASSERT(ext_never_acts, head_legal |-> head_q.instr.opcode != OP_EXT, clk_i, rst_ni)
+  `AQ_ASSERT(acted_table_clean, act_advance && head_table_form |-> head_feedforward.reserved == '0,
+             clk_i, rst_ni)
+  `AQ_ASSERT(
+      acted_feedforward_subop,
+      act_feedforward |-> head_q.instr.operands[EXT_SUBOP_LSB+:EXT_SUBOP_WIDTH] == EXT_FEEDFORWARD,
+      clk_i, rst_ni)
+  `AQ_ASSERT(acted_feedforward_clean,
+             act_feedforward |-> head_q.instr.operands[EXT_SUBOP_LSB-1:FeedforwardBits] == '0,
+             clk_i, rst_ni)
+  `AQ_ASSERT(acted_feedforward_gap, act_feedforward |-> head_feedforward.reserved == '0, clk_i,
+             rst_ni)
+  `AQ_ASSERT(feedforward_loaded, act_feedforward |-> ff_load, clk_i, rst_ni)
   `AQ_ASSERT(shot_edges_apart, !(shot_start_o && shot_end_o), clk_i, rst_ni)
   `AQ_ASSERT(
       quiet_when_halted,
-      halted_o |-> !play_valid_o && !meas_valid_o && !capture_valid_o && !halt_req_o && cause_o == '0,
+      halted_o |-> !(play_valid_o || ff_valid_o || meas_valid_o || capture_valid_o) && !halt_req_o,
       clk_i, rst_ni)
+  `AQ_ASSERT(no_cause_when_halted, halted_o |-> cause_o == '0, clk_i, rst_ni)
   `AQ_ASSERT(head_waits_in_run, head_valid_q |-> state_q inside {LANE_RUN, LANE_HALTING}, clk_i,
              rst_ni)
-  `AQ_ASSERT(one_output_per_act, $onehot0({play_valid_o, meas_first_q, capture_valid_o, halt_req_o
-                                            }), clk_i, rst_ni)
+  `AQ_ASSERT(one_output_per_act, $onehot0({play_valid_o, ff_valid_o, meas_first_q, capture_valid_o,
+                                           halt_req_o}), clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
-  `AQ_ASSERT_KNOWN(outputs_known, {play_valid_o, meas_valid_o, capture_valid_o, halt_req_o,
-                                   cause_o, shot_start_o, shot_end_o, arrive_o, idle_o}, clk_i,
-                   rst_ni)
+  `AQ_ASSERT_KNOWN(outputs_known, {play_valid_o, ff_valid_o, meas_valid_o, capture_valid_o,
+                                   halt_req_o, cause_o, shot_start_o, shot_end_o, arrive_o, idle_o,
+                                   entry_clear_o}, clk_i, rst_ni)
+  `AQ_ASSERT(entry_clear_drained,
+             entry_clear_o |-> state_q inside {LANE_SHOT_END, LANE_STROBE} && !meas_valid_q, clk_i,
+             rst_ni)
 
   `AQ_COVER(acted_late, cause_o.late, clk_i, rst_ni)
   `AQ_COVER(branch_timeout, cause_o.timeout, clk_i, rst_ni)
@@ -723,5 +796,9 @@ module aq_seq_lane
   `AQ_COVER(lru_reset_requested, meas_valid_o && meas_o.lru && meas_o.mode == MEAS_RESET, clk_i,
             rst_ni)
   `AQ_COVER(host_refused, host_req_i && !host_grant, clk_i, rst_ni)
+  `AQ_COVER(feedforward_late, ff_valid_o && cause_o.late, clk_i, rst_ni)
+  `AQ_COVER(table_advance, act_advance && head_table_form, clk_i, rst_ni)
+  `AQ_COVER(feedforward_after_advance, act_feedforward && $past(act_advance), clk_i, rst_ni)
+  `AQ_COVER(entry_cleared_at_stop, entry_clear_o && stop_now, clk_i, rst_ni)
 
 endmodule

@@ -11,46 +11,47 @@
 module aq_seq_shot
   import aq_pkg::*;
 (
-    input  logic                                clk_i,
+    input  logic                                                      clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions disable on this reset
-    input  logic                                rst_ni,
+    input  logic                                                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                shot_strobe_i,
-    input  shot_t                               shot_number_i,
+    input  logic                                                      shot_strobe_i,
+    input  shot_t                                                     shot_number_i,
     // strobe ownership shared by the group
-    output logic                                strobe_held_o,
-    input  logic                                strobe_lose_i,
+    output logic                                                      strobe_held_o,
+    input  logic                                                      strobe_lose_i,
     // lane state and commands
-    input  logic                                stopped_i,
-    input  logic                                inactive_i,
-    input  logic                                waiting_i,
-    input  logic                                run_i,
-    input  logic                                start_i,
-    input  logic                                restart_i,
-    input  logic                                clear_i,
-    input  logic                                stop_request_i,
-    input  logic                                stop_now_i,
+    input  logic                                                      stopped_i,
+    input  logic                                                      inactive_i,
+    input  logic                                                      waiting_i,
+    input  logic                                                      run_i,
+    input  logic                                                      start_i,
+    input  logic                                                      restart_i,
+    input  logic                                                      clear_i,
+    input  logic                                                      stop_request_i,
+    input  logic                                                      stop_now_i,
     // T0 moves of the lane, before halt and restart
-    input  logic                                released_i,
-    input  logic                                retime_i,
-    input  timestamp_t                          retime_ts_i,
-    // measures and ADVANCE in the act cycle
-    input  logic                                measure_i,
-    input  logic                                advance_i,
-    input  qubit_id_t                           advance_source_i,
-    input  logic       [  MEAS_INDEX_WIDTH-1:0] advance_count_i,
-    input  qubit_id_t                           branch_source_i,
-    input  logic       [BRANCH_INDEX_WIDTH-1:0] branch_index_i,
+    input  logic                                                      released_i,
+    input  logic                                                      retime_i,
+    input  timestamp_t                                                retime_ts_i,
+    // measures, ADVANCE and FEEDFORWARD in the act cycle
+    input  logic                                                      measure_i,
+    input  logic       [        MAX_QUBITS-1:0]                       advance_i,
+    input  logic       [  MEAS_INDEX_WIDTH-1:0]                       step_i,
+    input  qubit_id_t                                                 branch_source_i,
+    input  logic       [BRANCH_INDEX_WIDTH-1:0]                       branch_index_i,
     // strobe taken and shot
-    output logic                                take_o,
-    output shot_t                               take_shot_o,
-    output shot_t                               shot_o,
-    output logic                                lost_o,
+    output logic                                                      take_o,
+    output shot_t                                                     take_shot_o,
+    output shot_t                                                     shot_o,
+    output logic                                                      lost_o,
     // offset of the next cycle from T0
-    output logic       [     TIMESTAMP_WIDTH:0] offset_o,
+    output logic       [     TIMESTAMP_WIDTH:0]                       offset_o,
     // measure index and the measure of a branch
-    output logic       [  MEAS_INDEX_WIDTH-1:0] meas_index_o,
-    output logic       [  MEAS_INDEX_WIDTH-1:0] capture_index_o
+    output logic       [  MEAS_INDEX_WIDTH-1:0]                       meas_index_o,
+    output logic       [  MEAS_INDEX_WIDTH-1:0]                       capture_index_o,
+    // every base plus the step
+    output logic       [        MAX_QUBITS-1:0][MEAS_INDEX_WIDTH-1:0] step_index_o
 );
 
   localparam int unsigned OffsetWidth = TIMESTAMP_WIDTH + 1;
@@ -94,9 +95,11 @@ module aq_seq_shot
   logic count_clear;
   meas_index_t meas_index_q;
   meas_index_t [NumSources-1:0] base_q;
-  meas_index_t advance_base;
-  meas_index_t advance_sum;
+  meas_index_t [NumSources-1:0] step_sum;
+  logic [NumSources-1:0] saturated;
   meas_index_t branch_base;
+
+  `AQ_STATIC_ASSERT(one_base_per_qubit, NumSources == MAX_QUBITS)
 
   // Strobes
   // A strobe is lost while any member of the group holds one, including the cycle the holder
@@ -186,12 +189,16 @@ module aq_seq_shot
   end
 
   // Measure index and measure bases
-  // The base select and the add read only the head register, so the capture index settles in the
-  // act cycle like the other request fields. An ADVANCE in cycle A is seen by a BRANCH in A + 1.
-  assign count_clear  = clear_i || start_i || take;
-  assign advance_base = base_q[advance_source_i];
-  assign advance_sum  = index_sum(advance_base, advance_count_i);
-  assign branch_base  = base_q[branch_source_i];
+  // The base select and the adds read only the head register and the bases, so the capture and
+  // lookup indices settle in the act cycle like the other request fields. An ADVANCE in cycle A is
+  // seen by a BRANCH or FEEDFORWARD in A + 1.
+  assign count_clear = clear_i || start_i || take;
+  assign branch_base = base_q[branch_source_i];
+
+  for (genvar b = 0; b < NumSources; b++) begin : g_step
+    assign step_sum[b]  = index_sum(base_q[b], step_i);
+    assign saturated[b] = step_sum[b] == MEAS_INDEX_NONE;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,8 +211,10 @@ module aq_seq_shot
       if (measure_i && meas_index_q != MEAS_INDEX_NONE) begin
         meas_index_q <= meas_index_q + 1'b1;
       end
-      if (advance_i) begin
-        base_q[advance_source_i] <= advance_sum;
+      for (int b = 0; b < NumSources; b++) begin
+        if (advance_i[b]) begin
+          base_q[b] <= step_sum[b];
+        end
       end
     end
   end
@@ -219,6 +228,7 @@ module aq_seq_shot
   assign offset_o = next_offset_q;
   assign meas_index_o = meas_index_q;
   assign capture_index_o = index_sum(branch_base, meas_index_t'(branch_index_i));
+  assign step_index_o = step_sum;
 
   // Checks
   `AQ_ASSERT(held_loses_group, held_valid_q |-> strobe_lose_i, clk_i, rst_ni)
@@ -237,6 +247,7 @@ module aq_seq_shot
   `AQ_COVER(strobe_dropped, strobe_lost, clk_i, rst_ni)
   `AQ_COVER(held_strobe_taken, take && held_valid_q, clk_i, rst_ni)
   `AQ_COVER(group_strobe_lost, strobe_seen && strobe_lose_i && !held_valid_q, clk_i, rst_ni)
-  `AQ_COVER(base_saturated, advance_i && advance_sum == MEAS_INDEX_NONE, clk_i, rst_ni)
+  `AQ_COVER(base_saturated, (advance_i & saturated) != '0, clk_i, rst_ni)
+  `AQ_COVER(bases_stepped_together, !$onehot0(advance_i), clk_i, rst_ni)
 
 endmodule

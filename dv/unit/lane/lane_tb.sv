@@ -1,4 +1,5 @@
-// Unit testbench of the sequencer lane, its group strobe rule, its branches and the timebase
+// Unit testbench of the sequencer lane, its group strobe rule, its branches, its feedforward
+// requests and the timebase
 
 module lane_tb;
   import aq_pkg::*;
@@ -15,6 +16,9 @@ module lane_tb;
   localparam longint RefetchGap = longint'(REFETCH_GAP);
   localparam longint TriggerLatency = longint'(TRIG_CAPTURE_LATENCY);
   localparam longint HaltDelay = 1;
+  localparam longint PlayLatency = longint'(PLAY_LATENCY);
+  // A lane trigger keeps its channel busy through its fault report, one cycle after the port
+  localparam longint ChannelBusy = PlayLatency + 1;
   localparam longint CycleLimit = 300000;
 
   // A measure accepted in cycle c enters the feedback network in c + ResultDelay
@@ -37,7 +41,9 @@ module lane_tb;
     EV_PEER_PLAY,
     EV_PEER_LATE,
     EV_PEER_START,
-    EV_PEER_END
+    EV_PEER_END,
+    EV_DRIVE,
+    EV_PEER_DRIVE
   } event_kind_e;
 
   typedef enum int {
@@ -49,7 +55,8 @@ module lane_tb;
     LV_HOST_ERROR,
     LV_PEER_RUNNING,
     LV_TB_RUNNING,
-    LV_TB_DONE
+    LV_TB_DONE,
+    LV_ENTRY_CLEAR
   } level_kind_e;
 
   typedef struct {
@@ -63,6 +70,11 @@ module lane_tb;
     longint cycle;
     longint value;
   } level_t;
+
+  typedef struct {
+    longint  cycle;
+    ff_req_t request;
+  } lookup_t;
 
   // Clock, reset and the cycle count that drives now_i. cycle_jump collects the cycles that
   // jump_time skipped, so the watchdog counts simulated cycles
@@ -109,6 +121,11 @@ module lane_tb;
   logic play_valid;
   drive_req_t play;
   logic drive_busy;
+  logic lane_drive_busy;
+  logic ff_valid;
+  ff_req_t ff;
+  logic [FF_TABLES-1:0][MAX_QUBITS-1:0] ff_mask = '0;
+  logic entry_clear;
   logic arrive;
   logic halt_req;
   halt_cause_e halt_cause;
@@ -171,7 +188,11 @@ module lane_tb;
       .cause_o            (cause),
       .play_valid_o       (play_valid),
       .play_o             (play),
-      .drive_busy_i       (drive_busy),
+      .drive_busy_i       (lane_drive_busy),
+      .ff_valid_o         (ff_valid),
+      .ff_o               (ff),
+      .ff_mask_i          (ff_mask),
+      .entry_clear_o      (entry_clear),
       .arrive_o           (arrive),
       .halt_req_o         (halt_req),
       .halt_cause_o       (halt_cause),
@@ -201,6 +222,9 @@ module lane_tb;
   cause_t peer_cause;
   logic peer_play_valid;
   drive_req_t peer_play;
+  logic peer_ff_valid;
+  ff_req_t peer_ff;
+  logic peer_entry_clear;
   logic peer_arrive;
   logic peer_halt_req;
   halt_cause_e peer_halt_cause;
@@ -244,6 +268,10 @@ module lane_tb;
       .play_valid_o       (peer_play_valid),
       .play_o             (peer_play),
       .drive_busy_i       (1'b0),
+      .ff_valid_o         (peer_ff_valid),
+      .ff_o               (peer_ff),
+      .ff_mask_i          (ff_mask),
+      .entry_clear_o      (peer_entry_clear),
       .arrive_o           (peer_arrive),
       .halt_req_o         (peer_halt_req),
       .halt_cause_o       (peer_halt_cause),
@@ -283,6 +311,39 @@ module lane_tb;
       .capture_i          ({peer_capture, capture}),
       .capture_rsp_valid_o(network_rsp_valid),
       .capture_rsp_o      (network_rsp)
+  );
+
+  // Drive channels of both lanes, always ready. The lane sees its channel's busy only in the tests
+  // that ask for it, so that the drain of the other tests depends on the script alone.
+  logic use_channel_busy = 1'b0;
+  logic [1:0] channel_valid;
+  pulse_id_t [1:0] channel_pulse;
+  logic [1:0] channel_phase_reset;
+  logic [1:0] channel_fault;
+  logic [1:0] channel_played;
+  logic [1:0] channel_busy;
+
+  assign lane_drive_busy = drive_busy || (use_channel_busy && channel_busy[0]);
+
+  aq_drive_if #(
+      .NUM_QUBITS(2)
+  ) u_channels (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .play_valid_i       ({peer_play_valid, play_valid}),
+      .play_i             ({peer_play, play}),
+      .ff_valid_i         ('0),
+      .ff_i               ('0),
+      .trig_valid_i       ('0),
+      .trig_i             ('0),
+      .flush_i            ({1'b0, halt}),
+      .drive_valid_o      (channel_valid),
+      .drive_pulse_o      (channel_pulse),
+      .drive_phase_reset_o(channel_phase_reset),
+      .drive_ready_i      ('1),
+      .fault_o            (channel_fault),
+      .played_o           (channel_played),
+      .busy_o             (channel_busy)
   );
 
   // Timebase ports
@@ -327,6 +388,7 @@ module lane_tb;
   bit plan_peer_restart[longint];
   bit plan_flush[longint];
   result_t plan_result[longint];
+  logic [FF_TABLES-1:0][MAX_QUBITS-1:0] plan_mask[longint];
 
   // Result of the n-th measure accepted in a network test: its delay and its state
   longint result_delay[int];
@@ -347,6 +409,7 @@ module lane_tb;
   // Expectations
   event_t expected[$];
   level_t levels[$];
+  lookup_t lookups[$];
   int errors = 0;
   int passed = 0;
   int failed = 0;
@@ -356,8 +419,42 @@ module lane_tb;
     $error("lane_tb: cycle %0d: %s", cycle, message);
   endfunction
 
+  // Every play reaches its drive port PLAY_LATENCY after its act
   function automatic void expect_event(event_kind_e kind, longint at, longint data);
     expected.push_back('{kind: kind, cycle: at, data: data});
+    if (kind == EV_PLAY) begin
+      expected.push_back('{kind: EV_DRIVE, cycle: at - Issue + PlayLatency, data: data});
+    end else if (kind == EV_PEER_PLAY) begin
+      expected.push_back('{kind: EV_PEER_DRIVE, cycle: at - Issue + PlayLatency, data: data});
+    end
+  endfunction
+
+  function automatic void expect_lookup(longint at, ff_req_t request);
+    lookups.push_back('{cycle: at, request: request});
+  endfunction
+
+  function automatic void observe_lookup(ff_req_t request);
+    foreach (lookups[i]) begin
+      if (lookups[i].cycle == cycle && lookups[i].request == request) begin
+        lookups.delete(i);
+        return;
+      end
+    end
+    fail($sformatf(
+         "unexpected lookup of table %0d, shot 0x%0h, indices %h",
+         request.table_id,
+         request.shot,
+         request.index
+         ));
+  endfunction
+
+  // A halt flushes the channel from its own cycle on, so plays after it never reach the port
+  function automatic void cancel_drives();
+    for (int i = expected.size() - 1; i >= 0; i--) begin
+      if (expected[i].kind == EV_DRIVE && expected[i].cycle > cycle) begin
+        expected.delete(i);
+      end
+    end
   endfunction
 
   function automatic void expect_level(level_kind_e kind, longint at, longint value);
@@ -394,6 +491,7 @@ module lane_tb;
       LV_PEER_RUNNING: return longint'(peer_running);
       LV_TB_RUNNING: return longint'(tb_running);
       LV_TB_DONE: return longint'(tb_done);
+      LV_ENTRY_CLEAR: return longint'(entry_clear);
       default: return -1;
     endcase
   endfunction
@@ -424,6 +522,9 @@ module lane_tb;
     result_valid <= {1'b0, plan_result.exists(cycle)};
     result[0] <= plan_result.exists(cycle) ? plan_result[cycle] : '0;
     result[1] <= '0;
+    if (plan_mask.exists(cycle)) begin
+      ff_mask <= plan_mask[cycle];
+    end
   end
 
   // A measure accepted in a network test sends its result with its own tag
@@ -446,9 +547,29 @@ module lane_tb;
   // Monitor, responders and level checks
   logic meas_waiting;
 
+  // The entry of a lane is cleared in the cycle it takes a strobe, and in the last cycle before it
+  // stops by a WAIT or stop_i, which is a fall of running_o without a halt or restart
+  logic [1:0] clear_seen_q;
+  logic [1:0] clear_take_q;
+  logic [1:0] clear_running_q;
+  logic [1:0] clear_command_q;
+
+  function automatic void check_entry_clear(string lane, logic seen, logic took, logic was_running,
+                                            logic now_running, logic command);
+    logic due;
+    due = took || (was_running && !now_running);
+    if (!command && seen !== due) begin
+      fail($sformatf("%s entry clear %0b in the cycle before, expected %0b", lane, seen, due));
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meas_waiting <= 1'b0;
+      clear_seen_q <= '0;
+      clear_take_q <= '0;
+      clear_running_q <= '0;
+      clear_command_q <= '0;
       burst_seen <= 0;
       host_refuse_due <= 1'b0;
       peer_refuse_due <= 1'b0;
@@ -467,6 +588,29 @@ module lane_tb;
       if (play_valid) begin
         observe(EV_PLAY, longint'(play));
       end
+      if (ff_valid) begin
+        observe_lookup(ff);
+      end
+      if (halt) begin
+        cancel_drives();
+      end
+      if (channel_valid[0]) begin
+        observe(EV_DRIVE, longint'({channel_pulse[0], channel_phase_reset[0]}));
+      end
+      if (channel_valid[1]) begin
+        observe(EV_PEER_DRIVE, longint'({channel_pulse[1], channel_phase_reset[1]}));
+      end
+      if (channel_fault != '0 || channel_played != '0) begin
+        fail("drive channel reported a fault or an engine trigger");
+      end
+      check_entry_clear("lane", clear_seen_q[0], clear_take_q[0], clear_running_q[0], running,
+                        clear_command_q[0]);
+      check_entry_clear("peer", clear_seen_q[1], clear_take_q[1], clear_running_q[1], peer_running,
+                        clear_command_q[1]);
+      clear_seen_q <= {peer_entry_clear, entry_clear};
+      clear_take_q <= {peer_shot_start, shot_start};
+      clear_running_q <= {peer_running, running};
+      clear_command_q <= {peer_restart, halt || restart};
       if (meas_valid && !meas_waiting) begin
         observe(EV_MEAS, longint'(meas));
       end
@@ -506,9 +650,9 @@ module lane_tb;
       if (peer_shot_end) begin
         observe(EV_PEER_END, 0);
       end
-      if (peer_halt_req || peer_meas_valid || peer_capture_valid || peer_cause.timeout
-          || peer_cause.adc || peer_cause.state || peer_cause.drive || peer_cause.halt
-          || peer_cause.exhausted) begin
+      if (peer_halt_req || peer_meas_valid || peer_capture_valid || peer_ff_valid
+          || peer_cause.timeout || peer_cause.adc || peer_cause.state || peer_cause.drive
+          || peer_cause.halt || peer_cause.exhausted) begin
         fail("peer lane did something outside its program");
       end
       if (shot_start) begin
@@ -621,6 +765,21 @@ module lane_tb;
     return encode(OP_ADVANCE, ts, OPERAND_WIDTH'({8'(count), qubit_id_t'(source)}));
   endfunction
 
+  // FEEDFORWARD t, i and the table form of ADVANCE t, n
+  function automatic instr_t op_feedforward(longint ts, int table_id, int index);
+    check_field("table", longint'(table_id), FF_TABLE_WIDTH);
+    check_field("index", longint'(index), BRANCH_INDEX_WIDTH);
+    return op_ext(ts, EXT_FEEDFORWARD, {4'(index), 2'b00, 2'(table_id)});
+  endfunction
+
+  function automatic instr_t op_advance_table(longint ts, int table_id, int count);
+    check_field("table", longint'(table_id), FF_TABLE_WIDTH);
+    check_field("count", longint'(count), MEAS_INDEX_WIDTH);
+    return encode(
+        OP_ADVANCE, ts, bit_at(ADVANCE_TABLE_BIT) | OPERAND_WIDTH'({8'(count), 2'b00, 2'(table_id)})
+    );
+  endfunction
+
   // Measure base arithmetic: sums stop at the index that never matches
   function automatic int index_add(int base, int step);
     return base + step >= IndexNone ? IndexNone : base + step;
@@ -652,6 +811,18 @@ module lane_tb;
     check_field("index", longint'(index), MEAS_INDEX_WIDTH);
     request = '{source: qubit_id_t'(source), shot: number, index: MEAS_INDEX_WIDTH'(index)};
     return longint'(request);
+  endfunction
+
+  // A lookup names the lane's shot and base(s) + i for every source s
+  function automatic ff_req_t lookup_data(int table_id, shot_t number, int base[MAX_QUBITS],
+                                          int index);
+    ff_req_t request;
+    request.table_id = ff_table_t'(table_id);
+    request.shot = number;
+    for (int q = 0; q < MAX_QUBITS; q++) begin
+      request.index[q] = MEAS_INDEX_WIDTH'(index_add(base[q], index));
+    end
+    return request;
   endfunction
 
   function automatic longint halt_data(halt_cause_e halt_cause_value, int halt_pc_value);
@@ -751,12 +922,22 @@ module lane_tb;
            expected[i].data
            ));
     end
+    foreach (lookups[i]) begin
+      fail($sformatf(
+           "%s: missing lookup at %0d of table %0d",
+           test_name,
+           lookups[i].cycle,
+           lookups[i].request.table_id
+           ));
+    end
     expected.delete();
     levels.delete();
+    lookups.delete();
     rsp_script.delete();
     result_delay.delete();
     result_state.delete();
     use_network = 1'b0;
+    use_channel_busy = 1'b0;
     if (errors == errors_before) begin
       passed++;
       $display("lane_tb: %s passed", test_name);
@@ -1116,10 +1297,16 @@ module lane_tb;
 
   task automatic test_illegal();
     logic [OPERAND_WIDTH-1:0] flags;
-    illegal_run("illegal_opcode_7", encode(3'd7, 15, 21'h1), HALT_OPCODE);
-    illegal_run("illegal_opcode_7_zero", encode(3'd7, 15, '0), HALT_OPCODE);
-    illegal_run("reserved_advance_low", encode(OP_ADVANCE, 15, 21'h1000 | 21'h0ff3), HALT_RESERVED);
+    int table_reserved[4] = '{2, 3, 13, 20};
+    int feedforward_reserved[6] = '{2, 3, 8, 9, 12, 17};
+    illegal_run("reserved_advance_low", encode(OP_ADVANCE, 15, 21'h2000 | 21'h0ff3), HALT_RESERVED);
     illegal_run("reserved_advance_high", encode(OP_ADVANCE, 15, 21'h100000), HALT_RESERVED);
+    // The table form reserves bits 3:2 of the source field as well
+    foreach (table_reserved[k]) begin
+      illegal_run($sformatf("advance_table_reserved_%0d", table_reserved[k]), encode(
+                  OP_ADVANCE, 15, bit_at(ADVANCE_TABLE_BIT) | bit_at(table_reserved[k]) | 21'h0ff1),
+                  HALT_RESERVED);
+    end
     illegal_run("reserved_play", encode(OP_PLAY, 15, 21'h0200), HALT_RESERVED);
     illegal_run("reserved_wait", encode(OP_WAIT, 15, 21'h0020), HALT_RESERVED);
     illegal_run("reserved_barrier", encode(OP_BARRIER, 15, 21'h100000), HALT_RESERVED);
@@ -1135,12 +1322,17 @@ module lane_tb;
     illegal_run("measure_lru_window_3", op_measure(15, 3, MEAS_PLAIN, 1'b1), HALT_WINDOW);
     illegal_run("measure_lru_reset_window_1025", op_measure(15, 1025, MEAS_RESET, 1'b1),
                 HALT_WINDOW);
-    illegal_run("advance_table_form", encode(OP_ADVANCE, 15, bit_at(ADVANCE_TABLE_BIT) | 21'h0013),
-                HALT_RESERVED);
-    for (int subop = 0; subop < 2 ** EXT_SUBOP_WIDTH; subop++) begin
+    // Sub-opcodes 1 to 7 are undefined whatever their operands, and the sub-opcode is checked
+    // before the reserved bits of FEEDFORWARD
+    for (int subop = 1; subop < 2 ** EXT_SUBOP_WIDTH; subop++) begin
       illegal_run($sformatf("ext_subop_%0d", subop), op_ext(15, subop, 'h2_a5a5), HALT_OPCODE);
+      illegal_run($sformatf("ext_subop_%0d_zero", subop), op_ext(15, subop, 0), HALT_OPCODE);
     end
-    illegal_run("ext_feedforward_zero", op_ext(15, EXT_FEEDFORWARD, 0), HALT_OPCODE);
+    illegal_run("feedforward_reserved_mix", op_ext(15, EXT_FEEDFORWARD, 'h2_a5a5), HALT_RESERVED);
+    foreach (feedforward_reserved[k]) begin
+      illegal_run($sformatf("feedforward_reserved_%0d", feedforward_reserved[k]), encode(
+                  OP_EXT, 15, bit_at(feedforward_reserved[k]) | 21'h00f3), HALT_RESERVED);
+    end
     illegal_run("count_zero_iterations", op_count(15, 0, 0, 0), HALT_RESERVED);
     illegal_run("window_3", op_measure(15, 3), HALT_WINDOW);
     illegal_run("window_1025", op_measure(15, 1025), HALT_WINDOW);
@@ -1813,6 +2005,162 @@ module lane_tb;
     end_test(s + 100);
   endtask
 
+  // FEEDFORWARD requests name the table, the shot and base(s) + i of every source, with the bases
+  // as a BRANCH in the same cycle would see them. The table form of ADVANCE steps the bases of its
+  // table's mask as the mask is in the act cycle. Lookups, plays and a late lookup in
+  // consecutive cycles each give their own request.
+  task automatic test_feedforward();
+    instr_t image[int];
+    longint s;
+    longint second;
+    int base[MAX_QUBITS];
+    shot_t number;
+    logic [FF_TABLES-1:0][MAX_QUBITS-1:0] masks;
+    begin_test("feedforward_requests");
+    number = 32'hc0ff_ee01;
+    foreach (base[q]) begin
+      base[q] = 0;
+    end
+    image[0]  = op_wait(0, 1'b0);
+    image[1]  = op_advance(5, 3, 7);
+    image[2]  = op_advance(6, 9, 250);
+    image[3]  = op_advance(7, 15, 248);
+    image[4]  = op_feedforward(8, 2, 5);
+    image[5]  = op_feedforward(9, 0, 15);
+    image[6]  = op_advance(10, 4, 239);
+    image[7]  = op_advance_table(12, 1, 6);
+    image[8]  = op_feedforward(13, 3, 15);
+    image[9]  = op_branch(14, 2, 1, 4'b1111, 0);
+    image[10] = op_play(20, 8'h44);
+    image[11] = op_feedforward(21, 1, 2);
+    image[12] = op_play(22, 8'h45, 1'b1);
+    image[13] = op_feedforward(23, 0, 0);
+    image[14] = op_play(30, 8'h46);
+    image[15] = op_feedforward(25, 2, 3);
+    image[16] = op_wait(40, 1'b0);
+    image[17] = op_feedforward(5, 2, 1);
+    image[18] = op_wait(10, 1'b1);
+    load(image);
+    begin_run(s, number);
+    expect_level(LV_ENTRY_CLEAR, s, 1);
+    expect_level(LV_ENTRY_CLEAR, s + 1, 0);
+
+    base[3]  = index_add(base[3], 7);
+    base[9]  = index_add(base[9], 250);
+    base[15] = index_add(base[15], 248);
+    expect_lookup(s + 8 + Issue, lookup_data(2, number, base, 5));
+    expect_lookup(s + 9 + Issue, lookup_data(0, number, base, 15));
+    base[4] = index_add(base[4], 239);
+
+    // Only the mask of the act cycle counts
+    masks = '0;
+    masks[0] = 16'h0001;
+    masks[1] = 16'h0020;
+    masks[2] = 16'hffff;
+    plan_mask[s+11] = masks;
+    masks[1] = 16'h8206;
+    plan_mask[s+12] = masks;
+    foreach (base[q]) begin
+      if (masks[1][q]) base[q] = index_add(base[q], 6);
+    end
+    masks[1] = 16'h0040;
+    plan_mask[s+13] = masks;
+    expect_lookup(s + 13 + Issue, lookup_data(3, number, base, 15));
+    expect_event(EV_CAPTURE, s + 14 + Issue, capture_data(2, number, index_add(base[2], 1)));
+    expect_event(EV_TIMEOUT, s + 14 + FallGap, 0);
+
+    expect_event(EV_PLAY, s + 20 + Issue, play_data(8'h44));
+    expect_lookup(s + 21 + Issue, lookup_data(1, number, base, 2));
+    expect_event(EV_PLAY, s + 22 + Issue, play_data(8'h45, 1'b1));
+    expect_lookup(s + 23 + Issue, lookup_data(0, number, base, 0));
+    expect_event(EV_PLAY, s + 30 + Issue, play_data(8'h46));
+    expect_lookup(s + 31 + Issue, lookup_data(2, number, base, 3));
+    expect_event(EV_LATE, s + 31 + Issue, 0);
+    expect_event(EV_END, s + 40 + DrainGap + 1, 0);
+    expect_level(LV_ENTRY_CLEAR, s + 40 + DrainGap + 1, 0);
+
+    // The next shot starts with its own number and every base at 0
+    second = s + 50;
+    number = number + 1;
+    plan_strobe[second] = number;
+    expect_event(EV_START, second, longint'(number));
+    expect_level(LV_ENTRY_CLEAR, second, 1);
+    foreach (base[q]) begin
+      base[q] = 0;
+    end
+    expect_lookup(second + 5 + Issue, lookup_data(2, number, base, 1));
+    expect_stop(second + 10);
+    expect_level(LV_ENTRY_CLEAR, second + 10 + DrainGap + 1, 1);
+    expect_level(LV_ENTRY_CLEAR, second + 10 + DrainGap + 2, 0);
+    end_test(second + 30);
+    plan_mask.delete();
+    ff_mask = '0;
+  endtask
+
+  // A halt in the act cycle drops the lookup, and one in the cycle after leaves it to the
+  // feedforward block's flush
+  task automatic feedforward_halt_run(string name, longint halt_offset);
+    instr_t image[int];
+    longint s;
+    int base[MAX_QUBITS];
+    begin_test(name);
+    foreach (base[q]) begin
+      base[q] = 0;
+    end
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_feedforward(10, 1, 4);
+    image[2] = op_play(11, 8'h47);
+    image[3] = op_wait(20, 1'b1);
+    load(image);
+    begin_run(s, 32'd77);
+    plan_halt[s+10+halt_offset] = 1'b1;
+    if (halt_offset > 0) begin
+      expect_lookup(s + 10 + Issue, lookup_data(1, 32'd77, base, 4));
+    end
+    expect_level(LV_HALTED, s + 10 + halt_offset, 0);
+    expect_level(LV_HALTED, s + 11 + halt_offset, 1);
+    plan_restart[s+30] = 1'b1;
+    expect_level(LV_HALTED, s + 31, 0);
+    end_test(s + 50);
+  endtask
+
+  task automatic test_feedforward_halt();
+    feedforward_halt_run("feedforward_halt_in_act", 0);
+    feedforward_halt_run("feedforward_halt_after_act", 1);
+  endtask
+
+  // With the lane on its drive channel, a WAIT drains until the last play's fault report, which is
+  // PLAY_LATENCY + 1 after the play acts
+  function automatic longint drain_end(longint wait_at, longint play_at);
+    return max2(wait_at + DrainGap, play_at + ChannelBusy + 1) + 1;
+  endfunction
+
+  task automatic test_play_drain();
+    instr_t image  [int];
+    longint s;
+    longint second;
+    begin_test("play_drain");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(10, 8'h51);
+    image[2] = op_wait(11, 1'b0);
+    image[3] = op_play(3, 8'h52);
+    image[4] = op_wait(4, 1'b1);
+    load(image);
+    begin_run(s, 32'd88);
+    use_channel_busy = 1'b1;
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'h51));
+    expect_event(EV_END, drain_end(s + 11, s + 10), 0);
+    second = s + 40;
+    plan_strobe[second] = 32'd89;
+    expect_event(EV_START, second, 89);
+    expect_event(EV_PLAY, second + 3 + Issue, play_data(8'h52));
+    expect_event(EV_END, drain_end(second + 4, second + 3), 0);
+    expect_level(LV_RUNNING, drain_end(second + 4, second + 3), 1);
+    expect_level(LV_ENTRY_CLEAR, drain_end(second + 4, second + 3), 1);
+    expect_level(LV_RUNNING, drain_end(second + 4, second + 3) + 1, 0);
+    end_test(second + 40);
+  endtask
+
   // A strobe in the cycle a held one is taken is lost, because the held flag is still up
   task automatic test_take_cycle_strobe();
     instr_t image[int];
@@ -1906,7 +2254,12 @@ module lane_tb;
   // cycles before it and a COUNT loop plays on both sides of it.
   task automatic test_time_carries();
     instr_t image[int];
-    longint carries[4] = '{longint'(1) << 24, longint'(1) << 32, longint'(1) << 40, longint'(1) << 48};
+    longint carries[4] = '{
+        longint'(1) << 24,
+        longint'(1) << 32,
+        longint'(1) << 40,
+        longint'(1) << 48
+    };
     longint s;
     longint t0;
     longint c;
@@ -1931,7 +2284,8 @@ module lane_tb;
       // Lane plays at the carry minus 1, the carry and the carry plus 1, three times over
       if (k < 3) begin
         begin_run(s, shot_t'(k));
-        if (s + 20 != carries[k]) fail($sformatf("strobe in %0d, not 20 cycles before the carry", s));
+        if (s + 20 != carries[k])
+          fail($sformatf("strobe in %0d, not 20 cycles before the carry", s));
         for (int pass = 0; pass < 3; pass++) begin
           t0 = s + 11 * pass;
           expect_event(EV_PLAY, t0 + 19 + Issue, play_data(8'h61));
@@ -1972,6 +2326,9 @@ module lane_tb;
     test_group_strobe_waiting();
     test_take_cycle_strobe();
     test_host_refused();
+    test_feedforward();
+    test_feedforward_halt();
+    test_play_drain();
     test_time_carries();
     $display("lane_tb: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) begin

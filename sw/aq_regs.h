@@ -18,16 +18,20 @@
 #define AQ_COUNTER_STRIDE 0x20u
 #define AQ_QSTATUS_BASE 0x05000u
 #define AQ_QSTATUS_STRIDE 0x10u
+#define AQ_FF_BASE 0x06000u
+#define AQ_FF_STRIDE 0x10u
 #define AQ_INSTR_BASE 0x10000u
 #define AQ_INSTR_STRIDE 0x1000u
 #define AQ_KERNEL_BASE 0x20000u
 #define AQ_KERNEL_STRIDE 0x1000u
+#define AQ_FF_ENTRY_BASE 0x30000u
+#define AQ_FF_ENTRY_STRIDE 0x400u
 
 /* Identification */
 #define AQ_REG_ID 0x000u
 #define AQ_REG_ID_RESET 0x41514355u
 #define AQ_REG_VERSION 0x004u
-#define AQ_REG_VERSION_RESET 0x00010001u
+#define AQ_REG_VERSION_RESET 0x00010002u
 #define AQ_VERSION_MINOR_SHIFT 0
 #define AQ_VERSION_MINOR_MASK 0x0000FFFFu
 #define AQ_VERSION_MAJOR_SHIFT 16
@@ -203,6 +207,13 @@
 #define AQ_APPLY_SHIFT 0
 #define AQ_APPLY_MASK 0x1u
 #define AQ_QCFG_APPLIED_SHOT 0x3Cu
+#define AQ_QCFG_FF_PULSE 0x40u
+#define AQ_FF_PULSE_FF1_SHIFT 0
+#define AQ_FF_PULSE_FF1_MASK 0x000000FFu
+#define AQ_FF_PULSE_FF2_SHIFT 8
+#define AQ_FF_PULSE_FF2_MASK 0x0000FF00u
+#define AQ_FF_PULSE_FF3_SHIFT 16
+#define AQ_FF_PULSE_FF3_MASK 0x00FF0000u
 
 /* Every configuration field resets to 0 except GROUP, which resets to the qubit's own index */
 #define AQ_QCFG_RESET 0x00000000u
@@ -262,6 +273,44 @@
 #define AQ_LANE_IDLE_MASK 0x00000004u
 #define AQ_LANE_PC_SHIFT 16
 #define AQ_LANE_PC_MASK 0x01FF0000u
+
+/* Feedforward tables. The mask, the state set and the entries take accesses only while the
+   table is open (FF_STATUS), and a mask with more than AQ_FF_MAX_SOURCES bits set is refused. */
+#define AQ_FF_TABLES 4u
+#define AQ_FF_MAX_SOURCES 8u
+#define AQ_FF(t, offset) (AQ_FF_BASE + (unsigned)(t) * AQ_FF_STRIDE + (offset))
+#define AQ_FF_CTRL 0x0u
+#define AQ_FF_CTRL_RESET 0x00000000u
+#define AQ_FF_CTRL_ENABLE_SHIFT 0
+#define AQ_FF_CTRL_ENABLE_MASK 0x00000001u
+#define AQ_FF_MASK 0x4u
+#define AQ_FF_MASK_RESET 0x00000000u
+#define AQ_FF_MASK_SOURCES_SHIFT 0
+#define AQ_FF_MASK_SOURCES_MASK 0x0000FFFFu
+#define AQ_FF_STATES 0x8u
+#define AQ_FF_STATES_RESET 0x00000000u
+#define AQ_FF_STATES_SET_SHIFT 0
+#define AQ_FF_STATES_SET_MASK 0x0000000Fu
+#define AQ_FF_STATES_BIT(state) (1u << (unsigned)(state))
+#define AQ_FF_STATUS 0xCu
+#define AQ_FF_STATUS_OPEN_SHIFT 0
+#define AQ_FF_STATUS_OPEN_MASK 0x00000001u
+
+/* Qubit states, as in records and the FF_STATES set */
+#define AQ_STATE_GROUND 0u
+#define AQ_STATE_EXCITED 1u
+#define AQ_STATE_LEAKAGE 2u
+#define AQ_STATE_AMBIGUOUS 3u
+
+/* Feedforward entry window: entry e (the syndrome) at +4e, a 2-bit code per target qubit */
+#define AQ_FF_ENTRY_DEPTH 256u
+#define AQ_FF_ENTRY(t, e) (AQ_FF_ENTRY_BASE + (unsigned)(t) * AQ_FF_ENTRY_STRIDE + 4u * (unsigned)(e))
+#define AQ_FF_ENTRY_CODE_SHIFT(q) (2 * (q))
+#define AQ_FF_ENTRY_CODE_MASK(q) (0x3u << AQ_FF_ENTRY_CODE_SHIFT(q))
+#define AQ_FF_CODE_IDENTITY 0u
+#define AQ_FF_CODE_FF1 1u
+#define AQ_FF_CODE_FF2 2u
+#define AQ_FF_CODE_FF3 3u
 
 /* Instruction RAM window: word i at +8i, low 32 bits at +0 (staged), bits 47:32 at +4 (commit) */
 #define AQ_INSTR_DEPTH 512u

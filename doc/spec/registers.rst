@@ -3,12 +3,14 @@ Registers
 
 The host configures and watches the block through a 32-bit AXI4-Lite slave with an 18-bit byte address.
 Every register is one aligned 32-bit word. The map is split into a global block, one block per qubit for
-configuration, counters and status, one block per group, and two windows onto the instruction and kernel
-RAMs. The C header ``sw/aq_regs.h`` carries the same addresses, field positions and reset values, and the
-register testbench reads its expected values through that header.
+configuration, counters and status, one block per group, one block per feedforward table, and windows
+onto the instruction, kernel and feedforward table RAMs. The C header ``sw/aq_regs.h`` carries the same
+addresses, field positions and reset values, and the register testbench reads its expected values
+through that header.
 
 Reserved bits read as 0 and ignore writes. Registers of qubits and groups that a build does not have
-(index N or more) are unmapped, so the 1 x 4 build has the same map with blocks 4 to 15 missing.
+(index N or more) are unmapped, so the 1 x 4 build has the same map with blocks 4 to 15 missing. Every
+build has all four feedforward tables.
 
 Address map
 ~~~~~~~~~~~
@@ -21,8 +23,10 @@ base        stride   instances    contents
 0x03000     0x20     N groups     group commands, halt status, barrier watchdog
 0x04000     0x20     N qubits     counters
 0x05000     0x10     N qubits     sticky error status and lane status
+0x06000     0x10     4 tables     feedforward table settings and status
 0x10000     0x1000   N qubits     instruction RAM window (512 instructions)
 0x20000     0x1000   N qubits     kernel RAM window (1,024 weights)
+0x30000     0x400    4 tables     feedforward entry window (256 entries)
 =========== ======== ============ ==================================================================
 
 Everything else in the 256 KiB space is unmapped. The register tables below use these access types:
@@ -62,9 +66,10 @@ once more next to its RAM. Every read takes the same six cycles, whether it reac
 
 AWREADY, WREADY and ARREADY are low while a transfer of their direction is in progress, up to and
 including the cycle of the B or R handshake. The next address can be taken one cycle after that
-handshake. A read in the window space (0x10000 to 0x2FFFF) whose cycle 1 meets the execute cycle of a
+handshake. A read in the window space (0x10000 to 0x3FFFF) whose cycle 1 meets the execute cycle of a
 RAM window write waits one cycle, because both use the same RAM ports, so its later cycles move back by
-one.
+one. A read there waits in the same way for the execute cycle of an FF_CTRL write, for the reason given
+under Feedforward tables.
 
 All ready and valid outputs are registers that reset to 0, so no transfer is accepted while ``rst_ni`` is
 low. The readies rise at the first clock edge after the reset is released, and a transfer offered in the
@@ -81,6 +86,8 @@ OKAY     every other access, including writes to RO registers and reads of WO re
 SLVERR   address not a multiple of 4 (inside a mapped word)
 SLVERR   WSTRB other than 0xF
 SLVERR   RAM window access while the owning qubit is not idle
+SLVERR   FF_MASK, FF_STATES or feedforward entry access while the table is not open
+SLVERR   FF_MASK write with more than eight of bits 15:0 set
 SLVERR   instruction window read or commit that the lane refuses
 SLVERR   configuration shadow write while that qubit's APPLY is pending
 SLVERR   GROUP value not below the number of groups
@@ -104,8 +111,9 @@ The block registers these inputs on entry: ``counter_event_i``, ``cause_event_i`
 ``stream_busy_i``, ``tail_error_i``, ``timebase_running_i``, ``timebase_done_i``, and ``qubit_idle_i``
 where it decides a configuration copy. An event on one of them in cycle c acts at the end of cycle c + 1,
 together with a write whose execute cycle is c + 1, and shows in the registers from cycle c + 2. The other
-inputs are read as they are in the read's cycle 2. ``qubit_idle_i`` is used unregistered for the RAM
-window check, and ``instr_error_i`` is taken with the read data of its request.
+inputs are read as they are in the read's cycle 2. ``qubit_idle_i`` and ``ff_open_i`` are used
+unregistered for the window and table checks, and ``instr_error_i`` is taken with the read data of its
+request.
 
 A qubit is idle when its lane is stopped or halted and nothing of the qubit is in flight, which is what
 the lane reports on ``idle_o``. A lane that waits for a shot strobe is not idle.
@@ -119,7 +127,7 @@ Registers marked as input show the named port of the block.
 offset  name             type   reset        fields
 ======= ================ ====== ============ ====================================================
 0x000   ID               RO     0x41514355   "AQCU"
-0x004   VERSION          RO     0x00010001   [31:16] major, [15:0] minor
+0x004   VERSION          RO     0x00010002   [31:16] major, [15:0] minor
 0x008   CONFIG           RO     0x00100802   [7:0] feedlines, [15:8] qubits per feedline,
                                              [23:16] qubits (value of the 2 x 8 build)
 0x00C   SCRATCH          RW     0            free for software
@@ -254,11 +262,14 @@ offset  name               type   reset   fields
 0x34    GROUP              RW     q       [3:0] group of the qubit
 0x38    APPLY              W1S    0       [0] copy the shadows to the active set
 0x3C    APPLIED_SHOT       RO     0       shot number latched by the last copy
+0x40    FF_PULSE           RW     0       [7:0] ff1 pulse ID, [15:8] ff2 pulse ID,
+                                          [23:16] ff3 pulse ID
 ======= ================== ====== ======= =========================================================
 
 The active set resets to the same values as the shadows: every field 0 except the group, which is the
 qubit's own index. So after reset a qubit has herald off, no retries, pulse IDs 0 and all boundary
-coefficients 0, and each qubit is a group of its own.
+coefficients 0, and each qubit is a group of its own. FF_PULSE holds the pulses that the feedforward
+codes 1 to 3 select, in ``ff_pulse[0]`` to ``ff_pulse[2]``.
 
 Software writes the shadows in any order and then sets APPLY. The whole set is copied to the active set
 in one cycle. A busy qubit takes it at the start of its next shot and an idle qubit takes it at once (by
@@ -376,6 +387,67 @@ of +0 and +4 return the two halves of the word in the RAM, and the staging regis
 Weight i (0 to 1,023) sits at +4i as one word, with I in bits 15:0 and Q in bits 31:16. For example the
 weight I = -2, Q = 3 of qubit 5 at index 10 is written as 0x0003FFFE to 0x25028.
 
+Feedforward tables
+~~~~~~~~~~~~~~~~~~
+
+Block base 0x06000 + t x 0x10 for table t (0 to 3). The registers drive ``ff_cfg_o[t]`` (type
+``ff_table_cfg_t``) directly, without a shadow, from cycle 3 of a write. Their meaning is given under
+Syndrome feedforward.
+
+======= ================ ====== ======= ==========================================================
+offset  name             type   reset   fields
+======= ================ ====== ======= ==========================================================
+0x0     FF_CTRL          RW     0       [0] ENABLE
+0x4     FF_MASK          RW     0       [15:0] source qubits, bit q is qubit q, at most eight set
+0x8     FF_STATES        RW     0       [3:0] state set, bit s is state s
+0xC     FF_STATUS        RO     input   [0] OPEN, ``ff_open_i[t]``
+======= ================ ====== ======= ==========================================================
+
+The entries of table t are in a window at 0x30000 + t x 0x400. Entry e (0 to 255) is the word for
+syndrome e at +4e, with the code of qubit q in bits 2q + 1:2q. For example, entry 0x15 of table 2 with
+code 1 (ff1) for qubit 3, code 2 (ff2) for qubit 9 and code 0 for every other qubit is written as
+0x00080040 to 0x30854.
+
+The mask, the state set and the entries belong to the table's lookups while the table is enabled or a
+lookup of it is in flight. The feedforward unit reports on ``ff_open_i[t]`` when they are free, and
+FF_STATUS shows that input. An access to FF_MASK, FF_STATES or the entry window is accepted only while
+``ff_open_i[t]`` is high in the access's check cycle. Otherwise it is refused with SLVERR, a write
+changes nothing and a read returns 0. FF_CTRL and FF_STATUS take every access, so software can disable
+a table at any time.
+
+========================================= ============ ======================================
+access                                    check cycle  which is
+========================================= ============ ======================================
+write of FF_MASK, FF_STATES or an entry   2            the execute cycle
+read of FF_MASK or FF_STATES              2            the cycle in which the register is
+                                                       sampled
+read of an entry                          1            the cycle in which the RAM request is
+                                                       issued, as for the kernel window
+========================================= ============ ======================================
+
+An entry access that passes its check is on ``ff_req_o[t]`` in the next cycle, with ``ff_we_o``,
+``ff_addr_o`` (the entry) and ``ff_wdata_o`` on the ports that all tables share. The top registers it
+once more, so the feedforward unit sees it two cycles after the check (cycle 3 of a read, cycle 4 of a
+write), and the read data is back on ``ff_rdata_i[t]`` one cycle later. An entry read answers in cycle
+6 like every other read.
+
+An FF_MASK write with more than eight of bits 15:0 set is refused with SLVERR as well, whether the table
+is open or not, and bits 31:16 are not counted. A mask bit of a qubit that the build does not have is
+accepted. It names a source that makes every lookup of the table miss, so the 1 x 4 build takes the
+same table settings as the 2 x 8 build.
+
+To change a table, software disables it, polls FF_STATUS until OPEN reads 1, writes the mask, the state
+set and the entries, and then enables it again. For example, to load table 1 with sources 0 to 6 and
+the excited state it writes 0 to FF_CTRL (0x06010), waits for FF_STATUS (0x0601C) to read 1, writes
+0x007F to FF_MASK (0x06014) and 0x2 to FF_STATES (0x06018), fills the entries at 0x30400 to 0x307FC and
+writes 1 to FF_CTRL.
+
+A table that an FF_CTRL write enables starts reading its RAM for lookups two cycles after the write's
+execute cycle, which is the cycle in which an entry read checked in the execute cycle would reach the
+RAM. That read therefore waits one cycle (see Bus behaviour) and is checked against the new enable. The
+feedforward unit holds ``ff_open_i[t]`` low in every cycle in which ``ff_cfg_o[t]`` shows the table
+enabled, so no host access reaches a table's RAM in a cycle in which a lookup reads it.
+
 Host and hardware on one register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -400,7 +472,9 @@ shadow write while APPLY is pending                           refused with SLVER
 read sampled in the execute cycle of a write to the register  the read returns the old value
 read whose AR handshake is one cycle after the write's        the read returns the new value
 window read issued in the execute cycle of a window write     the read waits one cycle
+window read issued in the execute cycle of an FF_CTRL write   the read waits one cycle
 ``qubit_idle_i[q]`` low in a window access's check cycle      refused with SLVERR
+``ff_open_i[t]`` low in a table access's check cycle          refused with SLVERR
 lane refuses an instruction window request                    SLVERR, nothing written, a read returns 0
 NOW_LO read                                                   NOW_HI keeps the upper bits of that value
 ============================================================= =========================================

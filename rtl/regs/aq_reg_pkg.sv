@@ -19,13 +19,17 @@ package aq_reg_pkg;
   localparam reg_addr_t GROUP_BASE = 18'h03000;
   localparam reg_addr_t COUNTER_BASE = 18'h04000;
   localparam reg_addr_t QSTATUS_BASE = 18'h05000;
+  localparam reg_addr_t FF_BASE = 18'h06000;
   localparam reg_addr_t INSTR_BASE = 18'h10000;
   localparam reg_addr_t KERNEL_BASE = 18'h20000;
+  localparam reg_addr_t FF_ENTRY_BASE = 18'h30000;
   localparam int unsigned QCFG_STRIDE = 'h100;
   localparam int unsigned GROUP_STRIDE = 'h20;
   localparam int unsigned COUNTER_STRIDE = 'h20;
   localparam int unsigned QSTATUS_STRIDE = 'h10;
   localparam int unsigned WINDOW_STRIDE = 'h1000;
+  localparam int unsigned FF_STRIDE = 'h10;
+  localparam int unsigned FF_ENTRY_STRIDE = 'h400;
 
   // Global block
   localparam reg_offset_t REG_ID = 12'h000;
@@ -74,6 +78,7 @@ package aq_reg_pkg;
   localparam reg_offset_t QCFG_GROUP = 12'h034;
   localparam reg_offset_t QCFG_APPLY = 12'h038;
   localparam reg_offset_t QCFG_APPLIED_SHOT = 12'h03C;
+  localparam reg_offset_t QCFG_FF_PULSE = 12'h040;
 
   // Per-group block
   localparam reg_offset_t GROUP_CMD = 12'h000;
@@ -91,9 +96,15 @@ package aq_reg_pkg;
   localparam reg_offset_t QSTATUS_ERROR = 12'h000;
   localparam reg_offset_t QSTATUS_LANE = 12'h004;
 
+  // Per-table feedforward block
+  localparam reg_offset_t FF_CTRL = 12'h000;
+  localparam reg_offset_t FF_MASK = 12'h004;
+  localparam reg_offset_t FF_STATES = 12'h008;
+  localparam reg_offset_t FF_STATUS = 12'h00C;
+
   // Constant registers
   localparam reg_data_t ID_VALUE = 32'h4151_4355;
-  localparam reg_data_t VERSION_VALUE = 32'h0001_0001;
+  localparam reg_data_t VERSION_VALUE = 32'h0001_0002;
 
   // Fields
   localparam int unsigned CMD_COUNTER_CLEAR = 0;
@@ -124,6 +135,8 @@ package aq_reg_pkg;
   localparam int unsigned LANE_RUNNING_BIT = 0;
   localparam int unsigned LANE_HALTED_BIT = 1;
   localparam int unsigned LANE_IDLE_BIT = 2;
+  localparam int unsigned FF_ENABLE_BIT = 0;
+  localparam int unsigned FF_OPEN_BIT = 0;
 
   // Error causes are cause_t with the overflow bit on top
   localparam int unsigned ERROR_WIDTH = CAUSE_WIDTH + 1;
@@ -182,15 +195,17 @@ package aq_reg_pkg;
   endfunction
 
   // Decoded address
-  typedef enum logic [2:0] {
-    REGION_GLOBAL = 3'd0,
-    REGION_QCFG = 3'd1,
-    REGION_GROUP = 3'd2,
-    REGION_COUNTER = 3'd3,
-    REGION_QSTATUS = 3'd4,
-    REGION_INSTR = 3'd5,
-    REGION_KERNEL = 3'd6,
-    REGION_NONE = 3'd7
+  typedef enum logic [3:0] {
+    REGION_GLOBAL = 4'd0,
+    REGION_QCFG = 4'd1,
+    REGION_GROUP = 4'd2,
+    REGION_COUNTER = 4'd3,
+    REGION_QSTATUS = 4'd4,
+    REGION_INSTR = 4'd5,
+    REGION_KERNEL = 4'd6,
+    REGION_FF = 4'd7,
+    REGION_FF_ENTRY = 4'd8,
+    REGION_NONE = 4'd15
   } region_e;
 
   typedef struct packed {
@@ -205,7 +220,7 @@ package aq_reg_pkg;
   } reg_decode_t;
 
   function automatic logic is_window(region_e region);
-    return (region == REGION_INSTR) || (region == REGION_KERNEL);
+    return (region == REGION_INSTR) || (region == REGION_KERNEL) || (region == REGION_FF_ENTRY);
   endfunction
 
   function automatic logic global_mapped(reg_offset_t offset);
@@ -232,18 +247,20 @@ package aq_reg_pkg;
   endfunction
 
   // Address decode shared by the read and write paths. A word that no register occupies gives
-  // DECERR, and so does the block of a qubit or group that this build does not have. A failed
-  // access carries REGION_NONE, so no block acts on it.
+  // DECERR, and so does the block of a qubit or group that this build does not have. Every build
+  // has all the feedforward tables. A failed access carries REGION_NONE, so no block acts on it.
   function automatic reg_decode_t decode(reg_addr_t addr, int unsigned num_qubits);
     reg_access_t access;
     logic [1:0] resp;
     logic [11:0] number;
+    int unsigned instances;
     logic mapped;
 
     access.region = REGION_NONE;
     access.index = '0;
     access.offset = '0;
     number = '0;
+    instances = num_qubits;
     mapped = 1'b0;
 
     if (addr[17:12] == GLOBAL_BASE[17:12]) begin
@@ -254,7 +271,7 @@ package aq_reg_pkg;
       access.region = REGION_QCFG;
       number = block_number(addr[11:0], QCFG_STRIDE);
       access.offset = block_offset(addr[11:0], QCFG_STRIDE);
-      mapped = access.offset <= QCFG_APPLIED_SHOT;
+      mapped = access.offset <= QCFG_FF_PULSE;
     end else if (addr[17:12] == GROUP_BASE[17:12]) begin
       access.region = REGION_GROUP;
       number = block_number(addr[11:0], GROUP_STRIDE);
@@ -270,6 +287,12 @@ package aq_reg_pkg;
       number = block_number(addr[11:0], QSTATUS_STRIDE);
       access.offset = block_offset(addr[11:0], QSTATUS_STRIDE);
       mapped = access.offset <= QSTATUS_LANE;
+    end else if (addr[17:12] == FF_BASE[17:12]) begin
+      access.region = REGION_FF;
+      number = block_number(addr[11:0], FF_STRIDE);
+      access.offset = block_offset(addr[11:0], FF_STRIDE);
+      instances = FF_TABLES;
+      mapped = 1'b1;
     end else if (addr[17:16] == INSTR_BASE[17:16]) begin
       access.region = REGION_INSTR;
       number = 12'(addr[15:12]);
@@ -280,10 +303,16 @@ package aq_reg_pkg;
       number = 12'(addr[15:12]);
       access.offset = block_offset(addr[11:0], WINDOW_STRIDE);
       mapped = 1'b1;
+    end else if (addr[17:16] == FF_ENTRY_BASE[17:16]) begin
+      access.region = REGION_FF_ENTRY;
+      number = 12'(addr[15:10]);
+      access.offset = block_offset(addr[11:0], FF_ENTRY_STRIDE);
+      instances = FF_TABLES;
+      mapped = 1'b1;
     end
 
     access.index = number[QUBIT_ID_WIDTH-1:0];
-    if (32'(number) >= num_qubits) begin
+    if (32'(number) >= instances) begin
       mapped = 1'b0;
     end
 

@@ -1,11 +1,11 @@
 // Host register block of Autun-QCU.
 //
 // An AXI4-Lite front end turns every access into one decoded transaction. Writes are executed on
-// a single-cycle bus that the global, per-qubit, per-group and RAM window blocks all watch, and
-// any block may refuse the write it owns. Reads run through a fixed pipeline: each block samples
-// its own word one cycle after issue, we pick the qubit or group and the block in the next
-// cycle, and the front end registers the response in the cycle after that. Event and status
-// inputs are registered on entry.
+// a single-cycle bus that the global, per-qubit, per-group, feedforward and RAM window blocks all
+// watch, and any block may refuse the write it owns. Reads run through a fixed pipeline: each
+// block samples its own word one cycle after issue, we pick the qubit or group and the block in
+// the next cycle, and the front end registers the response in the cycle after that. Event and
+// status inputs are registered on entry.
 
 `include "aq_assert.svh"
 
@@ -69,6 +69,14 @@ module aq_regs
     output kernel_addr_t                                              kernel_addr_o,
     output kernel_word_t                                              kernel_wdata_o,
     input  kernel_word_t   [       NumQubits-1:0]                     kernel_rdata_i,
+    // feedforward tables and their entry RAMs
+    output ff_table_cfg_t  [       FF_TABLES-1:0]                     ff_cfg_o,
+    output logic           [       FF_TABLES-1:0]                     ff_req_o,
+    output logic                                                      ff_we_o,
+    output ff_syndrome_t                                              ff_addr_o,
+    output ff_entry_t                                                 ff_wdata_o,
+    input  ff_entry_t      [       FF_TABLES-1:0]                     ff_rdata_i,
+    input  logic           [       FF_TABLES-1:0]                     ff_open_i,
     // events and status
     input  counter_event_t [       NumQubits-1:0]                     counter_event_i,
     input  cause_t         [       NumQubits-1:0]                     cause_event_i,
@@ -352,12 +360,42 @@ module aq_regs
       .kernel_rdata_i   (kernel_rdata_i)
   );
 
-  assign wr_refuse = global_refuse || (|qubit_refuse) || group_refuse || ram_refuse;
+  // Feedforward tables
+  logic ff_refuse;
+  reg_data_t ff_word;
+  reg_data_t ff_entry_word;
+  logic ff_read_refuse;
+
+  aq_regs_ff u_ff (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wr_decode_i       (wr_decode),
+      .wr_decode_access_i(wr_decode_access),
+      .wr_valid_i        (wr_valid),
+      .wr_access_i       (wr_access),
+      .wr_data_i         (wr_data),
+      .wr_refuse_o       (ff_refuse),
+      .rd_issue_i        (rd_issue),
+      .rd_issue_access_i (rd_issue_access),
+      .rd_sample_i       (rd_sample),
+      .rd_sample_access_i(rd_sample_access),
+      .rd_word_o         (ff_word),
+      .rd_entry_o        (ff_entry_word),
+      .rd_refuse_o       (ff_read_refuse),
+      .cfg_o             (ff_cfg_o),
+      .open_i            (ff_open_i),
+      .req_o             (ff_req_o),
+      .we_o              (ff_we_o),
+      .addr_o            (ff_addr_o),
+      .wdata_o           (ff_wdata_o),
+      .rdata_i           (ff_rdata_i)
+  );
+
+  assign wr_refuse = global_refuse || (|qubit_refuse) || group_refuse || ram_refuse || ff_refuse;
 
   // Read select: qubit or group word, then block
   reg_data_t select_word_q;
   logic [IndexWidth-1:0] select_index;
-  logic final_window;
   logic unused_select_offset;
 
   assign select_index = rd_select_access.index[IndexWidth-1:0];
@@ -369,18 +407,33 @@ module aq_regs
         REGION_GLOBAL: select_word_q <= global_word;
         REGION_QCFG, REGION_COUNTER, REGION_QSTATUS: select_word_q <= qubit_word[select_index];
         REGION_GROUP: select_word_q <= group_word;
+        REGION_FF: select_word_q <= ff_word;
         default: select_word_q <= '0;
       endcase
     end
   end
 
-  assign final_window = is_window(rd_final_region);
-  assign rd_data = final_window ? ram_word : select_word_q;
-  assign rd_refuse = final_window && ram_read_refuse;
+  // Window words come straight from their return registers
+  always_comb begin
+    rd_data   = select_word_q;
+    rd_refuse = 1'b0;
+    unique case (rd_final_region)
+      REGION_INSTR, REGION_KERNEL: begin
+        rd_data   = ram_word;
+        rd_refuse = ram_read_refuse;
+      end
+      REGION_FF_ENTRY: begin
+        rd_data   = ff_entry_word;
+        rd_refuse = ff_read_refuse;
+      end
+      REGION_FF: rd_refuse = ff_read_refuse;
+      default:   ;
+    endcase
+  end
 
   `AQ_STATIC_ASSERT(s_qubit_count, NumQubits >= 1 && NumQubits <= MAX_QUBITS)
-  `AQ_ASSERT_ONEHOT0(a_one_refusing_block, {global_refuse, |qubit_refuse, group_refuse, ram_refuse
-                     }, clk_i, rst_ni)
+  `AQ_ASSERT_ONEHOT0(a_one_refusing_block, {global_refuse, |qubit_refuse, group_refuse, ram_refuse,
+                                            ff_refuse}, clk_i, rst_ni)
   `AQ_ASSERT(a_refuse_only_on_write, wr_refuse |-> wr_valid, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_cmd_known, {run_cmd_o, stop_cmd_o, restart_cmd_o, timebase_cmd_o}, clk_i,
                    rst_ni)

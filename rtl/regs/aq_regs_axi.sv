@@ -114,6 +114,7 @@ module aq_regs_axi
   // Write decode and execute
   logic wr_started_q;
   logic wr_exec_q;
+  logic wr_holds_ports_q;
   reg_decode_t wr_decode_q;
   reg_data_t wr_data_q;
   reg_decode_t wr_decoded;
@@ -138,13 +139,23 @@ module aq_regs_axi
   // write executes. The read yields rather than the write because the write's execute strobe
   // reaches every register, and it comes straight from a flop this way. The read side looks only
   // at the address space bits.
-  assign read_in_window = ar_addr_q[17:16] inside {INSTR_BASE[17:16], KERNEL_BASE[17:16]};
-  assign rd_stall = wr_exec_q && is_window(wr_decode_q.access.region) && read_in_window;
+  //
+  // An FF_CTRL write holds back window reads as well. A table that it enables starts reading its
+  // RAM for lookups when an entry read checked in the same cycle would reach that RAM, so the read
+  // waits and is checked against the new enable instead.
+  function automatic logic holds_ports(region_e region, reg_offset_t offset);
+    return is_window(region) || ((region == REGION_FF) && (offset == FF_CTRL));
+  endfunction
+
+  assign read_in_window = ar_addr_q[17:16] inside {INSTR_BASE[17:16], KERNEL_BASE[17:16],
+                                                   FF_ENTRY_BASE[17:16]};
+  assign rd_stall = wr_exec_q && wr_holds_ports_q && read_in_window;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_started_q <= 1'b0;
       wr_exec_q <= 1'b0;
+      wr_holds_ports_q <= 1'b0;
       wr_decode_q <= '{access : '{region: REGION_NONE, index: '0, offset: '0}, resp: RESP_OKAY};
       b_valid_q <= 1'b0;
       b_wait_q <= 1'b0;
@@ -153,6 +164,7 @@ module aq_regs_axi
       if (wr_start) begin
         wr_started_q <= 1'b1;
         wr_exec_q <= 1'b1;
+        wr_holds_ports_q <= holds_ports(wr_decoded.access.region, wr_decoded.access.offset);
         wr_decode_q <= wr_decoded;
       end else if (b_done) begin
         wr_started_q <= 1'b0;

@@ -73,11 +73,16 @@ module aq_regs_qubit
 
   // Write decode, registered in the decode cycle so that the execute cycle only gates it. The
   // global clear commands are decoded here as well, one select per counter, to keep the clear off
-  // a single net that would reach every counter bit of the block.
-  localparam int unsigned ShadowWords = int'(QCFG_APPLY) / 4;
+  // a single net that would reach every counter bit of the block. Any shadow write is decoded into
+  // a bit of its own as well, so the refusal and the shadow enables need no OR over the selects.
+  localparam int unsigned ShadowWords = int'(QCFG_FF_PULSE) / 4 + 1;
 
   function automatic int unsigned word(reg_offset_t offset);
     return int'(offset) / 4;
+  endfunction
+
+  function automatic logic is_shadow(reg_offset_t offset);
+    return (offset <= QCFG_GROUP) || (offset == QCFG_FF_PULSE);
   endfunction
 
   logic cfg_hit;
@@ -85,6 +90,7 @@ module aq_regs_qubit
   logic status_hit;
   logic command_hit;
   logic [ShadowWords-1:0] shadow_select_q;
+  logic shadow_hit_q;
   logic apply_select_q;
   logic [NumCounters-1:0] counter_select_q;
   logic error_select_q;
@@ -103,13 +109,16 @@ module aq_regs_qubit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_select_q  <= '0;
+      shadow_hit_q     <= 1'b0;
       apply_select_q   <= 1'b0;
       counter_select_q <= '0;
       error_select_q   <= 1'b0;
     end else if (wr_decode_i) begin
       for (int unsigned n = 0; n < ShadowWords; n++) begin
-        shadow_select_q[n] <= cfg_hit && (wr_decode_access_i.offset == reg_offset_t'(4 * n));
+        shadow_select_q[n] <= cfg_hit && is_shadow(reg_offset_t'(4 * n)) &&
+            (wr_decode_access_i.offset == reg_offset_t'(4 * n));
       end
+      shadow_hit_q   <= cfg_hit && is_shadow(wr_decode_access_i.offset);
       apply_select_q <= cfg_hit && (wr_decode_access_i.offset == QCFG_APPLY);
       for (int unsigned c = 0; c < NumCounters; c++) begin
         counter_select_q[c] <= counter_hit && (wr_decode_access_i.offset == CounterOffset[c]);
@@ -125,7 +134,7 @@ module aq_regs_qubit
   logic refuse_group;
   logic apply_pending_q;
 
-  assign write_shadow = wr_valid_i && (|shadow_select_q);
+  assign write_shadow = wr_valid_i && shadow_hit_q;
   assign write_apply = wr_valid_i && apply_select_q && wr_data_i[0];
   assign refuse_group = shadow_select_q[word(
       QCFG_GROUP
@@ -192,6 +201,9 @@ module aq_regs_qubit
       end
       if (shadow_select_q[word(QCFG_GROUP)]) begin
         shadow_q.group <= wr_data_i[GROUP_ID_WIDTH-1:0];
+      end
+      if (shadow_select_q[word(QCFG_FF_PULSE)]) begin
+        shadow_q.ff_pulse <= wr_data_i[FF_PULSES*PULSE_ID_WIDTH-1:0];
       end
     end
   end
@@ -334,6 +346,7 @@ module aq_regs_qubit
       QCFG_GROUP: cfg_value[GROUP_ID_WIDTH-1:0] = shadow_q.group;
       QCFG_APPLY: cfg_value[0] = apply_pending_q;
       QCFG_APPLIED_SHOT: cfg_value = applied_shot_q;
+      QCFG_FF_PULSE: cfg_value[FF_PULSES*PULSE_ID_WIDTH-1:0] = shadow_q.ff_pulse;
       default: cfg_value = '0;
     endcase
   end
@@ -376,6 +389,8 @@ module aq_regs_qubit
   `AQ_STATIC_ASSERT(s_counter_block,
                     int'(COUNTER_LRU) < COUNTER_STRIDE && MAX_QUBITS * COUNTER_STRIDE <= 'h1000)
   `AQ_STATIC_ASSERT(s_own_group, INDEX < NUM_GROUPS)
+  `AQ_STATIC_ASSERT(s_ff_pulses_fit, FF_PULSES * PULSE_ID_WIDTH <= REG_DATA_WIDTH)
+  `AQ_ASSERT(a_shadow_hit, shadow_hit_q == (|shadow_select_q), clk_i, rst_ni)
   `AQ_ASSERT(a_active_only_on_apply, !apply_now |=> $stable(active_q), clk_i, rst_ni)
   `AQ_ASSERT(a_apply_clears, apply_now |=> !apply_pending_q, clk_i, rst_ni)
   `AQ_ASSERT(a_shadow_frozen, apply_pending_q |=> $stable(shadow_q), clk_i, rst_ni)

@@ -57,7 +57,12 @@ static const char *const boundary_ab_names[3] = {"QCFG_BOUNDARY0_AB", "QCFG_BOUN
 static const char *const boundary_c_names[3] = {"QCFG_BOUNDARY0_C", "QCFG_BOUNDARY1_C",
                                                 "QCFG_BOUNDARY2_C"};
 
-/* Status inputs are held at zero while the reset values are read */
+/* Eight sources each, the most a mask may name */
+static const uint32_t ff_mask_values[AQ_FF_TABLES] = {0xFFFF5A5Au, 0xFFFFA5A5u, 0xFFFF0FF0u,
+                                                      0xFFFFFF00u};
+
+/* Status inputs are held at zero while the reset values are read, except that the testbench's
+   feedforward tables report open while they are disabled */
 int aq_reg_build(int feedlines, int per_feedline) {
   int qubits = feedlines * per_feedline;
   uint32_t rotation_mask = (feedlines >= 16) ? 0xFFFFFFFFu : ((1u << (2 * feedlines)) - 1u);
@@ -136,6 +141,8 @@ int aq_reg_build(int feedlines, int per_feedline) {
         AQ_GROUP_ID_MASK, 0xFFFFFFF0u | (uint32_t)((q + 1) % qubits));
     add("QCFG_APPLY", q, AQ_QCFG(q, AQ_QCFG_APPLY), AQ_QCFG_RESET, ACCESS_W1S, AQ_APPLY_MASK, 0);
     add("QCFG_APPLIED_SHOT", q, AQ_QCFG(q, AQ_QCFG_APPLIED_SHOT), AQ_QCFG_RESET, ACCESS_RO, 0, 0);
+    add("QCFG_FF_PULSE", q, AQ_QCFG(q, AQ_QCFG_FF_PULSE), AQ_QCFG_RESET, ACCESS_RW,
+        AQ_FF_PULSE_FF1_MASK | AQ_FF_PULSE_FF2_MASK | AQ_FF_PULSE_FF3_MASK, 0xFF3CC3A5u ^ (uint32_t)q);
 
     add("COUNTER_ATTEMPTS", q, AQ_COUNTER(q, AQ_COUNTER_ATTEMPTS), AQ_COUNTER_RESET, ACCESS_RW,
         0xFFFFFFFFu, 0x00000100u + (uint32_t)q);
@@ -157,6 +164,17 @@ int aq_reg_build(int feedlines, int per_feedline) {
     add("GROUP_STATUS", q, AQ_GROUP(q, AQ_GROUP_STATUS), 0, ACCESS_RO, 0, 0);
     add("GROUP_WATCHDOG", q, AQ_GROUP(q, AQ_GROUP_WATCHDOG), AQ_GROUP_WATCHDOG_RESET, ACCESS_RW,
         AQ_GROUP_WATCHDOG_MASK, 0xFFFFFFFFu - (uint32_t)q);
+  }
+
+  /* Every build has all the tables */
+  for (int t = 0; t < (int)AQ_FF_TABLES; t++) {
+    add("FF_CTRL", t, AQ_FF(t, AQ_FF_CTRL), AQ_FF_CTRL_RESET, ACCESS_RW, AQ_FF_CTRL_ENABLE_MASK,
+        0xFFFFFFFFu);
+    add("FF_MASK", t, AQ_FF(t, AQ_FF_MASK), AQ_FF_MASK_RESET, ACCESS_RW, AQ_FF_MASK_SOURCES_MASK,
+        ff_mask_values[t]);
+    add("FF_STATES", t, AQ_FF(t, AQ_FF_STATES), AQ_FF_STATES_RESET, ACCESS_RW,
+        AQ_FF_STATES_SET_MASK, 0xFFFFFFF0u | (uint32_t)(0x5u << (t % 2)));
+    add("FF_STATUS", t, AQ_FF(t, AQ_FF_STATUS), AQ_FF_STATUS_OPEN_MASK, ACCESS_RO, 0, 0);
   }
   return table_size;
 }
@@ -184,6 +202,7 @@ int aq_addr(const char *name, int index) {
 int aq_instr_lo(int q, int i) { return (int)AQ_INSTR_LO(q, i); }
 int aq_instr_hi(int q, int i) { return (int)AQ_INSTR_HI(q, i); }
 int aq_kernel(int q, int i) { return (int)AQ_KERNEL(q, i); }
+int aq_ff_entry(int t, int e) { return (int)AQ_FF_ENTRY(t, e); }
 
 struct named_const {
   const char *name;
@@ -250,6 +269,19 @@ static const struct named_const constants[] = {
     {"KERNEL_Q_SHIFT", AQ_KERNEL_Q_SHIFT},
     {"INSTR_HI_MASK", AQ_INSTR_HI_MASK},
     {"COUNTER_MAX", AQ_COUNTER_MAX},
+    {"QCFG_STRIDE", AQ_QCFG_STRIDE},
+    {"FF_PULSE_FF1_SHIFT", AQ_FF_PULSE_FF1_SHIFT},
+    {"FF_PULSE_FF2_SHIFT", AQ_FF_PULSE_FF2_SHIFT},
+    {"FF_PULSE_FF3_SHIFT", AQ_FF_PULSE_FF3_SHIFT},
+    {"FF_TABLES", AQ_FF_TABLES},
+    {"FF_MAX_SOURCES", AQ_FF_MAX_SOURCES},
+    {"FF_CTRL_ENABLE", AQ_FF_CTRL_ENABLE_MASK},
+    {"FF_MASK_SOURCES_MASK", AQ_FF_MASK_SOURCES_MASK},
+    {"FF_STATES_SET_MASK", AQ_FF_STATES_SET_MASK},
+    {"FF_STATUS_OPEN", AQ_FF_STATUS_OPEN_MASK},
+    {"FF_ENTRY_DEPTH", AQ_FF_ENTRY_DEPTH},
+    {"STATE_EXCITED", AQ_STATE_EXCITED},
+    {"STATE_LEAKAGE", AQ_STATE_LEAKAGE},
 };
 
 /* Named constant of the header, stopping the run on an unknown name */

@@ -44,6 +44,10 @@ module regs_tb;
     input int q,
     input int i
   );
+  import "DPI-C" function int aq_ff_entry(
+    input int t,
+    input int e
+  );
   import "DPI-C" function int aq_const(input string name);
 
   typedef logic [REG_ADDR_WIDTH-1:0] addr_t;
@@ -111,6 +115,9 @@ module regs_tb;
   shot_t shot_number = '0;
   logic timebase_running = 1'b0;
   logic timebase_done = 1'b0;
+  logic [FF_TABLES-1:0] ff_busy = '0;
+  logic [FF_TABLES-1:0] ff_open;
+  ff_entry_t [FF_TABLES-1:0] ff_rdata;
 
   // Block outputs
   qubit_cfg_t [NumQubits-1:0] qubit_cfg;
@@ -130,6 +137,11 @@ module regs_tb;
   logic kernel_we;
   kernel_addr_t kernel_addr;
   kernel_word_t kernel_wdata;
+  ff_table_cfg_t [FF_TABLES-1:0] ff_cfg;
+  logic [FF_TABLES-1:0] ff_req;
+  logic ff_we;
+  ff_syndrome_t ff_addr;
+  ff_entry_t ff_wdata;
 
   initial begin
     for (int g = 0; g < NumGroups; g++) begin
@@ -192,6 +204,13 @@ module regs_tb;
       .kernel_addr_o     (kernel_addr),
       .kernel_wdata_o    (kernel_wdata),
       .kernel_rdata_i    (kernel_rdata),
+      .ff_cfg_o          (ff_cfg),
+      .ff_req_o          (ff_req),
+      .ff_we_o           (ff_we),
+      .ff_addr_o         (ff_addr),
+      .ff_wdata_o        (ff_wdata),
+      .ff_rdata_i        (ff_rdata),
+      .ff_open_i         (ff_open),
       .counter_event_i   (counter_event),
       .cause_event_i     (cause_event),
       .drop_i            (drop),
@@ -276,6 +295,50 @@ module regs_tb;
         end else begin
           kernel_rdata[q] <= kernel_mem[q][kernel_addr_q];
         end
+      end
+    end
+  end
+
+  // Feedforward table RAMs behind the unit's host port. A table is open while it is disabled and
+  // ff_busy, which stands for a lookup in flight, is low. Like the top, the model registers each
+  // request once before its RAM, so read data returns two cycles after the request, and the read
+  // data is random in every other cycle. A table reads its RAM for lookups from the cycle after its
+  // enable is on the port, and a host request that reaches the RAM in such a cycle is counted.
+  ff_entry_t ff_mem[FF_TABLES][FF_TABLE_DEPTH];
+  logic [FF_TABLES-1:0] ff_open_prev = '0;
+  logic [FF_TABLES-1:0] ff_lookup = '0;
+  logic [FF_TABLES-1:0] ff_req_q = '0;
+  logic ff_we_q;
+  ff_syndrome_t ff_addr_q;
+  ff_entry_t ff_wdata_q;
+  int unsigned ff_closed_access = 0;
+  int unsigned ff_collisions = 0;
+
+  for (genvar t = 0; t < FF_TABLES; t++) begin : g_ff_open
+    assign ff_open[t] = !ff_cfg[t].enable && !ff_busy[t];
+  end
+
+  always @(posedge clk) begin
+    ff_open_prev <= ff_open;
+    ff_req_q <= ff_req;
+    ff_we_q <= ff_we;
+    ff_addr_q <= ff_addr;
+    ff_wdata_q <= ff_wdata;
+    for (int t = 0; t < FF_TABLES; t++) begin
+      ff_lookup[t] <= ff_cfg[t].enable;
+      if (ff_req[t] && !ff_open_prev[t]) begin
+        ff_closed_access++;
+      end
+      if (ff_req_q[t] && ff_lookup[t]) begin
+        ff_collisions++;
+      end
+      if (ff_req_q[t] && ff_we_q) begin
+        ff_mem[t][ff_addr_q] <= ff_wdata_q;
+      end
+      if (ff_req_q[t] && !ff_we_q) begin
+        ff_rdata[t] <= ff_mem[t][ff_addr_q];
+      end else begin
+        ff_rdata[t] <= $urandom;
       end
     end
   end
@@ -467,6 +530,14 @@ module regs_tb;
       ));
       "QCFG_RETRY": return data_t'(cfg.retry_limit) << aq_const("RETRY_LIMIT_SHIFT");
       "QCFG_GROUP": return data_t'(cfg.group) << aq_const("GROUP_ID_SHIFT");
+      "QCFG_FF_PULSE":
+      return (data_t'(cfg.ff_pulse[0]) << aq_const(
+          "FF_PULSE_FF1_SHIFT"
+      )) | (data_t'(cfg.ff_pulse[1]) << aq_const(
+          "FF_PULSE_FF2_SHIFT"
+      )) | (data_t'(cfg.ff_pulse[2]) << aq_const(
+          "FF_PULSE_FF3_SHIFT"
+      ));
       default: begin
         check(0, {"no configuration word ", name});
         return '0;
@@ -474,7 +545,9 @@ module regs_tb;
     endcase
   endfunction
 
-  string cfg_names[14] = '{
+  localparam int CfgWords = 15;
+
+  string cfg_names[CfgWords] = '{
       "QCFG_NCO_FREQ",
       "QCFG_NCO_PHASE",
       "QCFG_SHIFT",
@@ -488,7 +561,8 @@ module regs_tb;
       "QCFG_TIMING",
       "QCFG_HERALD",
       "QCFG_RETRY",
-      "QCFG_GROUP"
+      "QCFG_GROUP",
+      "QCFG_FF_PULSE"
   };
 
   function automatic qubit_cfg_t reset_cfg(int q);
@@ -511,6 +585,9 @@ module regs_tb;
     cfg.pi_pulse = pulse_id_t'($urandom);
     cfg.identity_pulse = pulse_id_t'($urandom);
     cfg.lru_pulse = pulse_id_t'($urandom);
+    for (int k = 0; k < FF_PULSES; k++) begin
+      cfg.ff_pulse[k] = pulse_id_t'($urandom);
+    end
     cfg.pulse_slot = SLOT_WIDTH'($urandom);
     cfg.settle = SLOT_WIDTH'($urandom);
     cfg.herald_length = window_len_t'($urandom);
@@ -521,13 +598,13 @@ module regs_tb;
   endfunction
 
   task automatic write_cfg(input int q, input qubit_cfg_t cfg);
-    for (int n = 0; n < 14; n++) begin
+    for (int n = 0; n < CfgWords; n++) begin
       write_ok(reg_addr(cfg_names[n], q), cfg_word(cfg_names[n], cfg));
     end
   endtask
 
   task automatic read_cfg(input int q, input qubit_cfg_t cfg);
-    for (int n = 0; n < 14; n++) begin
+    for (int n = 0; n < CfgWords; n++) begin
       read_ok(reg_addr(cfg_names[n], q), cfg_word(cfg_names[n], cfg));
     end
   endtask
@@ -568,7 +645,7 @@ module regs_tb;
             "a port is active in reset");
       check(
           !(|run_cmd) && !(|stop_cmd) && !(|restart_cmd) && !(|timebase_cmd) &&
-            !(|instr_req) && !(|kernel_req),
+            !(|instr_req) && !(|kernel_req) && !(|ff_req),
           "a command or RAM request in reset");
     end
     rst_n <= 1'b1;
@@ -607,8 +684,12 @@ module regs_tb;
     write_ok(reg_addr("SCRATCH"), 32'hFFFF_0000);
     write_cfg(0, cfg);
     write_ok(reg_addr("QCFG_APPLY", 0), 1);
+    write_ok(reg_addr("FF_MASK", FF_TABLES - 1), 32'h0000_0F0F);
+    write_ok(reg_addr("FF_STATES", FF_TABLES - 1), '1);
+    write_ok(reg_addr("FF_CTRL", FF_TABLES - 1), aq_const("FF_CTRL_ENABLE"));
     @(posedge clk);
     check(qubit_cfg[0] == cfg, "configuration not applied before the reset test");
+    check(ff_cfg[FF_TABLES-1] != '0, "table settings not on their port before the reset test");
 
     arvalid <= 1'b1;
     araddr  <= addr_t'(aq_kernel(0, 5));
@@ -636,6 +717,7 @@ module regs_tb;
     bready <= 1'b0;
     rready <= 1'b0;
     check(qubit_cfg[0] == reset_cfg(0), "active configuration survived reset");
+    check(ff_cfg == '0, "table settings survived reset");
     read_ok(reg_addr("SCRATCH"), '0);
     read_ok(reg_addr("QCFG_NCO_FREQ", 0), '0);
     qubit_idle <= '0;
@@ -746,13 +828,21 @@ module regs_tb;
     read_expect(18'h000E0, '0, decerr);
     write_expect(18'h000E0, '1, decerr);
     read_expect(18'h02000, '0, decerr);
-    read_expect(reg_addr("QCFG_APPLIED_SHOT", 0) + 4, '0, decerr);
+    read_expect(reg_addr("QCFG_FF_PULSE", 0) + 4, '0, decerr);
+    write_expect(reg_addr("QCFG_FF_PULSE", NumQubits - 1) + 4, '1, decerr);
     read_expect(reg_addr("GROUP_WATCHDOG", 0) + 4, '0, decerr);
     read_expect(reg_addr("QSTATUS_LANE", 0) + 4, '0, decerr);
     read_expect(reg_addr("COUNTER_LRU", 0) + 4, '0, decerr);
     write_expect(reg_addr("COUNTER_LRU", NumQubits - 1) + 'hC, '1, decerr);
-    read_expect(18'h30000, '0, decerr);
+    read_expect(18'h06040, '0, decerr);
+    write_expect(18'h060FC, '1, decerr);
+    read_expect(18'h06FFC, '0, decerr);
+    read_expect(18'h07000, '0, decerr);
+    read_expect(18'h31000, '0, decerr);
+    write_expect(18'h31000, '1, decerr);
     write_expect(18'h3FFFC, '1, decerr);
+    read_expect(addr_t'(aq_ff_entry(0, 0)) + 2, '0, slverr);
+    write_expect(reg_addr("FF_MASK", 0) + 1, '0, slverr);
     if (NumQubits < MAX_QUBITS) begin
       read_expect(reg_addr("QCFG_NCO_FREQ", 0) + addr_t'(NumQubits * 'h100), '0, decerr);
       read_expect(addr_t'(aq_instr_lo(NumQubits, 0)), '0, decerr);
@@ -788,7 +878,7 @@ module regs_tb;
     shot_start[q] <= 1'b0;
     @(posedge clk);
     check(qubit_cfg[q] == old_cfg, "half a set reached the active copy");
-    for (int n = 7; n < 14; n++) begin
+    for (int n = 7; n < CfgWords; n++) begin
       write_ok(reg_addr(cfg_names[n], q), cfg_word(cfg_names[n], new_cfg));
     end
     check(qubit_cfg[q] == old_cfg, "shadow write reached the active copy");
@@ -1769,6 +1859,366 @@ module regs_tb;
     finish_test($sformatf("lane_refusal q%0d", q), errors_at_start);
   endtask
 
+  // FF_PULSE against the numbers of the register map, written to the shadow and applied at a shot
+  // start like the other pulse IDs
+  task automatic test_ff_pulse(input int q);
+    int unsigned errors_at_start = errors;
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    addr_t literal = addr_t'('h01000 + 'h100 * q + 'h40);
+    qubit_cfg_t old_cfg = qubit_cfg[q];
+    qubit_cfg_t new_cfg = old_cfg;
+    pulse_id_t pulses[FF_PULSES];
+    data_t value;
+
+    check(reg_addr("QCFG_FF_PULSE", q) == literal, $sformatf(
+          "FF_PULSE[%0d] at %05h, map says %05h", q, reg_addr("QCFG_FF_PULSE", q), literal));
+    check(aq_const("FF_PULSE_FF1_SHIFT") == 0 && aq_const("FF_PULSE_FF2_SHIFT") == 8 && aq_const(
+          "FF_PULSE_FF3_SHIFT") == 16, "header ff pulse fields");
+
+    foreach (pulses[k]) begin
+      pulses[k] = pulse_id_t'($urandom);
+      new_cfg.ff_pulse[k] = pulses[k];
+    end
+    value = {8'h00, pulses[2], pulses[1], pulses[0]};
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+    write_ok(literal, value | 32'hFF00_0000);
+    read_ok(literal, value);
+    wait_cycles(2);
+    check(qubit_cfg[q] == old_cfg, "FF_PULSE reached the active copy without APPLY");
+
+    write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    write_expect(literal, ~value, slverr);
+    read_ok(literal, value);
+    shot[q] <= $urandom;
+    shot_start[q] <= 1'b1;
+    @(posedge clk);
+    shot_start[q] <= 1'b0;
+    @(posedge clk);
+    check(qubit_cfg[q] == old_cfg, "FF_PULSE applied in the cycle after the shot start");
+    @(posedge clk);
+    check(qubit_cfg[q] == new_cfg, $sformatf(
+          "FF_PULSE not applied: ff pulses %h, expected %h", qubit_cfg[q].ff_pulse, new_cfg.ff_pulse
+          ));
+    read_ok(reg_addr("QCFG_APPLY", q), '0);
+    finish_test($sformatf("ff_pulse q%0d", q), errors_at_start);
+  endtask
+
+  task automatic pulse_ff_busy(input int t);
+    ff_busy[t] <= 1'b1;
+    @(posedge clk);
+    ff_busy[t] <= 1'b0;
+  endtask
+
+  function automatic ff_table_cfg_t table_cfg(logic enable, data_t mask, data_t states);
+    return '{enable: enable, mask: mask[MAX_QUBITS-1:0], states: states[3:0]};
+  endfunction
+
+  // Table settings: the map, the eight-source limit, and every refusal while the table is
+  // enabled or has a lookup in flight. The enable itself is always taken.
+  task automatic test_ff_settings(input int t);
+    int unsigned errors_at_start = errors;
+    int unsigned closed_before = ff_closed_access;
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    data_t enable = aq_const("FF_CTRL_ENABLE");
+    data_t open = aq_const("FF_STATUS_OPEN");
+    addr_t ctrl = reg_addr("FF_CTRL", t);
+    addr_t mask = reg_addr("FF_MASK", t);
+    addr_t states = reg_addr("FF_STATES", t);
+    addr_t status = reg_addr("FF_STATUS", t);
+    int e = $urandom_range(0, FF_TABLE_DEPTH - 1);
+    ff_entry_t entry = $urandom;
+    int other = (t + 1) % FF_TABLES;
+
+    check(
+        ctrl == addr_t'('h06000 + 'h10 * t) && mask == ctrl + 4 && states == ctrl + 8 &&
+            status == ctrl + 'hC,
+        $sformatf("table %0d registers at %05h", t, ctrl));
+    check(aq_const("FF_TABLES") == FF_TABLES && aq_const("FF_MAX_SOURCES") == FF_MAX_SOURCES,
+          "header table constants");
+    for (int n = 0; n < FF_TABLE_DEPTH; n += 85) begin
+      check(aq_ff_entry(t, n) == 'h30000 + 'h400 * t + 4 * n, $sformatf(
+            "table %0d entry %0d at %05h", t, n, aq_ff_entry(t, n)));
+    end
+    ff_mem[t][e] = entry;
+
+    // Eight sources at most, counted in bits 15:0 only. A qubit that the build lacks is a
+    // source like any other.
+    write_ok(mask, 32'h0000_00FF);
+    check(ff_cfg[t].mask == 16'h00FF, "eight sources not on the port");
+    write_expect(mask, 32'h0000_01FF, slverr);
+    write_expect(mask, 32'hFFFF_FFFF, slverr);
+    write_expect(mask, 32'h0000_8F0F, slverr);
+    read_ok(mask, 32'h0000_00FF);
+    write_ok(mask, 32'hFFFF_8001);
+    read_ok(mask, 32'h0000_8001);
+    write_ok(states, 32'hFFFF_FFF0 | (data_t'(1) << aq_const("STATE_EXCITED")));
+    read_ok(states, data_t'(1) << aq_const("STATE_EXCITED"));
+    read_ok(status, open);
+    check(ff_cfg[t] == table_cfg(0, 32'h8001, 32'h2), "settings not on the port");
+
+    // Enabled: the settings and the entries refuse reads and writes
+    write_ok(ctrl, 32'hFFFF_FFFF);
+    check(ff_cfg[t] == table_cfg(1, 32'h8001, 32'h2), "enable not on the port");
+    read_ok(ctrl, enable);
+    read_ok(status, '0);
+    write_expect(mask, 32'h0000_0003, slverr);
+    write_expect(mask, 32'h0000_01FF, slverr);
+    read_expect(mask, '0, slverr);
+    write_expect(states, 32'h0000_0001, slverr);
+    read_expect(states, '0, slverr);
+    write_expect(addr_t'(aq_ff_entry(t, e)), ~entry, slverr);
+    read_expect(addr_t'(aq_ff_entry(t, e)), '0, slverr);
+    write_ok(ctrl, enable);
+    read_ok(reg_addr("FF_STATUS", other), open);
+    read_ok(reg_addr("FF_MASK", other), ff_cfg[other].mask);
+    check(ff_cfg[t] == table_cfg(1, 32'h8001, 32'h2), "refused writes changed the table");
+    check(ff_mem[t][e] == entry, "refused entry write reached the RAM");
+
+    // Disabled with a lookup in flight: still closed
+    ff_busy[t] <= 1'b1;
+    write_ok(ctrl, '0);
+    read_ok(ctrl, '0);
+    read_ok(status, '0);
+    write_expect(mask, 32'h0000_0003, slverr);
+    read_expect(mask, '0, slverr);
+    write_expect(states, 32'h0000_0001, slverr);
+    read_expect(states, '0, slverr);
+    write_expect(addr_t'(aq_ff_entry(t, e)), ~entry, slverr);
+    read_expect(addr_t'(aq_ff_entry(t, e)), '0, slverr);
+    check(ff_cfg[t] == table_cfg(0, 32'h8001, 32'h2), "refused writes changed the table");
+    ff_busy[t] <= 1'b0;
+    @(posedge clk);
+
+    // Open again: everything is taken
+    read_ok(status, open);
+    write_ok(mask, 32'h0000_0003);
+    write_ok(states, 32'h0000_000C);
+    read_ok(mask, 32'h0000_0003);
+    read_ok(states, 32'h0000_000C);
+    read_ok(addr_t'(aq_ff_entry(t, e)), entry);
+    write_ok(addr_t'(aq_ff_entry(t, e)), ~entry);
+    wait_cycles(2);
+    check(ff_mem[t][e] == ~entry, "entry write of an open table lost");
+    read_ok(addr_t'(aq_ff_entry(t, e)), ~entry);
+    check(ff_cfg[t] == table_cfg(0, 32'h3, 32'hC), "settings not on the port once open");
+
+    write_ok(mask, '0);
+    write_ok(states, '0);
+    check(ff_closed_access == closed_before, "entry request of a closed table");
+    finish_test($sformatf("ff_settings t%0d", t), errors_at_start);
+  endtask
+
+  // The cycle of each open check: cycle 2 for a write and a settings read, cycle 1 for an entry
+  // read. The table is closed for one cycle, the check cycle or a neighbour of it.
+  task automatic test_ff_check_cycles(input int t);
+    int unsigned errors_at_start = errors;
+    int unsigned closed_before = ff_closed_access;
+    logic [1:0] okay = resp_code("RESP_OKAY");
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    addr_t mask = reg_addr("FF_MASK", t);
+    addr_t states = reg_addr("FF_STATES", t);
+    data_t stored_mask = 32'h0000_0101;
+    data_t stored_states = 32'h0000_0001;
+    int e = $urandom_range(0, FF_TABLE_DEPTH - 1);
+    ff_entry_t stored_entry = $urandom;
+
+    write_ok(mask, stored_mask);
+    write_ok(states, stored_states);
+    ff_mem[t][e] = stored_entry;
+
+    for (int at = 1; at <= 3; at++) begin
+      data_t value = data_t'(1) << (at + 4);
+      ff_entry_t entry = $urandom;
+      logic [1:0] expected = (at == 2) ? slverr : okay;
+
+      fork
+        write_expect(mask, value, expected);
+        begin
+          at_write_cycle(at);
+          pulse_ff_busy(t);
+        end
+      join
+      if (at != 2) stored_mask = value;
+      read_ok(mask, stored_mask);
+
+      fork
+        write_expect(states, data_t'(at), expected);
+        begin
+          at_write_cycle(at);
+          pulse_ff_busy(t);
+        end
+      join
+      if (at != 2) stored_states = data_t'(at);
+      read_ok(states, stored_states);
+
+      fork
+        write_expect(addr_t'(aq_ff_entry(t, e)), entry, expected);
+        begin
+          at_write_cycle(at);
+          pulse_ff_busy(t);
+        end
+      join
+      wait_cycles(2);
+      if (at != 2) stored_entry = entry;
+      check(
+          ff_mem[t][e] == stored_entry, $sformatf(
+          "entry write closed in cycle %0d: RAM %08h, expected %08h", at, ff_mem[t][e], stored_entry
+          ));
+    end
+
+    for (int at = 1; at <= 3; at++) begin
+      data_t data;
+      logic [1:0] resp;
+
+      fork
+        axi_read(mask, data, resp);
+        begin
+          at_read_cycle(at);
+          pulse_ff_busy(t);
+        end
+      join
+      check((at == 2) ? (resp == slverr && data == '0) : (resp == okay && data == stored_mask),
+            $sformatf("mask read closed in cycle %0d: %08h resp %0d", at, data, resp));
+
+      fork
+        axi_read(reg_addr("FF_STATUS", t), data, resp);
+        begin
+          at_read_cycle(at);
+          pulse_ff_busy(t);
+        end
+      join
+      check(resp == okay && data == ((at == 2) ? '0 : data_t'(aq_const("FF_STATUS_OPEN"))),
+            $sformatf("status read closed in cycle %0d: %08h resp %0d", at, data, resp));
+
+      fork
+        axi_read(addr_t'(aq_ff_entry(t, e)), data, resp);
+        begin
+          at_read_cycle(at);
+          pulse_ff_busy(t);
+        end
+      join
+      check((at == 1) ? (resp == slverr && data == '0) : (resp == okay && data == stored_entry),
+            $sformatf("entry read closed in cycle %0d: %08h resp %0d", at, data, resp));
+    end
+
+    // FF_CTRL is taken whatever the table's state
+    fork
+      write_ok(reg_addr("FF_CTRL", t), '0);
+      begin
+        at_write_cycle(2);
+        pulse_ff_busy(t);
+      end
+    join
+
+    write_ok(mask, '0);
+    write_ok(states, '0);
+    check(ff_closed_access == closed_before, "entry request of a closed table");
+    finish_test($sformatf("ff_check_cycles t%0d", t), errors_at_start);
+  endtask
+
+  // Returns the response of a read and the cycle of RVALID, counted from the AR handshake
+  task automatic read_counted(input addr_t addr, output data_t data, output logic [1:0] resp,
+                              output int cycles, input int ar_delay);
+    int seen = 0;
+    fork
+      axi_read(addr, data, resp, ar_delay);
+      begin
+        @(posedge clk iff (arvalid && arready));
+        do begin
+          @(posedge clk);
+          seen++;
+        end while (!rvalid);
+      end
+    join
+    cycles = seen;
+  endtask
+
+  // Entries written and read back through the window, with the window timing, a read beside a
+  // write on the shared port, and a read beside the FF_CTRL write that enables the table
+  task automatic test_ff_entries(input int t);
+    int unsigned errors_at_start = errors;
+    int unsigned closed_before = ff_closed_access;
+    int unsigned collisions_before = ff_collisions;
+    logic [1:0] okay = resp_code("RESP_OKAY");
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    addr_t ctrl = reg_addr("FF_CTRL", t);
+    ff_entry_t entry;
+    int e;
+
+    for (int n = 0; n < FF_TABLE_DEPTH; n++) ff_mem[t][n] = $urandom;
+    read_timed(addr_t'(aq_ff_entry(t, 0)), ff_mem[t][0], okay, 6);
+    read_timed(addr_t'(aq_ff_entry(t, FF_TABLE_DEPTH - 1)), ff_mem[t][FF_TABLE_DEPTH-1], okay, 6);
+    for (int n = 0; n < 8; n++) begin
+      e = (n == 0) ? 0 : (n == 1) ? FF_TABLE_DEPTH - 1 : $urandom_range(0, FF_TABLE_DEPTH - 1);
+      entry = $urandom;
+      write_timed(addr_t'(aq_ff_entry(t, e)), entry, okay, 3);
+      wait_cycles(2);
+      check(ff_mem[t][e] == entry, $sformatf(
+            "table %0d entry %0d: RAM %08h, expected %08h", t, e, ff_mem[t][e], entry));
+      read_timed(addr_t'(aq_ff_entry(t, e)), entry, okay, 6);
+    end
+
+    // The same entry of every other table, each its own word
+    for (int other = 0; other < FF_TABLES; other++) begin
+      if (other != t) ff_mem[other][e] = $urandom;
+    end
+    for (int other = 0; other < FF_TABLES; other++) begin
+      read_ok(addr_t'(aq_ff_entry(other, e)), ff_mem[other][e]);
+    end
+
+    // A read whose cycle 1 meets the execute cycle of an entry write waits one cycle
+    for (int delay = 0; delay < 4; delay++) begin
+      data_t data;
+      logic [1:0] resp;
+      int cycles;
+      e = $urandom_range(0, FF_TABLE_DEPTH - 2);
+      entry = $urandom;
+      fork
+        write_ok(addr_t'(aq_ff_entry(t, e)), entry);
+        begin
+          read_counted(addr_t'(aq_ff_entry(t, e + 1)), data, resp, cycles, delay);
+          check(resp == okay && data == ff_mem[t][e+1], $sformatf(
+                "entry read beside a write (delay %0d): %08h resp %0d", delay, data, resp));
+          check(cycles == ((delay == 1) ? 7 : 6), $sformatf(
+                "entry read beside a write (delay %0d): RVALID in cycle %0d", delay, cycles));
+        end
+      join
+      wait_cycles(2);
+      check(ff_mem[t][e] == entry, $sformatf("entry write beside a read (delay %0d)", delay));
+    end
+
+    // The same for an FF_CTRL write. The read waits until the new enable closes the table, so it
+    // is refused unless its check came before the write's execute cycle.
+    for (int delay = 0; delay < 4; delay++) begin
+      data_t data;
+      logic [1:0] resp;
+      int cycles;
+      e = $urandom_range(0, FF_TABLE_DEPTH - 1);
+      fork
+        write_ok(ctrl, aq_const("FF_CTRL_ENABLE"));
+        begin
+          read_counted(addr_t'(aq_ff_entry(t, e)), data, resp, cycles, delay);
+          if (delay == 0) begin
+            check(resp == okay && data == ff_mem[t][e], $sformatf(
+                  "entry read before an enable: %08h resp %0d", data, resp));
+          end else begin
+            check(resp == slverr && data == '0, $sformatf(
+                  "entry read beside an enable (delay %0d): %08h resp %0d", delay, data, resp));
+          end
+          check(cycles == ((delay == 1) ? 7 : 6), $sformatf(
+                "entry read beside an enable (delay %0d): RVALID in cycle %0d", delay, cycles));
+        end
+      join
+      write_ok(ctrl, '0);
+    end
+
+    check(ff_collisions == collisions_before, $sformatf(
+          "%0d host requests met a lookup", ff_collisions - collisions_before));
+    check(ff_closed_access == closed_before, "entry request of a closed table");
+    finish_test($sformatf("ff_entries t%0d", t), errors_at_start);
+  endtask
+
   // Counters and DROP_COUNT preloaded near the top, alone and with events in the load's cycle
   function automatic data_t saturated(data_t value, int unsigned events);
     longint unsigned sum = longint'(value) + longint'(events);
@@ -1837,6 +2287,12 @@ module regs_tb;
     test_ram_windows(0);
     test_lane_refusal(NumQubits - 1);
     test_lane_refusal(0);
+    test_ff_pulse(NumQubits - 1);
+    test_ff_pulse(0);
+    for (int t = 0; t < FF_TABLES; t++) test_ff_settings(t);
+    test_ff_check_cycles(0);
+    test_ff_check_cycles(FF_TABLES - 1);
+    for (int t = 0; t < FF_TABLES; t++) test_ff_entries(t);
     test_counter_layout();
     test_counters(NumQubits / 2);
     test_counter_preload(NumQubits / 2 + 1);

@@ -193,8 +193,8 @@ module aq_feedback
     `AQ_ASSERT(a_clear_clears_entry, clear_i[q] |=> !entry_valid_q[q], clk_i, rst_ni)
     // A lane takes a strobe or stops only once its own results are in, so a clear never meets
     // one in flight.
-    `AQ_ASSERT(a_clear_drained, clear_i[q] |-> !stage_valid_for[q] && !table_write[q], clk_i,
-               rst_ni)
+    `AQ_ASSERT(a_clear_drained, clear_i[q] |-> stage_valid_for[q] == '0 && !result_valid_i[q],
+               clk_i, rst_ni)
     `AQ_ASSERT(a_arrival_known, own_valid_o[q] |-> !$isunknown(own_result_o[q]), clk_i, rst_ni)
     `AQ_ASSERT(a_capture_known, capture_valid_i[q] |-> !$isunknown(capture_i[q]), clk_i, rst_ni)
     `AQ_ASSERT(a_hit_in_range,

@@ -101,6 +101,13 @@ module aq_qcu
   kernel_addr_t kernel_addr;
   kernel_word_t kernel_wdata;
   kernel_word_t [NumQubits-1:0] kernel_rdata;
+  ff_table_cfg_t [FF_TABLES-1:0] ff_cfg;
+  logic [FF_TABLES-1:0] ff_req;
+  logic ff_we;
+  ff_syndrome_t ff_addr;
+  ff_entry_t ff_wdata;
+  ff_entry_t [FF_TABLES-1:0] ff_rdata;
+  logic [FF_TABLES-1:0] ff_open;
 
   // Timebase
   time_t now;
@@ -139,6 +146,21 @@ module aq_qcu
   capture_req_t [NumQubits-1:0] capture;
   logic [NumQubits-1:0] capture_rsp_valid;
   capture_rsp_t [NumQubits-1:0] capture_rsp;
+  logic [NumQubits-1:0] entry_valid;
+  feedback_entry_t [NumQubits-1:0] entry;
+  logic [NumQubits-1:0] entry_clear;
+
+  // Feedforward
+  logic [NumQubits-1:0] ff_valid;
+  ff_req_t [NumQubits-1:0] ff_lookup;
+  logic [FF_TABLES-1:0][MAX_QUBITS-1:0] ff_mask;
+  pulse_id_t [NumQubits-1:0] identity_pulse;
+  pulse_id_t [NumQubits-1:0][FF_PULSES-1:0] ff_pulse;
+  logic [NumQubits-1:0] ff_trig_valid;
+  drive_req_t [NumQubits-1:0] ff_trig;
+  logic [NumQubits-1:0] ff_timeout;
+  logic [NumQubits-1:0] ff_adc;
+  logic [NumQubits-1:0] ff_busy;
 
   // Lanes and engines
   logic [NumQubits-1:0] meas_valid;
@@ -149,6 +171,7 @@ module aq_qcu
   shot_t [NumQubits-1:0] lane_shot;
   logic [NumQubits-1:0] shot_end;
   cause_t [NumQubits-1:0] lane_cause;
+  cause_t [NumQubits-1:0] shot_cause;
   logic [NumQubits-1:0] play_valid;
   drive_req_t [NumQubits-1:0] play;
   logic [NumQubits-1:0] win_req;
@@ -158,6 +181,7 @@ module aq_qcu
   logic [NumQubits-1:0] drive_fault;
   logic [NumQubits-1:0] drive_played;
   logic [NumQubits-1:0] drive_busy;
+  logic [NumQubits-1:0] channel_busy;
   logic [NumQubits-1:0] lane_arrive;
   logic [NumQubits-1:0] engine_arrive;
   logic [NumQubits-1:0] halt_req;
@@ -247,6 +271,13 @@ module aq_qcu
       .kernel_addr_o     (kernel_addr),
       .kernel_wdata_o    (kernel_wdata),
       .kernel_rdata_i    (kernel_rdata),
+      .ff_cfg_o          (ff_cfg),
+      .ff_req_o          (ff_req),
+      .ff_we_o           (ff_we),
+      .ff_addr_o         (ff_addr),
+      .ff_wdata_o        (ff_wdata),
+      .ff_rdata_i        (ff_rdata),
+      .ff_open_i         (ff_open),
       .counter_event_i   (counter_event),
       .cause_event_i     (cause_event),
       .drop_i            (drop),
@@ -277,6 +308,12 @@ module aq_qcu
     assign disc_c[q] = qubit_cfg[q].disc_c;
     assign disc_shift[q] = qubit_cfg[q].disc_shift;
     assign group[q] = qubit_cfg[q].group;
+    assign identity_pulse[q] = qubit_cfg[q].identity_pulse;
+    assign ff_pulse[q] = qubit_cfg[q].ff_pulse;
+  end
+
+  for (genvar t = 0; t < FF_TABLES; t++) begin : g_ff_mask
+    assign ff_mask[t] = ff_cfg[t].mask;
   end
 
   // Timebase
@@ -380,14 +417,78 @@ module aq_qcu
       .result_valid_i     (disc_valid),
       .result_i           (disc_result),
       .flush_i            (member_halt),
+      .clear_i            (entry_clear),
       .shot_i             (lane_shot),
       .own_valid_o        (own_valid),
       .own_result_o       (own_result),
       .capture_valid_i    (capture_valid),
       .capture_i          (capture),
       .capture_rsp_valid_o(capture_rsp_valid),
-      .capture_rsp_o      (capture_rsp)
+      .capture_rsp_o      (capture_rsp),
+      .entry_valid_o      (entry_valid),
+      .entry_o            (entry)
   );
+
+  // Feedforward tables. Each table's host request is registered once more here, next to its RAM,
+  // like the other RAM windows, so the register block sees read data two cycles after its request.
+  logic [FF_TABLES-1:0] ff_req_q;
+  logic ff_we_q;
+  ff_syndrome_t ff_addr_q;
+  ff_entry_t ff_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ff_req_q <= '0;
+    end else begin
+      ff_req_q <= ff_req;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|ff_req) begin
+      ff_we_q    <= ff_we;
+      ff_addr_q  <= ff_addr;
+      ff_wdata_q <= ff_wdata;
+    end
+  end
+
+  aq_feedforward #(
+      .NUM_QUBITS(NumQubits)
+  ) u_feedforward (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (ff_cfg),
+      .entry_valid_i   (entry_valid),
+      .entry_i         (entry),
+      .req_valid_i     (ff_valid),
+      .req_i           (ff_lookup),
+      .flush_i         (member_halt),
+      .identity_pulse_i(identity_pulse),
+      .ff_pulse_i      (ff_pulse),
+      .trig_valid_o    (ff_trig_valid),
+      .trig_o          (ff_trig),
+      .timeout_o       (ff_timeout),
+      .adc_o           (ff_adc),
+      .busy_o          (ff_busy),
+      .open_o          (ff_open),
+      .host_req_i      (ff_req_q),
+      .host_we_i       (ff_we_q),
+      .host_addr_i     (ff_addr_q),
+      .host_wdata_i    (ff_wdata_q),
+      .host_rdata_o    (ff_rdata)
+  );
+
+  // A lane's triggers are in flight in the feedforward tables or the drive channel, and a lookup's
+  // miss or ADC mark is charged to the lane's shot like its own causes
+  assign drive_busy = channel_busy | ff_busy;
+
+  for (genvar q = 0; q < NumQubits; q++) begin : g_shot_cause
+    always_comb begin
+      shot_cause[q] = lane_cause[q];
+      shot_cause[q].timeout = lane_cause[q].timeout || ff_timeout[q];
+      shot_cause[q].adc = lane_cause[q].adc || ff_adc[q];
+    end
+  end
 
   // Lanes and engines
   for (genvar q = 0; q < NumQubits; q++) begin : g_qubit
@@ -447,6 +548,10 @@ module aq_qcu
         .play_valid_o       (play_valid[q]),
         .play_o             (play[q]),
         .drive_busy_i       (drive_busy[q]),
+        .ff_valid_o         (ff_valid[q]),
+        .ff_o               (ff_lookup[q]),
+        .ff_mask_i          (ff_mask),
+        .entry_clear_o      (entry_clear[q]),
         .arrive_o           (lane_arrive[q]),
         .halt_req_o         (halt_req[q]),
         .halt_cause_o       (halt_req_cause[q]),
@@ -477,7 +582,7 @@ module aq_qcu
         .shot_start_i  (shot_start[q]),
         .shot_i        (lane_shot[q]),
         .shot_end_i    (shot_end[q]),
-        .lane_cause_i  (lane_cause[q]),
+        .lane_cause_i  (shot_cause[q]),
         .win_req_o     (win_req[q]),
         .win_req_data_o(win_req_data[q]),
         .window_busy_i (window_busy[q]),
@@ -538,6 +643,8 @@ module aq_qcu
       .rst_ni             (rst_n),
       .play_valid_i       (play_valid),
       .play_i             (play),
+      .ff_valid_i         (ff_trig_valid),
+      .ff_i               (ff_trig),
       .trig_valid_i       (trig_valid),
       .trig_i             (trig),
       .flush_i            (member_halt),
@@ -547,7 +654,7 @@ module aq_qcu
       .drive_ready_i      (drive_ready_i),
       .fault_o            (drive_fault),
       .played_o           (drive_played),
-      .busy_o             (drive_busy)
+      .busy_o             (channel_busy)
   );
 
   // Result stream

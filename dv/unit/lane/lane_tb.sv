@@ -304,13 +304,16 @@ module lane_tb;
       .result_valid_i     (result_valid),
       .result_i           (result),
       .flush_i            ({1'b0, halt || network_flush}),
+      .clear_i            ({peer_entry_clear, entry_clear}),
       .shot_i             ({peer_shot, shot}),
       .own_valid_o        (own_valid),
       .own_result_o       (own_result),
       .capture_valid_i    ({peer_capture_valid, capture_valid}),
       .capture_i          ({peer_capture, capture}),
       .capture_rsp_valid_o(network_rsp_valid),
-      .capture_rsp_o      (network_rsp)
+      .capture_rsp_o      (network_rsp),
+      .entry_valid_o      (),
+      .entry_o            ()
   );
 
   // Drive channels of both lanes, always ready. The lane sees its channel's busy only in the tests

@@ -4,8 +4,9 @@
 // reads its entry RAM there, so a lane's lookup only has to find out whether those entries belong to
 // its shot and measure. A lookup that the lane presents in cycle A + 1 is compared against the
 // entries in A + 1, decided over the table's mask in A + 2, picks the lane's code from the word in
-// A + 3 and leaves as a drive request or a miss in A + 4. The host reaches a table's RAM only while
-// the table is open, that is disabled and with no lookup of it in flight.
+// A + 3 and leaves as a drive request in A + 4. Its timeout or ADC mark follows in A + 7, after the
+// port cycle. The host reaches a table's RAM only while the table is open, that is disabled and
+// with no lookup of it in flight.
 
 `include "aq_assert.svh"
 
@@ -28,7 +29,7 @@ module aq_feedforward
     input  logic            [NUM_QUBITS-1:0]                flush_i,
     input  pulse_id_t       [NUM_QUBITS-1:0]                identity_pulse_i,
     input  pulse_id_t       [NUM_QUBITS-1:0][FF_PULSES-1:0] ff_pulse_i,
-    // answers, three cycles after the lookup
+    // trigger three cycles after the lookup, causes six cycles after it
     output logic            [NUM_QUBITS-1:0]                trig_valid_o,
     output drive_req_t      [NUM_QUBITS-1:0]                trig_o,
     output logic            [NUM_QUBITS-1:0]                timeout_o,
@@ -46,6 +47,11 @@ module aq_feedforward
   localparam int unsigned Sources = MAX_QUBITS;
   localparam int unsigned States = 2 ** $bits(qstate_e);
   localparam int unsigned CountWidth = $clog2(Sources + 1);
+  // Stages from the trigger in A + 4 to the causes in A + PLAY_LATENCY + 1
+  localparam int unsigned CauseStages = PLAY_LATENCY + 1 - LANE_ISSUE_DEPTH - FEEDFORWARD_DEPTH;
+  // Lookup in A + 1 to its trigger in A + 4 and to its causes in A + 7
+  localparam int unsigned TriggerDelay = FEEDFORWARD_DEPTH;
+  localparam int unsigned CauseDelay = FEEDFORWARD_DEPTH + CauseStages;
   // Cycles from a mask setting to its source picks
   localparam int unsigned PickLag = 3;
   // Cycles after A + 1 through the port cycle A + PLAY_LATENCY in which a lookup keeps its table
@@ -53,6 +59,7 @@ module aq_feedforward
 
   `AQ_STATIC_ASSERT(g_qubits, NUM_QUBITS >= 1 && NUM_QUBITS <= Sources)
   `AQ_STATIC_ASSERT(g_depth, FEEDFORWARD_DEPTH == 3)
+  `AQ_STATIC_ASSERT(g_cause_stages, CauseStages >= 1)
   `AQ_STATIC_ASSERT(g_entry, FF_ENTRY_WIDTH >= FF_CODE_WIDTH * NUM_QUBITS)
   `AQ_STATIC_ASSERT(g_pulses, FF_PULSES == 2 ** FF_CODE_WIDTH - 1)
   `AQ_STATIC_ASSERT(g_states, $bits(cfg_i[0].states) == States)
@@ -305,12 +312,44 @@ module aq_feedforward
     end
   end
 
-  // Answers in A + 4. A flush in this cycle still cancels the answer, so the cause never reaches
-  // the halt record.
+  // Trigger in A + 4, which a flush in this cycle still cancels
   assign trig_valid_o = out_valid_q & out_hit_q & ~flush_i;
-  assign timeout_o = out_valid_q & ~out_hit_q & ~flush_i;
-  assign adc_o = out_valid_q & out_fault_q & ~flush_i;
-  assign busy_o = req_valid_i | check_valid_q | select_valid_q | out_valid_q;
+
+  // Causes wait until the cycle after the port cycle, with the drive channel's fault report,
+  // because a halt up to the port cycle cancels the lookup and must leave no cause behind
+  logic [CauseStages-1:0][NUM_QUBITS-1:0] cause_valid_q;
+  logic [CauseStages-1:0][NUM_QUBITS-1:0] cause_miss_q;
+  logic [CauseStages-1:0][NUM_QUBITS-1:0] cause_fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cause_valid_q <= '0;
+    end else begin
+      cause_valid_q[0] <= out_valid_q & ~flush_i;
+      for (int k = 1; k < CauseStages; k++) begin
+        cause_valid_q[k] <= cause_valid_q[k-1] & ~flush_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cause_miss_q[0]  <= ~out_hit_q;
+    cause_fault_q[0] <= out_fault_q;
+    for (int k = 1; k < CauseStages; k++) begin
+      cause_miss_q[k]  <= cause_miss_q[k-1];
+      cause_fault_q[k] <= cause_fault_q[k-1];
+    end
+  end
+
+  assign timeout_o = cause_valid_q[CauseStages-1] & cause_miss_q[CauseStages-1];
+  assign adc_o = cause_valid_q[CauseStages-1] & cause_fault_q[CauseStages-1];
+
+  always_comb begin
+    busy_o = req_valid_i | check_valid_q | select_valid_q | out_valid_q;
+    for (int k = 0; k < CauseStages; k++) begin
+      busy_o |= cause_valid_q[k];
+    end
+  end
 
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_trig
     assign trig_o[q].pulse = out_pulse_q[q];
@@ -376,25 +415,39 @@ module aq_feedforward
               rst_ni)
   end
 
+`ifdef AQ_ASSERTIONS_ON
+  logic [NUM_QUBITS-1:0][CauseStages-1:0] cause_valid_for;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      for (int k = 0; k < CauseStages; k++) begin
+        cause_valid_for[q][k] = cause_valid_q[k][q];
+      end
+    end
+  end
+`endif
+
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_assert_lane
     `AQ_ASSERT(a_req_known, req_valid_i[q] |-> !$isunknown(req_i[q]), clk_i, rst_ni)
-    // One answer per lookup, in A + 4, unless a flush cancels it
-    `AQ_ASSERT(a_answer_cycle,
-               req_valid_i[q] && !flush_i[q] ##1 !flush_i[q] [* FEEDFORWARD_DEPTH]
-               |-> trig_valid_o[q] ^ timeout_o[q],
+    // One answer per lookup, a trigger in A + 4 or a timeout in A + 7, unless a flush cancels it
+    `AQ_ASSERT(a_one_answer,
+               req_valid_i[q] ##0 !flush_i[q] [* CauseDelay] |=> timeout_o[q] != $past(
+                   trig_valid_o[q], CauseStages
+               ),
                clk_i, rst_ni)
-    `AQ_ASSERT(a_answer_has_lookup,
-               trig_valid_o[q] || timeout_o[q] |-> $past(req_valid_i[q], FEEDFORWARD_DEPTH), clk_i,
+    `AQ_ASSERT(a_trigger_cycle, trig_valid_o[q] |-> $past(req_valid_i[q], TriggerDelay), clk_i,
                rst_ni)
-    `AQ_ASSERT(a_adc_on_hit, adc_o[q] |-> trig_valid_o[q], clk_i, rst_ni)
-    `AQ_ASSERT(a_quiet_in_flush, flush_i[q] |-> !(trig_valid_o[q] || timeout_o[q] || adc_o[q]),
+    `AQ_ASSERT(a_cause_cycle, timeout_o[q] || adc_o[q] |-> $past(req_valid_i[q], CauseDelay), clk_i,
+               rst_ni)
+    `AQ_ASSERT(a_adc_on_hit, adc_o[q] |-> $past(trig_valid_o[q], CauseStages), clk_i, rst_ni)
+    `AQ_ASSERT(a_quiet_in_flush, flush_i[q] |-> !trig_valid_o[q], clk_i, rst_ni)
+    `AQ_ASSERT(a_no_trigger_after_flush, flush_i[q] |=> !trig_valid_o[q] [* TriggerDelay], clk_i,
+               rst_ni)
+    `AQ_ASSERT(a_no_cause_after_flush, flush_i[q] |=> !(timeout_o[q] || adc_o[q]) [* CauseDelay],
                clk_i, rst_ni)
-    `AQ_ASSERT(a_quiet_after_flush,
-               flush_i[q] |=> !(trig_valid_o[q] || timeout_o[q] || adc_o[q]) [* FEEDFORWARD_DEPTH],
-               clk_i, rst_ni)
-    // Busy from the lookup through its answer, as long as no flush has cancelled it
+    // Busy from the lookup through its cause, as long as no flush has cancelled it
     `AQ_ASSERT(a_busy_at_lookup, req_valid_i[q] |-> busy_o[q], clk_i, rst_ni)
-    for (genvar k = 1; k <= FEEDFORWARD_DEPTH; k++) begin : g_busy
+    for (genvar k = 1; k <= CauseDelay; k++) begin : g_busy
       `AQ_ASSERT(a_busy_in_flight, req_valid_i[q] ##0 !flush_i[q] [* k] |=> busy_o[q], clk_i,
                  rst_ni)
     end
@@ -405,6 +458,7 @@ module aq_feedforward
     `AQ_COVER(c_disabled_miss, check_valid_q[q] && !enable_q[check_table_q[q]], clk_i, rst_ni)
     `AQ_COVER(c_cancelled, (check_valid_q[q] || select_valid_q[q] || out_valid_q[q]) && flush_i[q],
               clk_i, rst_ni)
+    `AQ_COVER(c_cause_cancelled, |cause_valid_for[q] && flush_i[q], clk_i, rst_ni)
     for (genvar k = 0; k < 2 ** FF_CODE_WIDTH; k++) begin : g_code_cover
       `AQ_COVER(c_code, select_valid_q[q] && select_hit_q[q] && code[q] == FF_CODE_WIDTH'(k), clk_i,
                 rst_ni)

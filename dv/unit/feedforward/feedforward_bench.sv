@@ -11,7 +11,8 @@ module feedforward_bench
 );
 
   localparam int Sources = MAX_QUBITS;
-  localparam int Answer = FEEDFORWARD_DEPTH;  // lookup in A + 1 to its answer in A + 4
+  localparam int TriggerDelay = FEEDFORWARD_DEPTH;  // lookup in A + 1 to its trigger in A + 4
+  localparam int CauseDelay = PLAY_LATENCY;  // lookup to its causes in A + 7, after the port cycle
   localparam int Flight = PLAY_LATENCY;  // cycles A + 1 through A + 6 that a lookup keeps its table
   localparam int Depth = FF_TABLE_DEPTH;
   localparam int IndexNone = int'(MEAS_INDEX_NONE);
@@ -288,7 +289,7 @@ module feedforward_bench
       pulse_id_t expect_pulse = '0;
 
       for (int k = 0; k < model_pending[q].size(); k++) begin
-        if (model_pending[q][k].cycle >= cycle - Answer
+        if (model_pending[q][k].cycle >= cycle - CauseDelay
             && last_flush[q] < model_pending[q][k].cycle) begin
           expect_busy = 1'b1;
         end
@@ -297,30 +298,43 @@ module feedforward_bench
         expect_busy = 1'b1;
       end
 
-      if (flush[q]) begin
-        last_flush[q] = cycle;
-      end
-
-      while (model_pending[q].size() != 0 && model_pending[q][0].cycle <= cycle - Answer) begin
+      // Causes, which a flush of this cycle no longer cancels
+      while (model_pending[q].size() != 0 && model_pending[q][0].cycle <= cycle - CauseDelay) begin
         lookup_t l = model_pending[q].pop_front();
-        if (l.cycle != cycle - Answer) begin
+        if (l.cycle != cycle - CauseDelay || l.outcome == OUT_HIT && !l.adc) begin
           continue;
         end
         if (last_flush[q] >= l.cycle) begin
           seen_cancelled++;
           continue;
         end
-        expect_trig = l.outcome == OUT_HIT;
         expect_timeout = l.outcome != OUT_HIT;
         expect_adc = l.adc;
-        if (l.outcome == OUT_HIT) begin
-          expect_pulse = (l.code == 0) ? identity_last[q] : ff_last[q][l.code-1];
-          seen_code[l.code]++;
-          seen_sources_hit[l.sources]++;
+        if (l.outcome != OUT_HIT) begin
+          seen_outcome[l.outcome]++;
         end
-        seen_outcome[l.outcome]++;
         if (l.adc) begin
           seen_adc++;
+        end
+      end
+
+      if (flush[q]) begin
+        last_flush[q] = cycle;
+      end
+
+      // Triggers
+      for (int k = 0; k < model_pending[q].size(); k++) begin
+        lookup_t l = model_pending[q][k];
+        if (l.cycle == cycle - TriggerDelay && l.outcome == OUT_HIT) begin
+          if (last_flush[q] >= l.cycle) begin
+            seen_cancelled++;
+          end else begin
+            expect_trig  = 1'b1;
+            expect_pulse = (l.code == 0) ? identity_last[q] : ff_last[q][l.code-1];
+            seen_outcome[OUT_HIT]++;
+            seen_code[l.code]++;
+            seen_sources_hit[l.sources]++;
+          end
         end
       end
 
@@ -575,17 +589,20 @@ module feedforward_bench
     end
   endtask
 
-  // Answer of a lookup by lane q asked now, checked in its own cycle and quiet around it
+  // Answer of a lookup by lane q asked now: the trigger in A + 4, a timeout or ADC mark in A + 7,
+  // and nothing in the other cycles
   task automatic answer_of(input int q, input bit trig_expected, input bit adc_expected,
                            input pulse_id_t pulse, input string what);
-    step();
-    expect_quiet(q, {what, ", A + 2"});
-    step();
-    expect_quiet(q, {what, ", A + 3"});
-    step();
-    expect_out(q, trig_expected, !trig_expected, adc_expected, pulse, what);
-    step();
-    expect_quiet(q, {what, ", A + 5"});
+    for (int k = 2; k <= CauseDelay + 2; k++) begin
+      step();
+      if (k == TriggerDelay + 1) begin
+        expect_out(q, trig_expected, 1'b0, 1'b0, pulse, {what, ", trigger"});
+      end else if (k == CauseDelay + 1) begin
+        expect_out(q, 1'b0, !trig_expected, adc_expected, '0, {what, ", causes"});
+      end else begin
+        expect_quiet(q, $sformatf("%s, A + %0d", what, k));
+      end
+    end
   endtask
 
   function automatic pulse_id_t pulse_of(input int q, input int code);
@@ -736,20 +753,28 @@ module feedforward_bench
     ask(6, 1, ShotOld, 0);
     answer_of(6, 1'b0, 1'b0, '0, "case 6 lookup as the enable falls");
 
-    // Case 7: a flush in any cycle from the lookup to its answer cancels it, a flush of another
-    // lane does not
-    for (int when = 0; when <= Answer; when++) begin
+    // Case 7: a flush from the lookup through its trigger cancels a hit, one through the port
+    // cycle cancels a miss's timeout, and a flush of another lane cancels nothing
+    for (int when = 0; when <= CauseDelay; when++) begin
       ask(3, 0, ShotNow, 4);
       ask(4, 0, ShotNow, 4);
-      for (int k = 0; k <= Answer; k++) begin
+      ask(5, 0, ShotNext, 4);
+      for (int k = 0; k <= CauseDelay; k++) begin
         if (k == when) begin
           flush[3] = 1'b1;
+          flush[5] = 1'b1;
         end
-        if (k == Answer) begin
+        if (k == TriggerDelay) begin
           #0.1;
-          expect_quiet(3, $sformatf("case 7 flush in A + %0d", when + 1));
+          expect_out(3, when > TriggerDelay, 1'b0, 1'b0, ff_pulse[3][1], $sformatf(
+                     "case 7 hit, flush in A + %0d", when + 1));
           expect_out(4, 1'b1, 1'b0, 1'b0, pulse_of(4, int'(model_mem[0][5][9:8])),
                      "case 7 other lane");
+        end
+        if (k == CauseDelay) begin
+          #0.1;
+          expect_out(5, 1'b0, when == CauseDelay, 1'b0, '0, $sformatf(
+                     "case 7 miss, flush in A + %0d", when + 1));
         end
         step();
       end
@@ -767,7 +792,7 @@ module feedforward_bench
       end
       step();
     end
-    steps(Answer + 1);
+    steps(CauseDelay + 1);
 
     // Case 9: open after a disable with no lookup in flight: the execute cycle W sets the
     // register to 0 from W + 1 and the table opens in W + 2. Host accesses are tried in every
@@ -819,10 +844,11 @@ module feedforward_bench
       expect_true(
           read_result == RESULT_STALLED || (read_result == RESULT_ACCEPTED) == (k >= 1 + Flight),
           $sformatf("case 10 read in W %0d %s", k, read_result.name()));
-      // The lookup of W + j answers in W + j + 3, which is the cycle after this step for k = j + 2
-      if (k == 1 + Answer - 1) begin
+      // The lookup of W + j triggers in W + j + 3 and times out in W + j + 6, which is the cycle
+      // after this step for k = j + 2 and k = j + 5
+      if (k == 1 + CauseDelay - 1) begin
         expect_out(10, 1'b0, 1'b1, 1'b0, '0, "case 10 lookup after the disable");
-      end else if (k == Answer - 1) begin
+      end else if (k == TriggerDelay - 1) begin
         expect_out(10, 1'b1, 1'b0, 1'b0, pulse_of(10, int'(model_mem[0][5][21:20])),
                    "case 10 lookup in the disable's execute cycle");
       end
@@ -844,7 +870,7 @@ module feedforward_bench
     ask(3, 0, ShotNow, 4);
     step();
     expect_true(read_result == RESULT_REFUSED, "case 11 read in E + 1 refused");
-    steps(Answer - 1);
+    steps(TriggerDelay - 1);
     expect_out(3, 1'b1, 1'b0, 1'b0, ff_pulse[3][1], "case 11 lookup in E + 1");
     steps(2);
 
@@ -859,7 +885,7 @@ module feedforward_bench
         ask($urandom_range(0, NUM_QUBITS - 1), t, ShotNow, 4);
         step();
       end
-      steps(Answer + 1);
+      steps(CauseDelay + 1);
     end
   endtask
 

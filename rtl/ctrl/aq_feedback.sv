@@ -5,8 +5,8 @@
 // non-herald result also replaces its source's entry in the table, with the source lane's whole
 // shot number in place of the 4-bit tag. Each lane can compare one source entry against the shot
 // and index it expects per cycle, and gets a registered hit, state and ADC fault. The table itself
-// is also offered as it is, for the feedforward lookups. A source's entry is emptied by a flush of its
-// group and when its lane takes a shot strobe or stops.
+// is also offered as it is, for the feedforward lookups. A source's entry is emptied by a flush
+// of its group and when its lane takes a shot strobe or stops.
 
 `include "aq_assert.svh"
 

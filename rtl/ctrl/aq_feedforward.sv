@@ -1,12 +1,12 @@
 // Syndrome feedforward: lookup tables over the feedback network's entries.
 //
-// Every enabled table forms its syndrome from the entries of its mask's sources in every cycle and
-// reads its entry RAM there, so a lane's lookup only has to find out whether those entries belong to
-// its shot and measure. A lookup that the lane presents in cycle A + 1 is compared against the
-// entries in A + 1, decided over the table's mask in A + 2, picks the lane's code from the word in
-// A + 3 and leaves as a drive request in A + 4. Its timeout or ADC mark follows in A + 7, after the
-// port cycle. The host reaches a table's RAM only while the table is open, that is disabled and
-// with no lookup of it in flight.
+// Every enabled table forms its syndrome from the entries of its mask's sources in every cycle
+// and reads its entry RAM there, so a lane's lookup only has to find out whether those entries
+// belong to its shot and measure. A lookup that the lane presents in cycle A + 1 is compared
+// against the entries in A + 1, decided over the table's mask in A + 2, picks the lane's code from
+// the word in A + 3 and leaves as a drive request in A + 4. Its timeout or ADC mark follows in
+// A + 7, after the port cycle. The host reaches a table's RAM only while the table is open, that
+// is disabled and with no lookup of it in flight.
 
 `include "aq_assert.svh"
 

@@ -1,4 +1,4 @@
-// Unit testbench of aq_feedback: arrival timing, capture deadline, whole-shot match, flush and clear
+// Unit testbench of aq_feedback: arrival, capture deadline, whole-shot match, flush and clear
 
 module feedback_tb;
   import aq_pkg::*;
@@ -63,9 +63,9 @@ module feedback_tb;
   // Reference model of the rules: a result driven in cycle t arrives in t + Arrival unless its source
   // is flushed in any cycle from t to the arrival, and a non-herald arrival replaces the source's
   // entry from the next cycle, with the source lane's whole shot number of the arrival cycle. A
-  // flush or a clear in cycle f empties the entry from f + 1. A request hits when the entry is valid,
-  // shot and index are equal, and the index is not 255. The table outputs show the entries as they
-  // are.
+  // flush or a clear in cycle f empties the entry from f + 1. A request hits when the entry is
+  // valid, shot and index are equal, and the index is not 255. The table outputs show the entries
+  // as they are.
   typedef struct {
     bit      valid;
     longint  shot;
@@ -486,8 +486,8 @@ module feedback_tb;
     expect_answer(0, 1'b1, STATE_GROUND, "case 12 pass 1 result arrived");
     step();
 
-    // Case 13: source 6 takes its next strobe. A request in that cycle still sees the entry, its own
-    // lane gets an answer, and from the next cycle every request misses.
+    // Case 13: source 6 takes its next strobe. A request in that cycle still sees the entry, its
+    // own lane gets an answer, and from the next cycle every request misses.
     send(6, 1'b0, 32'h0000_0090, 4, STATE_EXCITED);
     steps(Arrival + 3);
     clear[6] = 1'b1;

@@ -99,14 +99,16 @@ module feedforward_bench
     end
   endtask
 
-  // Reference model. A lookup presented in cycle c uses the settings, the entries and the table
-  // RAM as they are in c. It hits when the table is enabled and every source of the mask has a
-  // valid entry of the lane's shot and of the index that the lane names for it, never 255. The
-  // syndrome takes bit j from the j-th source of the mask in ascending order, 1 when its state is in
-  // the state set. The answer is due in c + 3 with the pulse that the lane's code picks from the
-  // pulse IDs of c + 2, unless a flush of the lane comes in c to c + 3. A table is open in cycle x
-  // when its enable is off in x and x - 1 and no lookup of it was presented in x - 5 to x. A host
-  // request reaches the RAM two cycles after its check, and a read returns the next cycle.
+  // Reference model. A lookup presented in cycle c (A + 1) uses the settings, the entries and the
+  // table RAM as they are in c. It hits when the table is enabled and every source of the mask has
+  // a valid entry of the lane's shot and of the index that the lane names for it, never 255. The
+  // syndrome takes bit j from the j-th source of the mask in ascending order, 1 when its state is
+  // in the state set. A hit triggers in c + 3 with the pulse that the lane's code picks from the
+  // pulse IDs of c + 2, unless a flush of the lane comes in c to c + 3. A miss times out and a hit
+  // on a faulty entry marks adc in c + 6, the cycle after the port cycle, unless a flush comes in
+  // c to c + 5. A table is open in cycle x when its enable is off in x and x - 1 and no lookup of
+  // it was presented in x - 5 to x. A host request reaches the RAM two cycles after its check, and
+  // a read returns the next cycle.
   typedef enum int {
     OUT_HIT,
     MISS_DISABLED,

@@ -42,6 +42,7 @@ $(call pnr_unit,result_stream,u_result_stream,aq_result_stream,-G NUM_QUBITS=$(P
 $(foreach q,$(pnr_qubit_list),$(call pnr_unit,engine$(q),g_qubit[$(q)].u_engine,aq_reset_engine,-G QUBIT=$(q)))
 $(foreach q,$(pnr_qubit_list),$(call pnr_unit,lane$(q),g_qubit[$(q)].u_lane,aq_seq_lane,-G LANE=$(q)))
 $(call pnr_unit,feedback,u_feedback,aq_feedback,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,feedforward,u_feedforward,aq_feedforward,-G NUM_QUBITS=$(PNR_QUBITS))
 $(call pnr_unit,group_ctrl,u_group_ctrl,aq_group_ctrl,-G NUM_QUBITS=$(PNR_QUBITS))
 $(call pnr_unit,drive_if,u_drive_if,aq_drive_if,-G NUM_QUBITS=$(PNR_QUBITS))
 $(call pnr_unit,adc_if,u_adc_if,aq_adc_if,$(PNR_PARAMS))

@@ -3,6 +3,7 @@ rtl/regs/aq_reg_pkg.sv
 rtl/lib/aq_rst_sync.sv
 rtl/lib/aq_ram_1p.sv
 rtl/lib/aq_ram_1r1w.sv
+rtl/lib/aq_skid.sv
 rtl/adc/aq_adc_if.sv
 rtl/ddc/aq_nco_table.sv
 rtl/ddc/aq_nco.sv

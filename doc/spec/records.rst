@@ -137,6 +137,12 @@ planned only if issue - tail stays within the ring size after it. Head moves by 
 that burst's OKAY response arrives, and responses come in order, so every byte below head holds a
 finished record. The stream sees tail about three cycles late, which only delays the room it finds.
 
+The write response is registered at the port, and the stream acts on it one cycle later. For a response
+with bvalid high in cycle t, the stream moves head and frees the burst's FIFO entries in t + 1, head_o
+shows the new value from t + 2, and busy_o falls in t + 2 when it was the last response. The W beats
+leave through a register slice, whose timing at the port is that of a plain output register (see the
+port timing section).
+
 A burst is an INCR burst of 1 to 16 beats of 16 bytes (awsize 4, awid 0, all strobes set). It never
 leaves the 256-byte block in which it starts. Ring sizes are multiples of 4 KB and the base is aligned,
 so no burst crosses a 4 KB boundary or the ring end. In full mode a burst holds whole records only.
@@ -179,8 +185,8 @@ records in                          16 full records, 32 beats, 512 bytes
 W beats taken at 25% ready          66.5 on average, fewer than 32 in one period of 2 x 10^7
 cycles to send 32 beats             128 on average, more than 240 in one period of 3 x 10^5
 time a record is held               up to 18 to enter the FIFO and collect its burst, 240 for the
-                                    beats, 256 for the response and 2 to free the entry, 516 cycles
-records held at once                two periods' records, 32, since 516 cycles is less than two
+                                    beats, 256 for the response and 3 to free the entry, 517 cycles
+records held at once                two periods' records, 32, since 517 cycles is less than two
                                     periods
 bursts in flight                    two or three a period when the records come together (a burst
                                     stops at a 256-byte block), so 6 at most, and about 8 when they
@@ -215,9 +221,10 @@ Errors
 ~~~~~~
 
 A response other than OKAY (SLVERR, DECERR, or an EXOKAY that a plain write must not get) stops the
-stream. error_o is set, no burst is planned after that response, and head keeps the value it had before
-the failed burst. Bursts that were already issued still send their data, and their responses are taken
-without moving head, even when they are OKAY.
+stream. For a failed response with bvalid high in cycle t, error_o is set from t + 2, no burst is
+planned from t + 1 on, and head keeps the value it had before the failed burst. A burst planned in
+cycle t itself still goes out. Bursts that were already planned still send their data, and their
+responses are taken without moving head, even when they are OKAY.
 
 The records of the failed burst and of every later burst stay in the FIFO. To recover, software clears
 enable, waits for busy_o to fall, reads the ring up to head, writes tail to 0 and sets enable again.
@@ -247,8 +254,9 @@ the arbiter moves a record out of that queue
 record written and drops counted in a cycle  the record takes the lower number
 drops of several qubits in one cycle         all counted at once, reported one per cycle
 FIFO full                                    the arbiter waits, queues fill, then descriptors drop
-OKAY and a new burst in one cycle            both happen, head moves, the room is updated next cycle
-failed response and a planned burst          no burst is planned in the cycle of the failed response
+OKAY taken and a new burst in one cycle      both happen, head moves, the room is updated next cycle
+failed response and a planned burst          the burst planned in the cycle of the failed response
+                                             goes out, and none is planned after it
 tail written while a burst is planned        the burst uses the older tail, which is conservative
 enable cleared while a burst waits for       the burst stays valid until accepted, then drains
 awready

@@ -22,6 +22,7 @@ ENGINE = [
 ]
 STREAM = [
     "rtl/lib/aq_ram_1r1w.sv",
+    "rtl/lib/aq_skid.sv",
     "rtl/models/fakeregfile_128x64.sv",
     "rtl/stream/aq_stream_arbiter.sv",
     "rtl/stream/aq_stream_stage.sv",

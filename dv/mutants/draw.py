@@ -105,6 +105,7 @@ TESTS = {
     "rtl/lib/aq_ram_1p.sv": "test-accuracy-sim",
     "rtl/lib/aq_ram_1r1w.sv": "test-stream-sim",
     "rtl/lib/aq_rst_sync.sv": "test-top-plain_all-sim",
+    "rtl/lib/aq_skid.sv": "test-stream-sim",
     "rtl/top/aq_qcu.sv": "test-top-plain_all-sim",
 }
 TEST_BY_FOLDER = {

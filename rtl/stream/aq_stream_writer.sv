@@ -124,6 +124,23 @@ module aq_stream_writer
 
   assign outstanding = plan_ptr_q - response_ptr_q;
 
+  // The response is registered at the port. bready stays high, so the stage never holds a response
+  // back, and the writer acts on it one cycle after bvalid.
+  logic       response_q;
+  logic [1:0] response_resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_q <= 1'b0;
+    end else begin
+      response_q <= m_axi_bvalid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    response_resp_q <= m_axi_bresp_i;
+  end
+
   // Response side
   logic       response;
   logic       response_okay;
@@ -132,8 +149,8 @@ module aq_stream_writer
   burst_len_t response_len;
   beats_t     response_beats;
 
-  assign response = m_axi_bvalid_i;
-  assign response_okay = m_axi_bresp_i == RespOkay;
+  assign response = response_q;
+  assign response_okay = response_resp_q == RespOkay;
   assign response_failed = response && !response_okay;
   assign advance = response && response_okay && !failed_q;
   assign response_len = burst_len_q[response_ptr_q[BurstPointerWidth-2:0]];
@@ -339,44 +356,53 @@ module aq_stream_writer
   assign m_axi_awsize_o  = 3'(BeatShift);
   assign m_axi_awburst_o = BurstIncr;
 
-  // Write data channel
-  logic       data_pending;
-  logic       data_load;
-  logic       data_last;
-  logic       second_half_q;
-  burst_len_t data_count_q;
+  // Write data channel. The beats go through a register slice whose output register drives the
+  // port, so wready only moves the slice and never reaches the FIFO, the burst counters or the
+  // beat select.
+  logic                          data_pending;
+  logic                          data_valid;
+  logic                          data_ready;
+  logic                          data_load;
+  logic                          data_last;
+  logic                          second_half_q;
+  burst_len_t                    data_count_q;
+  logic       [AXI_DATA_WIDTH:0] data_beat;
 
   assign data_pending = data_ptr_q != plan_ptr_q;
-  assign data_load = (!m_axi_wvalid_o || m_axi_wready_i) && data_pending && out_valid_i;
+  assign data_valid = data_pending && out_valid_i;
+  assign data_load = data_valid && data_ready;
   assign data_last = data_count_q == burst_len_q[data_ptr_q[BurstPointerWidth-2:0]];
+  assign data_beat = {data_last, second_half_q ? AXI_DATA_WIDTH'(out_second_i) : out_beat_i};
   assign out_pop_o = data_load && (!full_mode_q || second_half_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      m_axi_wvalid_o <= 1'b0;
-      data_ptr_q     <= '0;
-      data_count_q   <= '0;
-      second_half_q  <= 1'b0;
+      data_ptr_q    <= '0;
+      data_count_q  <= '0;
+      second_half_q <= 1'b0;
     end else if (data_load) begin
-      m_axi_wvalid_o <= 1'b1;
-      second_half_q  <= full_mode_q && !second_half_q;
+      second_half_q <= full_mode_q && !second_half_q;
       if (data_last) begin
         data_ptr_q   <= data_ptr_q + burst_ptr_t'(1);
         data_count_q <= '0;
       end else begin
         data_count_q <= data_count_q + burst_len_t'(1);
       end
-    end else if (m_axi_wready_i) begin
-      m_axi_wvalid_o <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (data_load) begin
-      m_axi_wdata_o <= second_half_q ? AXI_DATA_WIDTH'(out_second_i) : out_beat_i;
-      m_axi_wlast_o <= data_last;
-    end
-  end
+  aq_skid #(
+      .WIDTH(AXI_DATA_WIDTH + 1)
+  ) u_w_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (data_valid),
+      .in_ready_o (data_ready),
+      .in_data_i  (data_beat),
+      .out_valid_o(m_axi_wvalid_o),
+      .out_ready_i(m_axi_wready_i),
+      .out_data_o ({m_axi_wlast_o, m_axi_wdata_o})
+  );
 
   assign m_axi_wstrb_o = '1;
 
@@ -432,7 +458,11 @@ module aq_stream_writer
              m_axi_awvalid_o |-> (m_axi_awaddr_o & ~AXI_ADDR_WIDTH'(mask_q)) == base_q, clk_i,
              rst_ni)
   `AQ_ASSERT(a_aw_full_even, m_axi_awvalid_o && full_mode_q |-> m_axi_awlen_o[0], clk_i, rst_ni)
-  `AQ_ASSERT(a_b_outstanding, m_axi_bvalid_i |-> data_ptr_q != response_ptr_q, clk_i, rst_ni)
+  // The response on the port belongs to the burst after the one whose response is registered
+  `AQ_ASSERT(
+      a_b_outstanding,
+      m_axi_bvalid_i |-> data_ptr_q != burst_ptr_t'(response_ptr_q + burst_ptr_t'(response_q)),
+      clk_i, rst_ni)
   `AQ_ASSERT(a_b_id, m_axi_bvalid_i |-> m_axi_bid_i == '0, clk_i, rst_ni)
 
   // Bookkeeping invariants

@@ -422,6 +422,7 @@ module stream_tb;
 
   logic            [            31:0] issue_expected = '0;
   logic            [            31:0] head_expected = '0;
+  logic            [            31:0] head_acknowledged = '0;
   bit                                 restart_pending = 1'b0;
   bit                                 slave_failed = 1'b0;
   longint unsigned                    failure_cycle = 0;
@@ -443,16 +444,19 @@ module stream_tb;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
     end else begin
-      // Head and busy as the memory saw the responses
+      // Head and busy as the memory saw the responses. The stream registers a response at the
+      // port and moves head in the cycle after, so head shows a response two cycles after bvalid.
       if (restart_pending && head == '0) begin
-        restart_pending = 1'b0;
-        head_expected   = '0;
-        issue_expected  = '0;
-        slave_failed    = 1'b0;
+        restart_pending   = 1'b0;
+        head_expected     = '0;
+        head_acknowledged = '0;
+        issue_expected    = '0;
+        slave_failed      = 1'b0;
       end
-      if (!restart_pending && head != head_expected) begin
-        fail($sformatf("head 0x%0h, acknowledged bytes 0x%0h", head, head_expected));
+      if (!restart_pending && head != head_acknowledged) begin
+        fail($sformatf("head 0x%0h, acknowledged bytes 0x%0h", head, head_acknowledged));
       end
+      head_acknowledged = head_expected;
       if (outstanding != 0 && !busy) begin
         fail("busy is low while bursts are outstanding");
       end
@@ -473,12 +477,13 @@ module stream_tb;
       w_waiting  = wvalid && !wready;
       w_before   = {wlast, wdata};
 
-      // No new burst once disabled or after a failed response
+      // No new burst once disabled or after a failed response. A burst planned in the cycle of
+      // the failed response is still issued, because the stream takes the response a cycle later.
       if (awvalid && !awvalid_before) begin
         if (disabled_cycles >= 3) begin
           fail("burst issued while the stream is disabled");
         end
-        if (slave_failed && cycle > failure_cycle) begin
+        if (slave_failed && cycle > failure_cycle + 1) begin
           fail("burst issued after a failed response");
         end
       end

@@ -57,7 +57,8 @@ module aq_stream_fifo
     end
   end
 
-  assign space_o = reserved_q != pointer_t'(Depth);
+  // The count never passes Depth, a power of two, so its top bit alone tells a full FIFO
+  assign space_o = !reserved_q[PointerWidth-1];
 
   // Sequence numbers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,6 +189,8 @@ module aq_stream_fifo
   // Checks
   `AQ_ASSERT(a_no_overflow, move_valid_i |-> stored_o != pointer_t'(Depth), clk_i, rst_ni)
   `AQ_ASSERT(a_reserved_bound, reserved_q <= pointer_t'(Depth), clk_i, rst_ni)
+  `AQ_ASSERT(a_space_full, space_o == (reserved_q != pointer_t'(Depth)), clk_i, rst_ni)
+  `AQ_STATIC_ASSERT(s_depth_power, Depth == 2 ** (PointerWidth - 1))
   `AQ_ASSERT(a_grant_has_space, grant_i |-> space_o, clk_i, rst_ni)
   `AQ_ASSERT(a_pop_nonempty, out_pop_i |-> out_valid_o, clk_i, rst_ni)
   `AQ_ASSERT(a_release_fetched,

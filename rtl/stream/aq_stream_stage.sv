@@ -103,7 +103,10 @@ module aq_stream_stage
       .grant_o  (grant)
   );
 
-  assign grant_o = |grant;
+  // The arbiter grants whenever the FIFO has space and a queue holds a record. We take that from
+  // the requests rather than from the one-hot grant, whose round-robin mask would sit on the path
+  // into the FIFO's reservation count.
+  assign grant_o = space_i && (|nonempty);
 
   // Move register
   record_desc_t move_record_d;
@@ -133,6 +136,7 @@ module aq_stream_stage
     end
   end
 
+  `AQ_ASSERT(a_grant_any, grant_o == (|grant), clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_move_valid_known, move_valid_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_pending_known, pending_o, clk_i, rst_ni)
 

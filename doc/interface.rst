@@ -101,6 +101,8 @@ when the design elaborates.
 
 .. include:: spec/records.rst
 
+.. include:: spec/port_timing.rst
+
 .. include:: spec/registers.rst
 
 .. include:: spec/verification.rst

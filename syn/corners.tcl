@@ -28,6 +28,14 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay max -from [all_registers -clock_pins] \
     -to [all_registers -data_pins] -group_count 20 -endpoint_count 1 \
     > $reports/${corner_stage}_setup_${corner}_internal.rpt
+
+  # Worst paths from the input ports, which must end in a register within their budget
+  report_checks -corner $corner -path_delay max -from [all_inputs] -group_count 40 \
+    -endpoint_count 1 > $reports/${corner_stage}_setup_${corner}_inputs.rpt
+
+  # Earliest and latest clock arrival at the registers, which the port clock's latency follows
+  report_clock_latency -corner $corner -clock [get_clocks clk] \
+    > $reports/${corner_stage}_clock_latency_${corner}.rpt
 }
 
 # Hold through XOR2 and XNOR2 cells. Besides the two conditional arcs from each input, the

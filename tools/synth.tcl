@@ -96,4 +96,9 @@ foreach {label from to} {
   report_checks -from $from -to $to -path_count 1 -format end
 }
 
+# Paths from the input ports, which end in a register, its enable or a 2:1 select in front of it
+puts "Input port paths"
+report_checks -from [all_inputs -no_clocks] -path_count 40 -format end
+report_checks -from [all_inputs -no_clocks] -path_count 1
+
 write_netlist $out/aq_qcu.v

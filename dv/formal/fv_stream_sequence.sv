@@ -196,6 +196,30 @@ module fv_stream_sequence
   assign b_index = b_count_q[BurstIndexWidth-1:0];
   assign aw_index = aw_count_q[BurstIndexWidth-1:0];
 
+  // The stream registers a response at the port and acts on it one cycle later, so the model takes
+  // each response a cycle after b_done, with the burst it belongs to
+  logic b_taken_q;
+  logic b_fail_q;
+  logic taken_any_q;
+  seq_t taken_seq_q;
+  seq_t taken_gap_q;
+  logic [7:0] taken_len_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_taken_q <= 1'b0;
+    end else begin
+      b_taken_q <= b_done;
+    end
+    b_fail_q <= bfail_i;
+    if (b_done) begin
+      taken_any_q <= burst_any_q[b_index];
+      taken_seq_q <= burst_seq_q[b_index];
+      taken_gap_q <= burst_gap_q[b_index];
+      taken_len_q <= burst_len_q[b_index];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       second_half_q <= 1'b0;
@@ -225,13 +249,13 @@ module fv_stream_sequence
       if (start) begin
         failed_q <= 1'b0;
         head_model_q <= '0;
-      end else if (b_done && bfail_i) begin
+      end else if (b_taken_q && b_fail_q) begin
         failed_q <= 1'b1;
-      end else if (b_done && !failed_q) begin
-        ring_any_q   <= burst_any_q[b_index];
-        ring_seq_q   <= burst_seq_q[b_index];
-        ring_gap_q   <= burst_gap_q[b_index];
-        head_model_q <= head_model_q + (32'(burst_len_q[b_index]) + 32'd1) * BeatBytes;
+      end else if (b_taken_q && !failed_q) begin
+        ring_any_q   <= taken_any_q;
+        ring_seq_q   <= taken_seq_q;
+        ring_gap_q   <= taken_gap_q;
+        head_model_q <= head_model_q + (32'(taken_len_q) + 32'd1) * BeatBytes;
       end
     end
   end

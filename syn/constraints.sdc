@@ -2,12 +2,19 @@
 
 set clock_period 1876
 
-# Clock insertion delay of the full 2 x 8 build after the clock tree and its repair, at the slow
-# and at the fast corner: the midpoint of the earliest and the latest rising clock at its registers
-# and macros, measured by make pnr-cts in reports 4_clock_latency_WC.rpt (533.0 to 656.4 ps) and
-# 4_clock_latency_BC.rpt (322.9 to 409.2 ps)
-set insertion_slow 595
-set insertion_fast 366
+# Clock insertion delay of the build after its clock tree and repair, at the slow and at the fast
+# corner: the midpoint of the earliest and the latest rising clock at its registers and macros. The
+# full 2 x 8 build was measured by make pnr-cts in reports 4_clock_latency_WC.rpt (533.0 to
+# 656.4 ps) and 4_clock_latency_BC.rpt (322.9 to 409.2 ps). The 1 x 4 build has a shorter tree of
+# its own and was measured by make pnr in reports 6_clock_latency_WC.rpt (462.0 to 559.6 ps) and
+# 6_clock_latency_BC.rpt (252.3 to 316.3 ps). The build is told by its number of drive channels.
+if {[llength [get_ports drive_valid_o*]] > 4} {
+  set insertion_slow 595
+  set insertion_fast 366
+} else {
+  set insertion_slow 511
+  set insertion_fast 284
+}
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 40 [get_clocks clk]

@@ -781,6 +781,7 @@ class Lane:
         self.waiting_from = None
         self.arrive_from = None
         self.stopped_from = -1
+        self.run_at = None
 
     @property
     def engine(self):
@@ -807,6 +808,7 @@ class Lane:
         if self.state != STOPPED or cycle < self.stopped_from:
             return
         self.state = RUNNING
+        self.run_at = cycle
         self.pc = 0
         self.t0 = cycle
         self.earliest = cycle + 5
@@ -840,7 +842,8 @@ class Lane:
 
     def strobe(self, cycle, number, lose):
         """`lose`: some member of the group held a strobe at the start of this cycle."""
-        if not self.running:
+        # The lane is still stopped in the cycle of its run_i, so a strobe then is ignored
+        if not self.running or cycle == self.run_at:
             return
         if lose:
             self.lost = True

@@ -58,6 +58,8 @@ class Header:
             self.macros[match.group(1)] = (params, body)
 
     def get(self, name):
+        if name not in self.macros:
+            raise ModelError(f"the register header has no {name}")
         params, body = self.macros[name]
         if params is None:
             return eval(body, {}, _MacroScope(self))
@@ -128,6 +130,7 @@ class QubitSetup:
     pi_pulse: int
     identity_pulse: int
     lru_pulse: int
+    ff_pulses: tuple
     pulse_slot: int
     settle: int
     herald_length: int
@@ -208,20 +211,29 @@ def check_windows(windows):
 # Programs
 
 OPCODES = {"wait": 0, "play": 1, "measure": 2, "branch": 3, "count": 4, "barrier": 5, "stop": 0,
-           "advance": 6}
+           "advance": 6, "advance_table": 6, "feedforward": 7}
 OPCODE_NAMES = {0: "wait", 1: "play", 2: "measure", 3: "branch", 4: "count", 5: "barrier",
-                6: "advance"}
-INSTR_DEPTH = 512
-MEASURE_SOURCES = 16
-INDEX_NONE = 255
-RECORD_FIFO_DEPTH = 128
+                6: "advance", 7: "feedforward"}
+INSTR_DEPTH = PKG["INSTR_DEPTH"]
+MEASURE_SOURCES = PKG["MAX_QUBITS"]
+INDEX_NONE = 2 ** PKG["MEAS_INDEX_WIDTH"] - 1
+RECORD_FIFO_DEPTH = PKG["RECORD_FIFO_DEPTH"]
 RESUME_MARGIN = 300
 STAGING_DEPTH = 2
 LRU_BIT = PKG["MEASURE_LRU_BIT"]
-# The SHELVE and DEPLETE flags of MEASURE and the table form of ADVANCE are not built, so they
-# stay reserved bits
+TABLE_BIT = PKG["ADVANCE_TABLE_BIT"]
+SUBOP_LSB = PKG["EXT_SUBOP_LSB"]
+SUBOP_MASK = (1 << PKG["EXT_SUBOP_WIDTH"]) - 1
+SUBOP_FEEDFORWARD = 0
+FF_TABLES = PKG["FF_TABLES"]
+FF_TABLE_MASK = (1 << PKG["FF_TABLE_WIDTH"]) - 1
+FF_CODE_MASK = (1 << PKG["FF_CODE_WIDTH"]) - 1
+# The SHELVE and DEPLETE flags of MEASURE are not built, so they stay reserved bits. The table
+# form of ADVANCE and FEEDFORWARD have reserved bits of their own
 RESERVED_OPERANDS = {0: 0x1FFFFE, 1: 0x1FFE00, 2: 0x1FF000 & ~(1 << LRU_BIT), 3: 0, 4: 0,
-                     5: 0x1FFFFF, 6: 0x1FF000}
+                     5: 0x1FFFFF, 6: 0x1FE000}
+RESERVED_TABLE_FORM = 0x1FE00C
+RESERVED_FEEDFORWARD = 0x3FF0C
 
 
 @dataclass
@@ -241,6 +253,7 @@ class Instruction:
     iterations: int = 0
     stop: int = 0
     count: int = 0
+    table: int = 0
     word: int | None = None
     halt_cause: int = 0
 
@@ -259,6 +272,11 @@ class Instruction:
             operands = self.counter | (self.iterations << 2) | (self.target << 12)
         elif self.op == "advance":
             operands = (self.source & 0xF) | ((self.count & 0xFF) << 4)
+        elif self.op == "advance_table":
+            operands = (self.table & FF_TABLE_MASK) | ((self.count & 0xFF) << 4) | (1 << TABLE_BIT)
+        elif self.op == "feedforward":
+            operands = (SUBOP_FEEDFORWARD << SUBOP_LSB) | (self.table & FF_TABLE_MASK) \
+                | ((self.index & 0xF) << 4)
         else:
             operands = 0
         return (OPCODES[self.op] << 45) | ((self.ts & 0xFFFFFF) << 21) | operands
@@ -286,11 +304,22 @@ def decode(word):
         instruction.target = target
     elif opcode == 6:
         instruction.source, instruction.count = operands & 0xF, (operands >> 4) & 0xFF
+        if (operands >> TABLE_BIT) & 1:
+            instruction.op = "advance_table"
+            instruction.table = operands & FF_TABLE_MASK
+    elif opcode == 7:
+        instruction.table, instruction.index = operands & FF_TABLE_MASK, (operands >> 4) & 0xF
 
     # Checks in the order of the specification, the first that fails gives the cause
-    if opcode == 7:
+    if instruction.op == "advance_table":
+        reserved = RESERVED_TABLE_FORM
+    elif opcode == 7:
+        reserved = RESERVED_FEEDFORWARD
+    else:
+        reserved = RESERVED_OPERANDS[opcode]
+    if opcode == 7 and (operands >> SUBOP_LSB) & SUBOP_MASK != SUBOP_FEEDFORWARD:
         instruction.halt_cause = HDR.HALT_OPCODE
-    elif operands & RESERVED_OPERANDS[opcode] or (opcode == 4 and instruction.iterations == 0):
+    elif operands & reserved or (opcode == 4 and instruction.iterations == 0):
         instruction.halt_cause = HDR.HALT_RESERVED
     elif opcode == 2 and not 4 <= instruction.length <= 1024:
         instruction.halt_cause = HDR.HALT_WINDOW
@@ -305,7 +334,7 @@ def state_set(value):
     if isinstance(value, int):
         return value
     names = [value] if isinstance(value, str) else value
-    return sum(1 << STATES[name] for name in names)
+    return sum(1 << (STATES[name] if isinstance(name, str) else int(name)) for name in names)
 
 
 def parse_instruction(entry):
@@ -316,13 +345,19 @@ def parse_instruction(entry):
 def parse_fields(entry):
     ts, op, *args = entry
     if op == "illegal":
+        # Opcode 7 with an undefined sub-opcode, or any other opcode with its operands 0
         opcode = int(args[0]) if args else 7
-        return decode((opcode << 45) | ((ts & 0xFFFFFF) << 21))
+        operands = 1 << SUBOP_LSB if opcode == 7 else 0
+        return decode((opcode << 45) | ((ts & 0xFFFFFF) << 21) | operands)
     if op == "raw":
         # [ts, raw, opcode, operands]: any word, legal or not
         return decode((int(args[0]) << 45) | ((ts & 0xFFFFFF) << 21) | (int(args[1]) & 0x1FFFFF))
     if op == "advance":
         return Instruction(op="advance", ts=ts, source=int(args[0]), count=int(args[1]))
+    if op == "advance_table":
+        return Instruction(op="advance_table", ts=ts, table=int(args[0]), count=int(args[1]))
+    if op == "feedforward":
+        return Instruction(op="feedforward", ts=ts, table=int(args[0]), index=int(args[1]))
     if op == "wait":
         return Instruction(op="wait", ts=ts)
     if op == "stop":
@@ -346,6 +381,167 @@ def parse_fields(entry):
     if op == "barrier":
         return Instruction(op="barrier", ts=ts)
     raise ModelError(f"unknown instruction {entry}")
+
+
+# Feedforward tables
+
+FF_MAX_SOURCES = PKG["FF_MAX_SOURCES"]
+FF_REGISTERS = ("FF_CTRL", "FF_MASK", "FF_STATES", "FF_STATUS", "FF_ENTRY")
+
+
+class FfTable:
+    """Settings and entries of one table, each kept as the values it took and the first cycle
+    each one held."""
+
+    def __init__(self, number):
+        self.number = number
+        self.settings = {"enable": [(-(1 << 60), 0)], "mask": [(-(1 << 60), 0)],
+                         "states": [(-(1 << 60), 0)]}
+        self.entries = {}
+
+    def value(self, name, cycle):
+        return next(v for start, v in reversed(self.settings[name]) if start <= cycle)
+
+    def entry(self, index, cycle):
+        return next((v for start, v in reversed(self.entries.get(index, [])) if start <= cycle), 0)
+
+    def set(self, name, cycle, value):
+        self.settings[name].append((cycle, value))
+
+    def set_entry(self, index, cycle, value):
+        self.entries.setdefault(index, []).append((cycle, value & 0xFFFFFFFF))
+
+
+# Register fields of the table settings, by the header's names
+FF_FIELDS = {"FF_CTRL": "AQ_FF_CTRL_ENABLE", "FF_MASK": "AQ_FF_MASK_SOURCES",
+             "FF_STATES": "AQ_FF_STATES_SET", "FF_STATUS": "AQ_FF_STATUS_OPEN"}
+
+
+def ff_unpack(name, value):
+    field = FF_FIELDS[name]
+    return (int(value) & HDR.get(field + "_MASK")) >> HDR.get(field + "_SHIFT")
+
+
+def ff_pack(name, value):
+    field = FF_FIELDS[name]
+    return (int(value) << HDR.get(field + "_SHIFT")) & HDR.get(field + "_MASK")
+
+
+def mask_bits(mask):
+    return int(mask) if isinstance(mask, int) else sum(1 << int(q) for q in mask)
+
+
+def sources_of(mask):
+    return [q for q in range(MEASURE_SOURCES) if (mask >> q) & 1]
+
+
+def repetition_decoder(ancillas, data, code, mask):
+    """Entries of a minimum-weight decoder of the repetition code in which ancilla j compares
+    data qubits j and j + 1. A syndrome leaves two error patterns, one the complement of the
+    other, and the entry flips the data qubits of the lighter one with the given code. When both
+    are equally heavy, the pattern that leaves the first data qubit alone is played."""
+    if len(data) != len(ancillas) + 1:
+        raise ModelError("a repetition code has one data qubit more than it has ancillas")
+    if mask != mask_bits(ancillas):
+        raise ModelError("the decoder's table must have exactly its ancillas as sources")
+    position = {q: bit for bit, q in enumerate(sources_of(mask))}
+    entries = {}
+    for syndrome in range(1 << len(ancillas)):
+        flips = [0]
+        for j in range(len(ancillas)):
+            flips.append(flips[-1] ^ ((syndrome >> j) & 1))
+        if sum(flips) > len(flips) - sum(flips):
+            flips = [1 - f for f in flips]
+        address = sum(((syndrome >> j) & 1) << position[q] for j, q in enumerate(ancillas))
+        entries[address] = sum((int(code) & FF_CODE_MASK) << (PKG["FF_CODE_WIDTH"] * q)
+                               for q, flip in zip(data, flips) if flip)
+    return entries
+
+
+def table_setups(case):
+    """Settings and entries of every table, as set-up writes them."""
+    setups = []
+    for spec in case.get("feedforward", []):
+        number = int(spec["table"])
+        if not 0 <= number < FF_TABLES:
+            raise ModelError(f"no feedforward table {number}")
+        decoder = spec.get("decoder")
+        mask = mask_bits(spec.get("mask", decoder["ancillas"] if decoder else []))
+        if bin(mask).count("1") > FF_MAX_SOURCES:
+            raise ModelError(f"table {number}: set-up cannot write a mask of more than"
+                             f" {FF_MAX_SOURCES} sources")
+        entries = {int(k): int(v) & 0xFFFFFFFF for k, v in (spec.get("entries") or {}).items()}
+        if decoder:
+            if decoder.get("kind", "repetition") != "repetition":
+                raise ModelError(f"table {number}: unknown decoder {decoder['kind']}")
+            entries.update(repetition_decoder([int(q) for q in decoder["ancillas"]],
+                                              [int(q) for q in decoder["data"]],
+                                              int(decoder.get("code", 1)), mask))
+        for index in entries:
+            if not 0 <= index < PKG["FF_TABLE_DEPTH"]:
+                raise ModelError(f"table {number}: no entry {index}")
+        setups.append({"table": number, "mask": mask, "states": state_set(spec.get("states", [])),
+                       "entries": entries, "enable": int(bool(spec.get("enable", True)))})
+    return setups
+
+
+@dataclass
+class Lookup:
+    qubit: int
+    shot: int
+    act: int
+    port: int
+    table: int
+    index: int
+    miss: str | None
+    syndrome: int
+    word: int
+    code: int
+    pulse: int
+    adc: bool
+    deadline: bool
+    last_end: int
+    shot_begin: int
+    cancelled: int | None = None
+
+    @property
+    def hit(self):
+        return self.miss is None
+
+
+@dataclass
+class FfAccess:
+    op: str
+    name: str
+    table: int
+    element: int
+    value: int | None
+    mask: int
+    resp: int | None
+    start: int
+    timed: bool
+    seen_resp: int = 0
+    seen_value: int = 0
+
+    def line(self):
+        if self.op == "wr":
+            return (f"wr {self.name} {self.table} {self.element} {self.value & 0xFFFFFFFF:08x} "
+                    f"{self.seen_resp}")
+        return (f"rd {self.name} {self.table} {self.element} {self.seen_value & 0xFFFFFFFF:08x} "
+                f"{self.mask & 0xFFFFFFFF:08x} {self.seen_resp}")
+
+
+class Deferred:
+    """A script line whose response the model knows only once it has run."""
+
+    def __init__(self, render):
+        self.render = render
+
+    def startswith(self, prefix):
+        return False
+
+    def __str__(self):
+        return self.render()
 
 
 # Block model, stepped cycle by cycle
@@ -408,6 +604,7 @@ class Trigger:
     drawn: int = -1
     lru: bool = False
     dropped: bool = False
+    lookup: object = None
 
 
 class Engine:
@@ -465,7 +662,10 @@ class Engine:
                 w.abandoned = True
         model.triggers = [t for t in model.triggers
                           if t.qubit != self.qubit or t.port <= cycle]
-        model.feedback.pop(self.qubit, None)
+        for lookup in model.lookups:
+            if lookup.qubit == self.qubit and lookup.port >= cycle and lookup.cancelled is None:
+                lookup.cancelled = cycle
+        model.clear_entry(self.qubit, "flushed")
         self.halted_at = cycle
         self.new_epoch(cycle)
         self.busy_spans = [(start, min(end, cycle)) for start, end in self.busy_spans]
@@ -567,6 +767,7 @@ class Engine:
             self.model.feedback[self.qubit] = {"state": window.decided, "shot": shot & 0xFFFFFFFF,
                                                "index": index, "adc": window.adc_fault,
                                                "cycle": cycle}
+            self.model.cleared.pop(self.qubit, None)
         if window.adc_fault:
             self.add_cause(cycle, "adc")
         if window.decided >= STATES["leakage"]:
@@ -828,6 +1029,7 @@ class Lane:
         if self.state == WAITING:
             self.state = STOPPED
             self.held = None
+            self.clear_entry_at(cycle + 1)
         elif self.state == DRAINING:
             self.wait_stops = True
         elif self.running:
@@ -852,7 +1054,13 @@ class Lane:
         else:
             self.held = (cycle, number)
 
+    def clear_entry_at(self, stopped):
+        # The source's entry is empty from the cycle after the lane's first stopped cycle
+        self.model.at(stopped, -2, lambda: self.model.clear_entry(self.qubit, "cleared"))
+
     def take(self, cycle, arrival, number):
+        # Empty from k + 1, so a lookup acting in the take cycle k already misses it
+        self.model.clear_entry(self.qubit, "cleared")
         self.state = RUNNING
         self.t0 = arrival
         self.earliest = cycle + PKG["STROBE_GAP"]
@@ -911,6 +1119,7 @@ class Lane:
                 if self.wait_stops:
                     self.state = STOPPED
                     self.stopped_from = now + 2
+                    self.clear_entry_at(now + 2)
                 else:
                     self.state = WAITING
                     self.waiting_from = now + 2
@@ -946,7 +1155,9 @@ class Lane:
             self.wait_stops = bool(instruction.stop) or self.stop_requested
         elif op == "play":
             self.model.trigger(self.qubit, now + PKG["PLAY_LATENCY"], instruction.pulse,
-                               instruction.phase_reset, conditional=0)
+                               instruction.phase_reset, conditional=0, busy_from=now + 1)
+        elif op == "feedforward":
+            self.model.feedforward(self, now, instruction)
         elif op == "measure":
             index = min(self.measures, INDEX_NONE)
             self.measures = min(self.measures + 1, INDEX_NONE)
@@ -975,6 +1186,11 @@ class Lane:
         elif op == "advance":
             self.bases[instruction.source] = min(self.bases[instruction.source] + instruction.count,
                                                  INDEX_NONE)
+        elif op == "advance_table":
+            mask = self.model.tables[instruction.table].value("mask", now)
+            for source in range(MEASURE_SOURCES):
+                if (mask >> source) & 1:
+                    self.bases[source] = min(self.bases[source] + instruction.count, INDEX_NONE)
         elif op == "count":
             counter = instruction.counter
             if self.counters[counter] + 1 < instruction.iterations:
@@ -1178,6 +1394,7 @@ def qubit_setups(case):
             pi_pulse=int(cfg.get("pi_pulse", 0x80 + q)),
             identity_pulse=int(cfg.get("identity_pulse", 0x40 + q)),
             lru_pulse=int(cfg.get("lru_pulse", 0xC0 + q)),
+            ff_pulses=tuple(int(v) for v in cfg.get("ff_pulses", (0x60 + q, 0xA0 + q, 0xE0 + q))),
             pulse_slot=int(cfg.get("pulse_slot", 8)), settle=int(cfg.get("settle", 4)),
             herald_length=int(cfg.get("herald_length", 16)),
             retry_limit=int(cfg.get("retry_limit", 0)),
@@ -1242,6 +1459,16 @@ class Model:
         self.resets = []
         self.branches = []
         self.deadline_hits = 0
+        self.cleared = {}
+        self.lookups = []
+        self.ff_accesses = []
+        self.tables = [FfTable(n) for n in range(FF_TABLES)]
+        for setup in table_setups(case):
+            table = self.tables[setup["table"]]
+            for name in ("enable", "mask", "states"):
+                table.settings[name] = [(-(1 << 60), setup[name])]
+            for index, word in setup["entries"].items():
+                table.entries[index] = [(-(1 << 60), word)]
         self.strobes = {}
         self.commands = {}
         self.overrides = {}
@@ -1337,12 +1564,126 @@ class Model:
                     words.add(cycle + 1)
         return any(first <= w <= last for w in words)
 
-    def trigger(self, qubit, port, pulse, phase_reset, conditional, drawn=-1, lru=False):
+    def clear_entry(self, qubit, reason):
+        """Source entry emptied by a flush, a shot strobe or a stop, seen by lookups from now on."""
+        if self.feedback.pop(qubit, None) is not None:
+            self.cleared[qubit] = reason
+
+    def feedforward(self, lane, now, instruction):
+        """Lookup of a FEEDFORWARD acting in `now`, on the entries a BRANCH would see, with the
+        enable as the register holds it a cycle later."""
+        table = self.tables[instruction.table]
+        port = now + PKG["PLAY_LATENCY"]
+        mask = table.value("mask", now)
+        states = table.value("states", now)
+        miss = None if table.value("enable", now + 1) else "disabled"
+        syndrome = 0
+        adc = False
+        arrivals = []
+        for bit, source in enumerate(sources_of(mask)):
+            index = min(lane.bases[source] + instruction.index, INDEX_NONE)
+            entry = self.feedback.get(source) if source < self.count else None
+            if entry is None:
+                kind = self.cleared.get(source, "absent") if source < self.count else "absent"
+            elif entry["shot"] != lane.shot & 0xFFFFFFFF or entry["index"] != index \
+                    or index == INDEX_NONE:
+                kind = "stale"
+            else:
+                kind = None
+                syndrome |= ((states >> entry["state"]) & 1) << bit
+                adc = adc or entry["adc"]
+                arrivals.append(entry["cycle"])
+            miss = miss or kind
+        word = table.entry(syndrome, now) if miss is None else 0
+        code = (word >> (PKG["FF_CODE_WIDTH"] * lane.qubit)) & FF_CODE_MASK
+        setup = self.setup_for(lane.qubit, lane.shot)
+        pulse = setup.ff_pulses[code - 1] if code else setup.identity_pulse
+        last = max(arrivals, default=None)
+        lookup = Lookup(qubit=lane.qubit, shot=lane.shot, act=now, port=port,
+                        table=instruction.table, index=instruction.index, miss=miss,
+                        syndrome=syndrome, word=word, code=code, pulse=pulse, adc=adc,
+                        deadline=miss is None and last == now,
+                        last_end=-1 if last is None else last - PKG["RESULT_LATENCY"],
+                        shot_begin=lane.engine.shot_begin)
+        self.lookups.append(lookup)
+
+        # Causes are charged in the port cycle, when the lookup can no longer be cancelled
+        engine = lane.engine
+        if miss is None:
+            self.trigger(lane.qubit, port, pulse, 0, conditional=0, busy_from=now + 1,
+                         lookup=lookup)
+            if adc:
+                engine.later(port, 0, lambda: engine.add_cause(port, "adc"))
+        else:
+            self.drive_spans[lane.qubit].append((now + 1, port + 1))
+            engine.later(port, 0, lambda: engine.add_cause(port, "timeout"))
+
+    def in_flight(self, table, cycle):
+        """Lookups of a table in flight in `cycle`, and whether that holds for certain. A lookup
+        that a halt of its lane's group cancelled before `cycle` may or may not still count."""
+        found = [k for k in self.lookups
+                 if k.table == table and k.act + 1 <= cycle <= k.port]
+        sure = [k for k in found if k.cancelled is None or k.cancelled > cycle]
+        return bool(found), bool(sure) == bool(found)
+
+    def ff_access(self, op, name, table, element, value, mask, resp, start, timed):
+        """A host access of a table, offered in `start` (cycle 0 of the access)."""
+        if name not in FF_REGISTERS:
+            raise ModelError(f"no feedforward register {name}")
+        if not 0 <= table < FF_TABLES:
+            raise ModelError(f"no feedforward table {table}")
+        access = FfAccess(op=op, name=name, table=table, element=element, value=value,
+                          mask=mask, resp=resp, start=start, timed=timed)
+        # An entry read whose cycle 1 meets the execute cycle of an FF_CTRL or entry write waits
+        # a cycle, since both need the RAM ports
+        if op == "rd" and name == "FF_ENTRY" and any(
+                a.op == "wr" and a.name in ("FF_CTRL", "FF_ENTRY") and a.start + 2 == start + 1
+                for a in self.ff_accesses):
+            access.start = start = start + 1
+        self.ff_accesses.append(access)
+        self.at(start + 2, -3, lambda: self.ff_execute(access))
+        return access
+
+    def ff_open(self, table, cycle):
+        """FF_STATUS.OPEN: the table is disabled and none of its lookups is in flight."""
+        busy, sure = self.in_flight(table, cycle)
+        if not sure:
+            raise ModelError(f"table {table} in {cycle}: a lookup that a halt cancelled may or may"
+                             " not still be in flight, which the specification leaves open")
+        return not self.tables[table].value("enable", cycle) and not busy
+
+    def ff_execute(self, access):
+        """The access's check, write or sample. A write is checked and executed in cycle 2 and
+        holds from cycle 3. A read samples in cycle 2, where a mask or state set is checked, and
+        an entry read is checked in cycle 1, when it asks the RAM."""
+        table = self.tables[access.table]
+        start = access.start
+        name = access.name
+        check = start + (1 if access.op == "rd" and name == "FF_ENTRY" else 2)
+        taken = name in ("FF_CTRL", "FF_STATUS") or self.ff_open(access.table, check)
+        field = {"FF_CTRL": "enable", "FF_MASK": "mask", "FF_STATES": "states"}.get(name)
+        if access.op == "wr":
+            if name == "FF_MASK":
+                taken = taken and bin(ff_unpack(name, access.value)).count("1") <= FF_MAX_SOURCES
+            if taken and field:
+                table.set(field, start + 3, ff_unpack(name, access.value))
+            elif taken and name == "FF_ENTRY":
+                table.set_entry(access.element, start + 3, access.value)
+        elif name == "FF_STATUS":
+            access.seen_value = ff_pack(name, int(self.ff_open(access.table, start + 2)))
+        elif taken:
+            access.seen_value = (ff_pack(name, table.value(field, start + 2)) if field
+                                 else table.entry(access.element, start + 2))
+        access.seen_resp = 0 if taken else HDR.RESP_SLVERR
+
+    def trigger(self, qubit, port, pulse, phase_reset, conditional, drawn=-1, lru=False,
+                busy_from=None, lookup=None):
         """A trigger due at the drive port. Returns whether the port's ready takes it, which for
-        an engine trigger is whether it was played."""
+        an engine trigger is whether it was played. A lane trigger keeps its lane draining from
+        `busy_from`, the cycle after its act."""
         ready = (qubit, port) not in self.ready_low
         trigger = Trigger(port=port, qubit=qubit, pulse=pulse, phase_reset=phase_reset,
-                          conditional=conditional, drawn=drawn, lru=lru)
+                          conditional=conditional, drawn=drawn, lru=lru, lookup=lookup)
         meeting = [t for t in self.triggers if t.qubit == qubit and t.port == port]
         if any(bool(t.conditional) == bool(conditional) for t in meeting):
             kind = "engine" if conditional else "lane"
@@ -1355,7 +1696,7 @@ class Model:
             self.at(port + 1, 0, lambda: self.report_fault(qubit, port))
         self.triggers.append(trigger)
         request = port - PKG["DRIVE_DEPTH"]
-        self.drive_spans[qubit].append((request, request + 3))
+        self.drive_spans[qubit].append((request if busy_from is None else busy_from, port + 1))
         return ready
 
     def port_fault(self, qubit, port):
@@ -1450,7 +1791,7 @@ class HostScript:
         self.lines.append(text)
 
     def text(self):
-        return "\n".join(self.lines + ["done"]) + "\n"
+        return "\n".join(str(line) for line in self.lines + ["done"]) + "\n"
 
 
 def pack(value, mask_name, shift_name=None):
@@ -1459,7 +1800,13 @@ def pack(value, mask_name, shift_name=None):
     return (int(value) << shift) & mask
 
 
-def qubit_config_writes(script, setup):
+def uses_feedforward(case):
+    """Cases without tables or ff pulses leave the feedforward registers at their reset values."""
+    qubits = case.get("qubits") or {}
+    return bool(case.get("feedforward")) or any("ff_pulses" in (cfg or {}) for cfg in qubits.values())
+
+
+def qubit_config_writes(script, setup, feedforward):
     q = setup.index
     script.write("QCFG_NCO_FREQ", setup.freq, q)
     script.write("QCFG_NCO_PHASE", setup.phase, q)
@@ -1482,6 +1829,10 @@ def qubit_config_writes(script, setup):
                                       "AQ_HERALD_LENGTH_SHIFT")
                  | pack(int(setup.herald_enable), "AQ_HERALD_ENABLE_MASK", "AQ_HERALD_ENABLE_SHIFT"), q)
     script.write("QCFG_RETRY", pack(setup.retry_limit, "AQ_RETRY_LIMIT_MASK", "AQ_RETRY_LIMIT_SHIFT"), q)
+    if feedforward:
+        script.write("QCFG_FF_PULSE", sum(pack(pulse, f"AQ_FF_PULSE_FF{n + 1}_MASK",
+                                               f"AQ_FF_PULSE_FF{n + 1}_SHIFT")
+                                          for n, pulse in enumerate(setup.ff_pulses)), q)
     script.write("QCFG_GROUP", pack(setup.group, "AQ_GROUP_ID_MASK", "AQ_GROUP_ID_SHIFT"), q)
 
 
@@ -1565,10 +1916,18 @@ def setup_script(model, case, script):
     if rotation:
         script.write("REG_ROTATION", rotation)
     for setup in model.qubits:
-        qubit_config_writes(script, setup)
+        qubit_config_writes(script, setup, uses_feedforward(case))
         script.write("QCFG_APPLY", HDR.APPLY_MASK, setup.index)
         kernel_writes(script, setup)
         program_writes(script, setup.index, model.programs[setup.index])
+    for table in table_setups(case):
+        number = table["table"]
+        script.write("FF_STATES", ff_pack("FF_STATES", table["states"]), number)
+        script.write("FF_MASK", ff_pack("FF_MASK", table["mask"]), number)
+        for index, word in sorted(table["entries"].items()):
+            script.write("FF_ENTRY", word, number, index)
+        if table["enable"]:
+            script.write("FF_CTRL", ff_pack("FF_CTRL", 1), number)
     mode = HDR.STREAM_CTRL_ENABLE_MASK
     if full_mode(case):
         mode |= HDR.STREAM_CTRL_FULL_MODE_MASK
@@ -1667,6 +2026,24 @@ def host_actions(model, case, script, strobe_cycles):
     for shot, offset, op, *args in case.get("host", []):
         timed = op.endswith("@")
         op = op.rstrip("@")
+        if op in ("wr", "rd") and args[0] in FF_REGISTERS:
+            # The model answers these itself. A response or read value that the case gives is
+            # checked against the model's
+            name, index, element, value = args[:4]
+            mask = int(args[4]) if op == "rd" else 0
+            resp = args[-1]
+            cycle = strobe_cycles[int(shot)] + int(offset)
+            access = model.ff_access(op, name, int(index), int(element),
+                                     None if value == "auto" else int(value), mask,
+                                     None if resp == "auto" else int(resp), cycle, timed)
+            if op == "wr" and access.value is None:
+                raise ModelError(f"a write of {name} needs its value")
+            line = Deferred(access.line)
+            if timed:
+                exact(cycle, line)
+            else:
+                place(shot, offset, [line])
+            continue
         if op == "wr":
             name, index, element, value, resp = args
             value = resolve(value, index, element)
@@ -1726,7 +2103,7 @@ def host_actions(model, case, script, strobe_cycles):
     if change:
         qubit = int(change["qubit"])
         staged = HostScript()
-        qubit_config_writes(staged, model.changes[qubit][1])
+        qubit_config_writes(staged, model.changes[qubit][1], uses_feedforward(case))
         split = int(change["split"])
         place(*change["before"], staged.lines[:split])
         place(*change["after"], staged.lines[split:])
@@ -1895,7 +2272,7 @@ def simulate_checked(case, origin=0, script=None):
         if first_pass != [(w.qubit, w.first, w.length, w.drawn, w.i, w.q) for w in model.windows]:
             raise ModelError("decisions changed the timeline, so the second pass does not hold")
 
-    problems = check_windows(model.windows)
+    problems = check_windows(model.windows) + feedforward_problems(model)
     for w in model.windows:
         predicted = model.predicted_fault(w.qubit, w.first, w.length)
         if w.adc_fault != predicted:
@@ -1907,13 +2284,90 @@ def simulate_checked(case, origin=0, script=None):
     return model
 
 
+def feedforward_problems(model):
+    """Table accesses whose outcome the case gets wrong, accesses whose outcome depends on when
+    the bus lets them out, and records whose causes depend on the cycle a lookup charges them."""
+    problems = []
+    for access in model.ff_accesses:
+        where = f"{access.op} {access.name} of table {access.table} planned for {access.start}"
+        if access.resp is not None and access.resp != access.seen_resp:
+            problems.append(f"{where}: the case expects response {access.resp}, the specification"
+                            f" gives {access.seen_resp}")
+        if access.op == "rd" and access.value is not None and \
+                (access.value ^ access.seen_value) & access.mask:
+            problems.append(f"{where}: the case expects {access.value:#x}, the table holds"
+                            f" {access.seen_value:#x}")
+        if not access.timed:
+            near = [k.act for k in model.lookups if k.table == access.table
+                    and access.start - PKG["PLAY_LATENCY"] - 2 <= k.act <= access.start + LOOSE_SPAN + 3]
+            if near:
+                problems.append(f"{where}: a lookup of the table acts in {near[0]}, so the access must"
+                                " be timed")
+
+    # The specification charges a lookup's cause to the lane's shot without naming its cycle, so
+    # no record of the shot may fall between the act and the port cycle unless it already carries
+    # the cause
+    for k in model.lookups:
+        if k.hit and not k.adc or k.cancelled is not None:
+            continue
+        bit = CAUSE["adc" if k.hit else "timeout"]
+        carried = any(k.shot_begin <= cycle <= k.act + 1 and found & bit
+                      for cycle, found in model.engines[k.qubit].causes)
+        for r in model.records:
+            if r.qubit == k.qubit and r.shot == k.shot and k.act + 1 < r.cycle <= k.port + 2 \
+                    and not carried:
+                problems.append(f"lane {k.qubit}: the record in {r.cycle} falls between the lookup in"
+                                f" {k.act} and its port cycle, which leaves its causes open")
+    return problems
+
+
+def feedforward_expectations(case, model):
+    problems = []
+    for want in case.get("expect_ff", []):
+        if "table" in want:
+            # Every syndrome of the mask that set-up wrote, or the ones the case names
+            table = int(want["table"])
+            seen = {k.syndrome for k in model.lookups if k.table == table and k.hit}
+            if want.get("syndromes") == "all":
+                sources = bin(model.tables[table].settings["mask"][0][1]).count("1")
+                missing = set(range(1 << sources)) - seen
+                if missing:
+                    problems.append(f"table {table}: {len(missing)} syndromes never looked up,"
+                                    f" {sorted(missing)[0]} among them")
+            elif "syndromes" in want and sorted(seen) != sorted(int(v) for v in want["syndromes"]):
+                problems.append(f"table {table}: syndromes {sorted(seen)} looked up, the case says"
+                                f" {want['syndromes']}")
+            continue
+        qubit = int(want["qubit"])
+        own = [k for k in model.lookups if k.qubit == qubit and k.cancelled is None]
+        for name, value in (("hits", True), ("misses", False)):
+            shots = sorted({k.shot for k in own if k.hit == value})
+            if name in want and shots != sorted(int(v) for v in want[name]):
+                problems.append(f"lookups of lane {qubit}: {name} in shots {shots}, the case says"
+                                f" {want[name]}")
+        if "miss" in want:
+            kinds = sorted({k.miss for k in own if not k.hit})
+            if kinds != sorted([want["miss"]] if isinstance(want["miss"], str) else want["miss"]):
+                problems.append(f"lookups of lane {qubit} miss by {kinds}, the case says {want['miss']}")
+        for name, count in (("count", len(own)), ("deadline", sum(k.deadline for k in own)),
+                            ("cancelled", sum(1 for k in model.lookups
+                                              if k.qubit == qubit and k.cancelled is not None))):
+            if name in want and count != int(want[name]):
+                problems.append(f"lookups of lane {qubit}: {name} {count}, the case says {want[name]}")
+        if "codes" in want:
+            codes = sorted({k.code for k in own if k.hit})
+            if codes != sorted(int(v) for v in want["codes"]):
+                problems.append(f"lookups of lane {qubit}: codes {codes}, the case says {want['codes']}")
+    return problems
+
+
 KIND_NAMES = {"measure": KIND_MEASURE, "reset": KIND_RESET, "shot_error": KIND_SHOT_ERROR,
               "halt": KIND_HALT}
 
 
 def check_expectations(case, model):
     """What the case says it shows, checked on the model's own results before any simulation."""
-    problems = counter_problems(model)
+    problems = counter_problems(model) + feedforward_expectations(case, model)
     for want in case.get("expect", []):
         found = [r for r in model.records
                  if r.qubit == int(want["qubit"])
@@ -2029,6 +2483,7 @@ def generate(case_path, out_dir):
         ready[cycle] = value
     write_stimulus(out / "stim.mem", length, count, trig_cycles, ready)
     write_groups(out / "groups.txt", phases, case)
+    write_ff_marks(out / "ff_marks.txt", phases)
     (out / "drive.txt").write_text("".join(
         f"{t.port} {t.qubit} {t.pulse} {t.phase_reset} {t.conditional}\n"
         for t in sorted(triggers, key=lambda t: (t.port, t.qubit)) if not t.dropped))
@@ -2169,6 +2624,24 @@ def write_groups(path, phases, case):
     path.write_text("".join(line + "\n" for line in lines))
 
 
+def write_ff_marks(path, phases):
+    """Last word of the last source window of every correction whose lookup acted at the earliest
+    deadline, with its target qubit, for the latency measured at the ports. A correction is left
+    out when another trigger of its qubit reaches the port after that word's result and before
+    it, since the testbench takes the first trigger it sees."""
+    lines = []
+    for phase in phases:
+        shown = [t for t in phase.triggers if t.port < phase.cut and not t.dropped]
+        for t in sorted(shown, key=lambda t: (t.port, t.qubit)):
+            if t.lookup is None or not t.lookup.deadline:
+                continue
+            result = t.lookup.last_end + PKG["RESULT_LATENCY"]
+            if any(o.qubit == t.qubit and result <= o.port < t.port for o in shown):
+                continue
+            lines.append(f"{t.lookup.last_end} {t.qubit}")
+    path.write_text("".join(line + "\n" for line in lines))
+
+
 def write_corners(path, phases, records):
     """How often each corner case of the requirements came up in the case, for the functional
     coverage of the testbench. The retry limit of zero shows in the records themselves."""
@@ -2218,6 +2691,10 @@ def write_records(path, records, full):
 def summary(model, out, label=""):
     kinds = ["measure", "reset", "shot error", "halt"]
     counts = {k: sum(1 for r in model.records if r.kind == n) for n, k in enumerate(kinds)}
+    lookups = [k for k in model.lookups if k.cancelled is None]
+    if lookups:
+        counts["lookup hit"] = sum(k.hit for k in lookups)
+        counts["lookup miss"] = len(lookups) - counts["lookup hit"]
     print(f"{out}{label}: {len(model.windows)} windows, {len(model.triggers)} triggers, "
           + ", ".join(f"{v} {k}" for k, v in counts.items() if v))
 

@@ -194,6 +194,14 @@ module tb_qcu #(
       .checked_o(qubit_checked)
   );
 
+  tb_feedforward #(
+      .NumQubits(NumQubits)
+  ) u_feedforward (
+      .clk_i(clk),
+      .cycle_i(cycle),
+      .valid_i(drive_valid)
+  );
+
   tb_axi_mem u_mem (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -380,6 +388,7 @@ module tb_qcu #(
     wait (&traces_loaded);
     u_drive.load(case_dir);
     u_qubit.load(case_dir);
+    u_feedforward.load(case_dir);
     u_host.run_script(case_dir);
     if (u_host.gap_check) u_host.consumer_overflow_check();
     repeat (drain_cycles) @(posedge clk);
@@ -390,7 +399,9 @@ module tb_qcu #(
       $display("ERROR: %0d bursts in flight, at most %0d allowed", u_mem.most_in_flight, MaxBursts);
     end
     u_qubit.report();
-    errors += host_errors + memory_errors + drive_errors + u_qubit.errors + port_errors;
+    u_feedforward.report();
+    errors += host_errors + memory_errors + drive_errors + u_qubit.errors + u_feedforward.errors
+        + port_errors;
     $display("case %s: %0d cycles, %0d triggers, %0d conditional checks, %0d bursts, %0d records",
              case_dir, cycle, drive_seen, qubit_checked, memory_bursts, u_host.records_checked);
     $display("stream: worst FIFO occupancy %0d, most bursts in flight %0d", fifo_worst,

@@ -502,6 +502,7 @@ class Lookup:
     deadline: bool
     last_end: int
     shot_begin: int
+    absent: bool
     cancelled: int | None = None
 
     @property
@@ -623,6 +624,7 @@ class Engine:
         self.halted_at = None
         self.epoch = 0
         self.epoch_log = []
+        self.halt_cycles = []
         self.window_count = 0
         self.last_record = -(1 << 40)
         self.counter_start = dict.fromkeys(COUNTER_NAMES, 0)
@@ -666,6 +668,7 @@ class Engine:
             if lookup.qubit == self.qubit and lookup.port >= cycle and lookup.cancelled is None:
                 lookup.cancelled = cycle
         model.clear_entry(self.qubit, "flushed")
+        self.halt_cycles.append(cycle)
         self.halted_at = cycle
         self.new_epoch(cycle)
         self.busy_spans = [(start, min(end, cycle)) for start, end in self.busy_spans]
@@ -1029,7 +1032,7 @@ class Lane:
         if self.state == WAITING:
             self.state = STOPPED
             self.held = None
-            self.clear_entry_at(cycle + 1)
+            self.clear_entry_at(cycle)
         elif self.state == DRAINING:
             self.wait_stops = True
         elif self.running:
@@ -1054,9 +1057,10 @@ class Lane:
         else:
             self.held = (cycle, number)
 
-    def clear_entry_at(self, stopped):
-        # The source's entry is empty from the cycle after the lane's first stopped cycle
-        self.model.at(stopped, -2, lambda: self.model.clear_entry(self.qubit, "cleared"))
+    def clear_entry_at(self, last):
+        # The source's entry is empty from the cycle after the lane's last cycle before it is
+        # stopped, so a lookup acting in that last cycle already misses it
+        self.model.at(last, -2, lambda: self.model.clear_entry(self.qubit, "cleared"))
 
     def take(self, cycle, arrival, number):
         # Empty from k + 1, so a lookup acting in the take cycle k already misses it
@@ -1119,7 +1123,7 @@ class Lane:
                 if self.wait_stops:
                     self.state = STOPPED
                     self.stopped_from = now + 2
-                    self.clear_entry_at(now + 2)
+                    self.clear_entry_at(now + 1)
                 else:
                     self.state = WAITING
                     self.waiting_from = now + 2
@@ -1579,12 +1583,14 @@ class Model:
         miss = None if table.value("enable", now + 1) else "disabled"
         syndrome = 0
         adc = False
+        absent = False
         arrivals = []
         for bit, source in enumerate(sources_of(mask)):
             index = min(lane.bases[source] + instruction.index, INDEX_NONE)
             entry = self.feedback.get(source) if source < self.count else None
             if entry is None:
                 kind = self.cleared.get(source, "absent") if source < self.count else "absent"
+                absent = True
             elif entry["shot"] != lane.shot & 0xFFFFFFFF or entry["index"] != index \
                     or index == INDEX_NONE:
                 kind = "stale"
@@ -1604,19 +1610,22 @@ class Model:
                         syndrome=syndrome, word=word, code=code, pulse=pulse, adc=adc,
                         deadline=miss is None and last == now,
                         last_end=-1 if last is None else last - PKG["RESULT_LATENCY"],
-                        shot_begin=lane.engine.shot_begin)
+                        shot_begin=lane.engine.shot_begin, absent=absent)
         self.lookups.append(lookup)
 
-        # Causes are charged in the port cycle, when the lookup can no longer be cancelled
+        # The cause is charged with the slot's fault report in the cycle after the port cycle,
+        # since a halt up to the port cycle cancels the lookup without a cause and the lane
+        # drains through that report
         engine = lane.engine
+        report = port + 1
         if miss is None:
             self.trigger(lane.qubit, port, pulse, 0, conditional=0, busy_from=now + 1,
                          lookup=lookup)
             if adc:
-                engine.later(port, 0, lambda: engine.add_cause(port, "adc"))
+                engine.later(report, 0, lambda: engine.add_cause(report, "adc"))
         else:
-            self.drive_spans[lane.qubit].append((now + 1, port + 1))
-            engine.later(port, 0, lambda: engine.add_cause(port, "timeout"))
+            self.drive_spans[lane.qubit].append((now + 1, report))
+            engine.later(report, 0, lambda: engine.add_cause(report, "timeout"))
 
     def in_flight(self, table, cycle):
         """Lookups of a table in flight in `cycle`, and whether that holds for certain. A lookup
@@ -2304,20 +2313,21 @@ def feedforward_problems(model):
                 problems.append(f"{where}: a lookup of the table acts in {near[0]}, so the access must"
                                 " be timed")
 
-    # The specification charges a lookup's cause to the lane's shot without naming its cycle, so
-    # no record of the shot may fall between the act and the port cycle unless it already carries
-    # the cause
+    # The specification names the shot that carries a lookup's cause but not its cycle. A halt up
+    # to the port cycle cancels it, so it is charged in the port cycle or the one after, and a
+    # record or halt of the shot in the cycle after the port cycle would depend on which
     for k in model.lookups:
         if k.hit and not k.adc or k.cancelled is not None:
             continue
         bit = CAUSE["adc" if k.hit else "timeout"]
-        carried = any(k.shot_begin <= cycle <= k.act + 1 and found & bit
+        carried = any(k.shot_begin <= cycle <= k.port and found & bit
                       for cycle, found in model.engines[k.qubit].causes)
-        for r in model.records:
-            if r.qubit == k.qubit and r.shot == k.shot and k.act + 1 < r.cycle <= k.port + 2 \
-                    and not carried:
-                problems.append(f"lane {k.qubit}: the record in {r.cycle} falls between the lookup in"
-                                f" {k.act} and its port cycle, which leaves its causes open")
+        if carried:
+            continue
+        if any(r.qubit == k.qubit and r.shot == k.shot and r.cycle == k.port + 1
+               for r in model.records) or k.port + 1 in model.engines[k.qubit].halt_cycles:
+            problems.append(f"lane {k.qubit}: a record or halt one cycle after the port cycle of"
+                            f" the lookup in {k.act} leaves its causes open")
     return problems
 
 
@@ -2667,6 +2677,24 @@ def write_corners(path, phases, records):
             counts["restart_during_herald"] += sum(
                 1 for w in phase.windows if w.herald and w.qubit in members and w.first <= cycle <= w.last)
     counts["full_ring_discard"] = sum(1 for r in records if r.discard and (r.must_drop or not r.delivered))
+
+    # Lookups, written only where they came up. A miss of an enabled table is absent when some
+    # source has no valid entry, and stale when every source has one but of another shot or index
+    lookups = dict.fromkeys(("ff_miss_absent", "ff_miss_stale", "ff_miss_disabled",
+                             "ff_deadline_cycle", "ff_target_halt_in_flight"), 0)
+    for phase in phases:
+        for k in phase.lookups:
+            if k.cancelled is not None:
+                lookups["ff_target_halt_in_flight"] += 1
+            elif k.miss == "disabled":
+                lookups["ff_miss_disabled"] += 1
+            elif k.miss == "stale" and not k.absent:
+                lookups["ff_miss_stale"] += 1
+            elif k.miss:
+                lookups["ff_miss_absent"] += 1
+            elif k.deadline:
+                lookups["ff_deadline_cycle"] += 1
+    counts.update((name, count) for name, count in lookups.items() if count)
     path.write_text("".join(f"{name} {count}\n" for name, count in counts.items()))
 
 

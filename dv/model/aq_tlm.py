@@ -608,6 +608,10 @@ class Trigger:
     lookup: object = None
 
 
+# A measure request accepted in c has its window's first word at the port in c + 5
+WINDOW_START = PKG["ENGINE_REQ_DEPTH"] + PKG["WINDOW_LEAD"]
+
+
 class Engine:
     def __init__(self, model, qubit):
         self.model = model
@@ -720,7 +724,7 @@ class Engine:
     def ready(self, cycle):
         if self.flushed(cycle):
             return False
-        if cycle + 5 <= self.last_end:
+        if cycle + WINDOW_START <= self.last_end:
             return False
         if sum(1 for start, end in self.inflight if start <= cycle <= end) >= PKG["MEAS_INFLIGHT"]:
             return False
@@ -779,7 +783,7 @@ class Engine:
         return cycle
 
     def accept(self, cycle, length, reset, index, shot, lru=0):
-        first = cycle + 5
+        first = cycle + WINDOW_START
         window = self.open_window(first, length, shot, reset_first=bool(reset), lru=lru)
         arrival = window.last + PKG["RESULT_LATENCY"]
         self.inflight.append((cycle, arrival))
@@ -1165,7 +1169,7 @@ class Lane:
         elif op == "measure":
             index = min(self.measures, INDEX_NONE)
             self.measures = min(self.measures + 1, INDEX_NONE)
-            self.pending = {"present": now + 1, "length": instruction.length,
+            self.pending = {"present": now + PKG["LANE_ISSUE_DEPTH"], "length": instruction.length,
                             "reset": instruction.reset, "lru": instruction.lru, "index": index}
             if instruction.reset:
                 self.state = RESET_WAIT

@@ -403,7 +403,8 @@ class FfTable:
         return next(v for start, v in reversed(self.settings[name]) if start <= cycle)
 
     def entry(self, index, cycle):
-        return next((v for start, v in reversed(self.entries.get(index, [])) if start <= cycle), 0)
+        """The entry's word, or None before the host first wrote it, since the RAM is not reset."""
+        return next((v for start, v in reversed(self.entries.get(index, [])) if start <= cycle), None)
 
     def set(self, name, cycle, value):
         self.settings[name].append((cycle, value))
@@ -470,7 +471,9 @@ def table_setups(case):
         if bin(mask).count("1") > FF_MAX_SOURCES:
             raise ModelError(f"table {number}: set-up cannot write a mask of more than"
                              f" {FF_MAX_SOURCES} sources")
-        entries = {int(k): int(v) & 0xFFFFFFFF for k, v in (spec.get("entries") or {}).items()}
+        # Every syndrome the mask can form gets a word, 0 where the case gives none
+        entries = dict.fromkeys(range(1 << bin(mask).count("1")), 0)
+        entries.update((int(k), int(v) & 0xFFFFFFFF) for k, v in (spec.get("entries") or {}).items())
         if decoder:
             if decoder.get("kind", "repetition") != "repetition":
                 raise ModelError(f"table {number}: unknown decoder {decoder['kind']}")
@@ -1605,6 +1608,9 @@ class Model:
                 arrivals.append(entry["cycle"])
             miss = miss or kind
         word = table.entry(syndrome, now) if miss is None else 0
+        if word is None:
+            raise ModelError(f"lane {lane.qubit} in {now}: entry {syndrome} of table"
+                             f" {instruction.table} was never written")
         code = (word >> (PKG["FF_CODE_WIDTH"] * lane.qubit)) & FF_CODE_MASK
         setup = self.setup_for(lane.qubit, lane.shot)
         pulse = setup.ff_pulses[code - 1] if code else setup.identity_pulse
@@ -1684,9 +1690,13 @@ class Model:
                 table.set_entry(access.element, start + 3, access.value)
         elif name == "FF_STATUS":
             access.seen_value = ff_pack(name, int(self.ff_open(access.table, start + 2)))
+        elif taken and field:
+            access.seen_value = ff_pack(name, table.value(field, start + 2))
         elif taken:
-            access.seen_value = (ff_pack(name, table.value(field, start + 2)) if field
-                                 else table.entry(access.element, start + 2))
+            access.seen_value = table.entry(access.element, start + 2)
+            if access.seen_value is None:
+                raise ModelError(f"the read of entry {access.element} of table {access.table} in"
+                                 f" {start} finds it never written")
         access.seen_resp = 0 if taken else HDR.RESP_SLVERR
 
     def trigger(self, qubit, port, pulse, phase_reset, conditional, drawn=-1, lru=False,

@@ -507,6 +507,7 @@ class Lookup:
     shot_begin: int
     absent: bool
     cancelled: int | None = None
+    cause: tuple | None = None
 
     @property
     def hit(self):
@@ -674,6 +675,8 @@ class Engine:
         for lookup in model.lookups:
             if lookup.qubit == self.qubit and lookup.port >= cycle and lookup.cancelled is None:
                 lookup.cancelled = cycle
+                if lookup.cause in self.causes:
+                    self.causes.remove(lookup.cause)
         model.clear_entry(self.qubit, "flushed")
         self.halt_cycles.append(cycle)
         self.halted_at = cycle
@@ -871,6 +874,8 @@ class Engine:
                 return window.decided == STATES["ambiguous"]
             return window.decided >= STATES["leakage"]
 
+        waits = [arrival]
+        model.reset_waits.append((self.qubit, accepted, waits))
         result = first_window
         if result.adc_fault or ends_by_state(result) or shot_error_by(arrival):
             gave_up = True
@@ -904,6 +909,7 @@ class Engine:
                 end = herald.last
                 arrival = end + PKG["RESULT_LATENCY"]
                 self.later(arrival, 0, lambda w=herald: self.result_arrives(w, shot, index))
+                waits.append(arrival)
                 herald_state = herald.decided
                 if herald.decided >= STATES["leakage"]:
                     leakage_seen = 1
@@ -1471,6 +1477,7 @@ class Model:
         self.branches = []
         self.deadline_hits = 0
         self.cleared = {}
+        self.reset_waits = []
         self.lookups = []
         self.ff_accesses = []
         self.tables = [FfTable(n) for n in range(FF_TABLES)]
@@ -1625,17 +1632,18 @@ class Model:
 
         # The cause is charged with the slot's fault report in the cycle after the port cycle,
         # since a halt up to the port cycle cancels the lookup without a cause and the lane
-        # drains through that report
+        # drains through that report. It is known now, so a reset accepted before it counts it,
+        # and a halt that cancels the lookup takes it back
         engine = lane.engine
         report = port + 1
         if miss is None:
             self.trigger(lane.qubit, port, pulse, 0, conditional=0, busy_from=now + 1,
                          lookup=lookup)
-            if adc:
-                engine.later(report, 0, lambda: engine.add_cause(report, "adc"))
         else:
             self.drive_spans[lane.qubit].append((now + 1, report))
-            engine.later(report, 0, lambda: engine.add_cause(report, "timeout"))
+        if miss or adc:
+            lookup.cause = (report, CAUSE["timeout" if miss else "adc"])
+            engine.causes.append(lookup.cause)
 
     def in_flight(self, table, cycle):
         """Lookups of a table in flight in `cycle`, and whether that holds for certain. A lookup
@@ -2329,19 +2337,23 @@ def feedforward_problems(model):
 
     # The specification names the shot that carries a lookup's cause but not its cycle. A halt up
     # to the port cycle cancels it, so it is charged in the port cycle or the one after, and a
-    # record or halt of the shot in the cycle after the port cycle would depend on which
+    # record or halt of the shot in the cycle after the port cycle, a reset accepted then, or a
+    # result that a reset waits for in the port cycle would depend on which
     for k in model.lookups:
-        if k.hit and not k.adc or k.cancelled is not None:
+        if k.cause is None or k.cancelled is not None:
             continue
-        bit = CAUSE["adc" if k.hit else "timeout"]
-        carried = any(k.shot_begin <= cycle <= k.port and found & bit
-                      for cycle, found in model.engines[k.qubit].causes)
-        if carried:
-            continue
-        if any(r.qubit == k.qubit and r.shot == k.shot and r.cycle == k.port + 1
-               for r in model.records) or k.port + 1 in model.engines[k.qubit].halt_cycles:
-            problems.append(f"lane {k.qubit}: a record or halt one cycle after the port cycle of"
-                            f" the lookup in {k.act} leaves its causes open")
+        port = k.port
+        engine = model.engines[k.qubit]
+        carried = any(k.shot_begin <= cycle <= port and found & k.cause[1]
+                      for cycle, found in engine.causes)
+        open_records = not carried and (
+            any(r.qubit == k.qubit and r.shot == k.shot and r.cycle == port + 1 for r in model.records)
+            or port + 1 in engine.halt_cycles)
+        open_reset = any(q == k.qubit and (accepted == port + 1 or port in waits)
+                         for q, accepted, waits in model.reset_waits)
+        if open_records or open_reset:
+            problems.append(f"lane {k.qubit}: a record, halt or reset next to the port cycle of the"
+                            f" lookup in {k.act} leaves its causes open")
     return problems
 
 

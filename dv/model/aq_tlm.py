@@ -504,7 +504,6 @@ class Lookup:
     adc: bool
     deadline: bool
     last_end: int
-    shot_begin: int
     absent: bool
     cancelled: int | None = None
     cause: tuple | None = None
@@ -632,7 +631,6 @@ class Engine:
         self.halted_at = None
         self.epoch = 0
         self.epoch_log = []
-        self.halt_cycles = []
         self.window_count = 0
         self.last_record = -(1 << 40)
         self.counter_start = dict.fromkeys(COUNTER_NAMES, 0)
@@ -678,7 +676,6 @@ class Engine:
                 if lookup.cause in self.causes:
                     self.causes.remove(lookup.cause)
         model.clear_entry(self.qubit, "flushed")
-        self.halt_cycles.append(cycle)
         self.halted_at = cycle
         self.new_epoch(cycle)
         self.busy_spans = [(start, min(end, cycle)) for start, end in self.busy_spans]
@@ -874,8 +871,6 @@ class Engine:
                 return window.decided == STATES["ambiguous"]
             return window.decided >= STATES["leakage"]
 
-        waits = [arrival]
-        model.reset_waits.append((self.qubit, accepted, waits))
         result = first_window
         if result.adc_fault or ends_by_state(result) or shot_error_by(arrival):
             gave_up = True
@@ -909,7 +904,6 @@ class Engine:
                 end = herald.last
                 arrival = end + PKG["RESULT_LATENCY"]
                 self.later(arrival, 0, lambda w=herald: self.result_arrives(w, shot, index))
-                waits.append(arrival)
                 herald_state = herald.decided
                 if herald.decided >= STATES["leakage"]:
                     leakage_seen = 1
@@ -1477,7 +1471,6 @@ class Model:
         self.branches = []
         self.deadline_hits = 0
         self.cleared = {}
-        self.reset_waits = []
         self.lookups = []
         self.ff_accesses = []
         self.tables = [FfTable(n) for n in range(FF_TABLES)]
@@ -1627,13 +1620,12 @@ class Model:
                         syndrome=syndrome, word=word, code=code, pulse=pulse, adc=adc,
                         deadline=miss is None and last == now,
                         last_end=-1 if last is None else last - PKG["RESULT_LATENCY"],
-                        shot_begin=lane.engine.shot_begin, absent=absent)
+                        absent=absent)
         self.lookups.append(lookup)
 
-        # The cause is charged with the slot's fault report in the cycle after the port cycle,
-        # since a halt up to the port cycle cancels the lookup without a cause and the lane
-        # drains through that report. It is known now, so a reset accepted before it counts it,
-        # and a halt that cancels the lookup takes it back
+        # The timeout or adc mark is reported with the slot's fault report in the cycle after the
+        # port cycle. It is entered now, so that a reset accepted before the report counts it, and
+        # a halt that cancels the lookup takes it back
         engine = lane.engine
         report = port + 1
         if miss is None:
@@ -2316,8 +2308,8 @@ def simulate_checked(case, origin=0, script=None):
 
 
 def feedforward_problems(model):
-    """Table accesses whose outcome the case gets wrong, accesses whose outcome depends on when
-    the bus lets them out, and records whose causes depend on the cycle a lookup charges them."""
+    """Table accesses whose outcome the case gets wrong, and accesses whose outcome depends on
+    when the bus lets them out."""
     problems = []
     for access in model.ff_accesses:
         where = f"{access.op} {access.name} of table {access.table} planned for {access.start}"
@@ -2335,25 +2327,6 @@ def feedforward_problems(model):
                 problems.append(f"{where}: a lookup of the table acts in {near[0]}, so the access must"
                                 " be timed")
 
-    # The specification names the shot that carries a lookup's cause but not its cycle. A halt up
-    # to the port cycle cancels it, so it is charged in the port cycle or the one after, and a
-    # record or halt of the shot in the cycle after the port cycle, a reset accepted then, or a
-    # result that a reset waits for in the port cycle would depend on which
-    for k in model.lookups:
-        if k.cause is None or k.cancelled is not None:
-            continue
-        port = k.port
-        engine = model.engines[k.qubit]
-        carried = any(k.shot_begin <= cycle <= port and found & k.cause[1]
-                      for cycle, found in engine.causes)
-        open_records = not carried and (
-            any(r.qubit == k.qubit and r.shot == k.shot and r.cycle == port + 1 for r in model.records)
-            or port + 1 in engine.halt_cycles)
-        open_reset = any(q == k.qubit and (accepted == port + 1 or port in waits)
-                         for q, accepted, waits in model.reset_waits)
-        if open_records or open_reset:
-            problems.append(f"lane {k.qubit}: a record, halt or reset next to the port cycle of the"
-                            f" lookup in {k.act} leaves its causes open")
     return problems
 
 

@@ -44,7 +44,7 @@ module tb_cover
     input int element
   );
 
-  localparam int unsigned InstrDepth = 512;
+  localparam int unsigned InstrDepth = INSTR_DEPTH;
   localparam int unsigned BeatBytes = AXI_DATA_WIDTH / 8;
   localparam int unsigned MaxWindow = 1024;
   localparam int unsigned CauseTimeout = 1;
@@ -739,8 +739,9 @@ module tb_cover
                   fields[8], fields[9], fields[10], fields[11], fields[12], i_double, q_double,
                   droppable, double_state, margin, last, descriptor) != 20)
         $fatal(1, "records.txt: cannot read '%s'", line);
-      if (fields[1] == int'(REC_MEASURE) && last >= 0 && descriptor > longint'(last) + 20 &&
-          descriptor < longint'(last) + 25) begin
+      if (fields[1] == int'(REC_MEASURE) && last >= 0 &&
+          descriptor > longint'(last) + longint'(RESULT_LATENCY) + 1 &&
+          descriptor < longint'(last) + longint'(FEEDBACK_LATENCY) + 2) begin
         lru_record = 1;
         lru_records_seen.sample();
       end

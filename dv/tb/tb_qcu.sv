@@ -8,7 +8,7 @@ module tb_qcu #(
 
   localparam int unsigned NumQubits = NumFeedlines * QubitsPerFeedline;
   localparam int unsigned TraceDepth = 1 << 17;
-  localparam int unsigned MaxBursts = 16;
+  localparam int unsigned MaxBursts = STREAM_MAX_BURSTS;
 
   // Clock and cycle count, 0 in the first cycle out of the first reset
   logic clk = 1'b0;

@@ -10,16 +10,22 @@ import sys
 
 import yaml
 
-# Timing constants of the interface specification, in cycles
-MEAS_LEAD = 6
-RESULT_LATENCY = 19
-FEEDBACK_LATENCY = 23
-ENGINE_LATENCY = 2
-PLAY_LATENCY = 3
-REFETCH_GAP = 6
-STROBE_GAP = 2
-RELEASE_GAP = 2
-BARRIER_LATENCY = 2
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+from aq_tlm import package_constants  # noqa: E402
+
+# Timing constants, in cycles
+PKG = package_constants()
+MEAS_LEAD = PKG["MEAS_LEAD"]
+RESULT_LATENCY = PKG["RESULT_LATENCY"]
+FEEDBACK_LATENCY = PKG["FEEDBACK_LATENCY"]
+ENGINE_LATENCY = PKG["ENGINE_LATENCY"]
+PLAY_LATENCY = PKG["PLAY_LATENCY"]
+REFETCH_GAP = PKG["REFETCH_GAP"]
+STROBE_GAP = PKG["STROBE_GAP"]
+RELEASE_GAP = PKG["RELEASE_GAP"]
+BARRIER_LATENCY = PKG["BARRIER_LATENCY"]
+
+# A lane that falls through a BRANCH acts again 3 cycles after it. The package has no name for it
 BRANCH_FALL_GAP = 3
 
 # A measure acting at A has its result at the feedback network in A + length + RESULT_ARRIVAL
@@ -34,7 +40,7 @@ MAX_MEASURES = 14
 STROBE_MARGIN = 40
 
 # Instruction RAM words of the shipped builds
-DEPTH = 512
+DEPTH = PKG["INSTR_DEPTH"]
 
 # Time the software recovery of a failed stream burst may take after shot 0, kept free of timed writes
 RECOVERY_SPAN = 3000
@@ -42,8 +48,8 @@ RECOVERY_SPAN = 3000
 # Operand bits of each opcode that must be 0. MEASURE bits 13 and 14 and ADVANCE bit 12 belong to
 # features this release does not build
 RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: range(13, 21), 5: range(0, 21), 6: range(12, 21)}
-MEASURE_LRU_BIT = 12
-EXT_SUBOP_LSB = 18
+MEASURE_LRU_BIT = PKG["MEASURE_LRU_BIT"]
+EXT_SUBOP_LSB = PKG["EXT_SUBOP_LSB"]
 
 # Act cycle of a measure to the port cycle of its LRU trigger
 LRU_SLOT_DELAY = MEAS_LEAD - 1 + FEEDBACK_LATENCY

@@ -45,11 +45,15 @@ DEPTH = PKG["INSTR_DEPTH"]
 # Time the software recovery of a failed stream burst may take after shot 0, kept free of timed writes
 RECOVERY_SPAN = 3000
 
-# Operand bits of each opcode that must be 0. MEASURE bits 13 and 14 and ADVANCE bit 12 belong to
-# features this release does not build
-RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: range(13, 21), 5: range(0, 21), 6: range(12, 21)}
+# Operand bits of each opcode that must be 0. MEASURE bits 13 and 14 belong to features this
+# release does not build. The table form of ADVANCE and FEEDFORWARD have reserved bits of their own
+RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: range(13, 21), 5: range(0, 21), 6: range(13, 21)}
+ADVANCE_TABLE_RESERVED = (2, 3)
+FEEDFORWARD_RESERVED = (2, 3, *range(8, 18))
 MEASURE_LRU_BIT = PKG["MEASURE_LRU_BIT"]
+ADVANCE_TABLE_BIT = PKG["ADVANCE_TABLE_BIT"]
 EXT_SUBOP_LSB = PKG["EXT_SUBOP_LSB"]
+EXT_FEEDFORWARD = 0
 
 # Act cycle of a measure to the port cycle of its LRU trigger
 LRU_SLOT_DELAY = MEAS_LEAD - 1 + FEEDBACK_LATENCY
@@ -61,11 +65,38 @@ LRU_SLOT_PLAY_CHANCE = 0.3
 LRU_READY_LOW_CHANCE = 0.15
 BACK_TO_BACK_CHANCE = 0.06
 
+FF_TABLES = PKG["FF_TABLES"]
+FF_MAX_SOURCES = PKG["FF_MAX_SOURCES"]
+MEASURE_LENGTHS = (8, 12, 16, 20, 24, 32, 48, 64)
+
+# Chances of the feedforward draws. They come from a stream of their own, so a seed keeps the
+# qubit settings and groups that it drew before
+FF_DISABLED_CHANCE = 0.15
+FF_SINGLE_CHANCE = 0.4
+FF_ABSENT_SOURCE_CHANCE = 0.05
+FF_ROUND_CHANCE = 0.7
+FF_LOOKUP_CHANCE = 0.2
+FF_HIT_CHANCE = 0.65
+FF_LATE_CHANCE = 0.05
+FF_PLAY_AFTER_CHANCE = 0.35
+FF_TABLE_LOOP_CHANCE = 0.08
+FF_LOOP_ADVANCE_CHANCE = 0.35
+FF_HALT_CHANCE = 0.5
+FF_SESSION_CHANCE = 0.5
+FF_IN_FLIGHT_CHANCE = 0.5
+
+# A planned round's sources keep their next result from the network until this long after the
+# round's deadline, so a lookup in that span sees the round's results
+FF_HIT_SPAN = 16
+
+# Cycles between the timed register accesses of one table session
+FF_ACCESS_GAP = 24
+
 
 class Qubit:
     """Fixed settings of one qubit for the whole case."""
 
-    def __init__(self, rng, index):
+    def __init__(self, rng, index, ff):
         self.index = index
         self.herald = rng.random() < 0.4
         self.retry_limit = rng.randint(0, 3)
@@ -82,6 +113,10 @@ class Qubit:
         # The lru pulse of a reset plays in the pulse slot, so a heralded qubit without a slot
         # never asks for one
         self.lru_fits = not self.herald or self.pulse_slot > 0
+        # The ff pulses differ from the engine's, so the port tells a lookup's trigger apart
+        engine = {0x80 + index, 0x40 + index, 0xC0 + index, self.lru_pulse}
+        self.ff_pulses = ff.sample([p for p in range(256) if p not in engine], 3)
+        self.identity_pulse = 0x40 + index
 
     def reset_span(self, length):
         """Longest time from a reset measure's act cycle to its member's arrival."""
@@ -95,6 +130,7 @@ class Qubit:
         fields = {"group": self.group, "shift": self.shift}
         if self.lru_pulse is not None:
             fields["lru_pulse"] = self.lru_pulse
+        fields["ff_pulses"] = self.ff_pulses
         if self.herald:
             fields.update(herald=True, retry_limit=self.retry_limit, pulse_slot=self.pulse_slot,
                           settle=self.settle, herald_length=self.herald_length)
@@ -109,12 +145,16 @@ class LaneWriter:
     instruction can act on time, and `shift` collects the moves of T0 by loops within the
     current segment, so that `start + shift + ts` estimates an act cycle after the strobe."""
 
-    def __init__(self, rng, qubit):
+    def __init__(self, rng, qubit, ff, tables):
         self.rng = rng
+        self.ff = ff
+        self.tables = tables
         self.qubit = qubit
         self.words = []
         self.shot_measures = 0
         self.shot_advance = {}
+        self.round = None
+        self.lead = None
 
     # Shots and segments
 
@@ -125,6 +165,7 @@ class LaneWriter:
         self.anchors = []
         self.plays = []
         self.lru_ports = []
+        self.lookups = []
         self.busy_until = 0
         self.begin_segment(0, STROBE_GAP)
 
@@ -143,6 +184,18 @@ class LaneWriter:
 
     def stamp(self, slack=6):
         return self.earliest + self.rng.randint(0, slack)
+
+    def ff_stamp(self, slack=6):
+        return self.earliest + self.ff.randint(0, slack)
+
+    def advance_bases(self, sources, count):
+        for source in sources:
+            self.shot_advance[source] = min(255, self.shot_advance.get(source, 0) + count)
+
+    def lane_trigger(self, ts):
+        if self.anchored:
+            self.plays.append(self.now(ts) + PLAY_LATENCY)
+        self.busy_until = max(self.busy_until, self.now(ts) + PLAY_LATENCY + 1)
 
     # Instructions
 
@@ -275,6 +328,16 @@ class LaneWriter:
                 self.shot_measures -= 1
             else:
                 self.play()
+        # A lookup and the table form of ADVANCE end the body now and then
+        advanced = None
+        if self.ff.random() < FF_LOOP_ADVANCE_CHANCE:
+            table = self.ff.randrange(FF_TABLES)
+            self.feedforward(self.ff_stamp(3), table, self.ff.randint(0, 3))
+            count = self.ff.choice((1, 1, 2, self.ff.randint(0, 255)))
+            ts = self.ff_stamp(3)
+            self.emit(ts, "advance_table", table, count)
+            self.earliest = ts + 1
+            advanced = (self.tables[table]["mask"], count)
         # T0 moves so that the target acts REFETCH_GAP after the COUNT, so a measure in the
         # body repeats once a period and must leave its window time
         first = self.words[target][0]
@@ -284,6 +347,8 @@ class LaneWriter:
         self.emit(ts, "count", counter, iterations, target)
         period = ts - first + REFETCH_GAP
         self.shot_measures += measures * iterations
+        if advanced:
+            self.advance_bases(advanced[0], advanced[1] * iterations)
         self.shift += (iterations - 1) * period
         self.earliest = ts + 1
         self.slots = []
@@ -330,9 +395,125 @@ class LaneWriter:
         self.busy_until = max(self.busy_until, self.now(ts) + PLAY_LATENCY + 2)
         self.slots = []
 
+    def lead_measure(self):
+        """The lane's measure of a planned round, at its planned timestamp. It holds the lane's
+        next window back so that no newer result replaces it before the round's lookups."""
+        ts, length = self.lead
+        self.lead = None
+        if not self.anchored:
+            return
+        self.measure(length=length, ts=max(ts, self.earliest, self.measure_free),
+                     lru=self.ff.random() < 0.2)
+        hold = self.round["deadline"] + FF_HIT_SPAN - min(MEASURE_LENGTHS) - RESULT_ARRIVAL
+        self.measure_free = max(self.measure_free, hold)
+
+    def lookup(self):
+        """FEEDFORWARD on a table. In a planned round the lane acts at the round's deadline or
+        after it, where every lead result is in, or a little before it, where one is still
+        missing. Elsewhere the table and index are drawn freely."""
+        ff = self.ff
+        plan = self.round
+        if plan and self.anchored and self.qubit.index not in plan["done"]:
+            deadline = plan["deadline"]
+            if ff.random() < FF_HIT_CHANCE:
+                ts = deadline + ff.choice((0, 0, 1, ff.randint(2, FF_HIT_SPAN - 1)))
+            else:
+                ts = deadline - ff.choice((1, 1, 2, ff.randint(3, 12)))
+            if ts >= self.earliest:
+                bases = {self.shot_advance.get(q, 0) for q in plan["sources"]}
+                index = 0 if bases <= {0} else ff.randint(0, 15)
+                plan["done"].add(self.qubit.index)
+                self.feedforward(ts, plan["table"], index)
+                return
+        table = ff.randrange(FF_TABLES)
+        index = ff.choice((0, 0, 1, 2, ff.randint(0, 15)))
+        if self.earliest > 0 and ff.random() < FF_LATE_CHANCE:
+            # Late: it acts as soon as it can and marks the shot late
+            act = self.earliest
+            self.emit(max(0, act - ff.randint(1, 4)), "feedforward", table, index)
+            self.earliest = act + 1
+            self.busy_until = max(self.busy_until, self.now(act) + PLAY_LATENCY + 1)
+            return
+        self.feedforward(self.ff_stamp(), table, index)
+
+    def feedforward(self, ts, table, index):
+        """FEEDFORWARD acting on time in ts, now and then with a PLAY in one of the next cycles,
+        most often the very next one."""
+        self.emit(ts, "feedforward", table, index)
+        self.earliest = ts + 1
+        self.lane_trigger(ts)
+        if self.anchored:
+            self.lookups.append((self.now(ts), table))
+        if self.ff.random() < FF_PLAY_AFTER_CHANCE:
+            ts += self.ff.choice((1, 1, 1, self.ff.randint(2, PLAY_LATENCY + 2)))
+            self.emit(ts, "play", self.ff.randint(0, 255))
+            self.earliest = ts + 1
+            self.lane_trigger(ts)
+
+    def table_loop(self):
+        """Measure, look up a table that has the lane's own qubit among its sources and advance
+        the table's bases, in a COUNT loop, so that every pass looks up its own measure. With the
+        qubit as the table's only source, a pass that looks up at the deadline or after it hits."""
+        ff = self.ff
+        qubit = self.qubit.index
+        own = [t for t, table in enumerate(self.tables) if qubit in table["mask"]]
+        if not own or self.shot_measures + 5 > MAX_MEASURES:
+            return
+        single = [t for t in own if len(self.tables[t]["mask"]) == 1]
+        table = ff.choice(single or own)
+        mask = self.tables[table]["mask"]
+        field = self.shot_measures - self.shot_advance.get(qubit, 0)
+        if not 0 <= field <= 255:
+            return
+        if field > 15 or field > 0 and ff.random() < 0.5:
+            ts = self.ff_stamp()
+            if single and ff.random() < 0.5:
+                self.emit(ts, "advance_table", table, field)
+                self.advance_bases(mask, field)
+            else:
+                self.emit(ts, "advance", qubit, field)
+                self.advance_bases([qubit], field)
+            self.earliest = ts + 1
+            field = self.shot_measures - self.shot_advance.get(qubit, 0)
+            if not 0 <= field <= 15:
+                return
+        iterations = ff.randint(2, 5)
+        counter = ff.randint(0, 3)
+        self.anchored = False
+        target = len(self.words)
+        length = ff.choice(MEASURE_LENGTHS)
+        first = max(self.ff_stamp(), self.measure_free)
+        if ff.random() < 0.2:
+            self.emit(first, "measure", length, "plain", "lru")
+        else:
+            self.emit(first, "measure", length)
+        self.earliest = first + 1
+        self.measure_free = max(self.measure_free, first + length + 4)
+        lookup = max(first + length + RESULT_ARRIVAL + ff.choice((0, 0, 0, 1, 3, -1)), self.earliest)
+        self.feedforward(lookup, table, field)
+        ts = self.ff_stamp(3)
+        self.emit(ts, "advance_table", table, 1)
+        self.earliest = ts + 1
+        ts = self.ff_stamp(3)
+        self.emit(ts, "count", counter, iterations, target)
+        period = ts - first + REFETCH_GAP
+        self.shot_measures += iterations
+        self.advance_bases(mask, iterations)
+        self.shift += (iterations - 1) * period
+        self.earliest = ts + 1
+        self.busy_until = max(self.busy_until, self.now(ts) + PLAY_LATENCY + 2)
+        self.slots = []
+
     def block(self, sources):
-        """A few random instructions within one segment."""
+        """A few random instructions within one segment, led by the lane's measure of a planned
+        feedforward round, and with lookups and table loops between them."""
+        if self.lead:
+            self.lead_measure()
         for _ in range(self.rng.randint(1, 5)):
+            if self.ff.random() < FF_LOOKUP_CHANCE:
+                self.lookup()
+            elif self.ff.random() < FF_TABLE_LOOP_CHANCE:
+                self.table_loop()
             if self.rng.random() < BACK_TO_BACK_CHANCE:
                 self.back_to_back()
                 continue
@@ -383,14 +564,30 @@ class LaneWriter:
 
 def emit_illegal(rng, lane, kind):
     """One illegal word of the given kind at the lane's next timestamp. A run-off is a COUNT that
-    jumps to the last two words of the RAM, which play and fall off the end."""
+    jumps to the last two words of the RAM, which play and fall off the end.
+
+    Now and then the lane looks up a table a few cycles before the word, so the halt meets its
+    lookup in flight, or at least one of them in a planned round, where it would hit. Returns the
+    word's timestamp and PC."""
     ts = lane.stamp(8)
-    if kind == "opcode":
-        # Opcode 7 halts whatever its sub-opcode, FEEDFORWARD among them
-        if rng.random() < 0.5:
-            lane.emit(ts, "illegal", 7)
+    ff = lane.ff
+    if kind != "runoff" and ff.random() < FF_HALT_CHANCE:
+        gap = ff.randint(1, PLAY_LATENCY - 1)
+        if lane.round and ff.random() < 0.5:
+            lookup = max(lane.earliest, lane.round["deadline"] + ff.randint(0, 3))
+            table = lane.round["table"]
         else:
-            lane.emit(ts, "raw", 7, (rng.randint(0, 7) << EXT_SUBOP_LSB) | rng.getrandbits(EXT_SUBOP_LSB))
+            lookup = max(lane.earliest, ts - gap)
+            table = ff.randrange(FF_TABLES)
+        lane.emit(lookup, "feedforward", table, 0)
+        ts = lookup + gap
+    pc = len(lane.words)
+    if kind == "opcode":
+        # Every sub-opcode of EXT but FEEDFORWARD's halts
+        if rng.random() < 0.5:
+            lane.emit(ts, "raw", 7, rng.randint(1, 7) << EXT_SUBOP_LSB)
+        else:
+            lane.emit(ts, "raw", 7, (rng.randint(1, 7) << EXT_SUBOP_LSB) | rng.getrandbits(EXT_SUBOP_LSB))
     elif kind == "reserved":
         opcode = rng.choice((0, 1, 2, 4, 5, 6))
         if opcode == 4:
@@ -404,6 +601,17 @@ def emit_illegal(rng, lane, kind):
                     | (rng.randint(0, 1) << MEASURE_LRU_BIT)
             elif opcode == 6:
                 operands |= rng.randint(0, 4095)
+        # The reserved bits of a FEEDFORWARD or of the table form of ADVANCE, in place of the
+        # drawn word
+        form = ff.random()
+        if form < 0.15:
+            opcode = 7
+            operands = (EXT_FEEDFORWARD << EXT_SUBOP_LSB) | (1 << ff.choice(FEEDFORWARD_RESERVED)) \
+                | ff.randint(0, FF_TABLES - 1) | (ff.randint(0, 15) << 4)
+        elif form < 0.3:
+            opcode = 6
+            operands = (1 << ADVANCE_TABLE_BIT) | (1 << ff.choice(ADVANCE_TABLE_RESERVED)) \
+                | ff.randint(0, FF_TABLES - 1) | (ff.randint(0, 255) << 4)
         lane.emit(ts, "raw", opcode, operands)
     elif kind == "window":
         length = rng.choice((rng.randint(0, 3), rng.randint(1025, 2047)))
@@ -417,7 +625,7 @@ def emit_illegal(rng, lane, kind):
         lane.tail = {DEPTH - 2: [max(0, ts - rng.randint(0, 4)), "play", rng.randint(0, 255)],
                      DEPTH - 1: [ts + rng.randint(1, 3), "play", rng.randint(0, 255)]}
     lane.earliest = ts + 1
-    return ts
+    return ts, pc
 
 
 def partition_groups(rng, count):
@@ -435,20 +643,116 @@ def partition_groups(rng, count):
     return groups
 
 
+def draw_tables(ff, count):
+    """Feedforward tables with masks of 1 to 8 sources from any group, now and then with a
+    qubit that the build lacks, random state sets and entries, and a few of them disabled. The
+    last table has a single source now and then, for loops that look up their own measure."""
+    tables = []
+    for number in range(FF_TABLES):
+        if number == FF_TABLES - 1 and ff.random() < FF_SINGLE_CHANCE:
+            size = 1
+        else:
+            size = ff.randint(1, min(FF_MAX_SOURCES, count))
+        mask = sorted(ff.sample(range(count), size))
+        if count < PKG["MAX_QUBITS"] and size < FF_MAX_SOURCES and ff.random() < FF_ABSENT_SOURCE_CHANCE:
+            mask.append(ff.randrange(count, PKG["MAX_QUBITS"]))
+        states = [] if ff.random() < 0.05 else sorted(ff.sample(range(len(STATES)), ff.randint(1, 3)))
+        # Every syndrome of a small mask has its word, a large one 32 of them, the rest 0
+        syndromes = 1 << len(mask)
+        chosen = range(syndromes) if syndromes <= 32 else sorted(ff.sample(range(syndromes), 32))
+        entries = {syndrome: ff.getrandbits(32) for syndrome in chosen if ff.random() < 0.9}
+        tables.append({"table": number, "mask": mask, "states": [STATES[s] for s in states],
+                       "enable": ff.random() >= FF_DISABLED_CHANCE, "entries": entries})
+    return tables
+
+
+def plan_round(ff, tables, count):
+    """Lead measures of the sources of one table in a shot, with their windows ending within a
+    few cycles of each other. Returns the plan and each source's timestamp and length."""
+    table = ff.randrange(FF_TABLES)
+    sources = [q for q in tables[table]["mask"] if q < count]
+    end = ff.randint(90, 130)
+    lead = {}
+    for q in sources:
+        length = ff.choice(MEASURE_LENGTHS)
+        lead[q] = (end - length + ff.randint(0, 3), length)
+    deadline = max((ts + length + RESULT_ARRIVAL for ts, length in lead.values()),
+                   default=end + RESULT_ARRIVAL)
+    return {"table": table, "sources": sources, "deadline": deadline, "done": set()}, lead
+
+
+def table_sessions(ff, tables, lookups, offsets, durations, skip_first):
+    """Timed register accesses of the tables, each a list of host entries that stand or fall
+    together. One session disables a table, is refused a mask of nine or more bits, writes and
+    reads back an entry and enables the table again, after a write that the enabled table
+    refuses. Another one meets a lookup of a disabled table around its act cycle, so it is
+    refused while the lookup is in flight and taken otherwise.
+
+    The response given here assumes a write is checked two cycles after it is offered and a
+    read one cycle after, as for the instruction RAM."""
+    sessions = []
+    shots = [shot for shot in range(len(offsets)) if shot or not skip_first]
+    if shots and ff.random() < FF_SESSION_CHANCE:
+        shot = ff.choice(shots)
+        table = ff.randrange(FF_TABLES)
+        entry = ff.randrange(PKG["FF_TABLE_DEPTH"])
+        word = ff.getrandbits(32)
+        enabled = tables[table]["enable"]
+        steps = []
+        if enabled:
+            steps.append(("wr", "FF_ENTRY", entry, ff.getrandbits(32), 2))
+            steps.append(("wr", "FF_CTRL", 0, 0, 0))
+        wide = sum(1 << bit for bit in ff.sample(range(PKG["MAX_QUBITS"]), ff.randint(FF_MAX_SOURCES + 1, 16)))
+        steps.append(("wr", "FF_MASK", 0, wide, 2))
+        steps.append(("wr", "FF_ENTRY", entry, word, 0))
+        steps.append(("rd", "FF_ENTRY", entry, word, 0))
+        if ff.random() < 0.5:
+            steps.append(("wr", "FF_STATES", 0, ff.randint(0, 15), 0))
+        if enabled or ff.random() < 0.3:
+            steps.append(("wr", "FF_CTRL", 0, 1, 0))
+        start = ff.randint(20, max(20, durations[shot] - len(steps) * FF_ACCESS_GAP))
+        session = []
+        for number, (op, name, element, value, resp) in enumerate(steps):
+            offset = start + number * FF_ACCESS_GAP
+            if op == "wr":
+                session.append([shot, offset, "wr@", name, table, element, value, resp])
+            else:
+                session.append([shot, offset, "rd@", name, table, element, value, 0xFFFFFFFF, resp])
+        sessions.append(session)
+
+    idle = [(shot, act, table) for shot, act, table in lookups
+            if shot in shots and not tables[table]["enable"]]
+    if idle and ff.random() < FF_IN_FLIGHT_CHANCE:
+        shot, act, table = ff.choice(idle)
+        offset = act + ff.randint(-3, PLAY_LATENCY + 1)
+        if ff.random() < 0.7:
+            flight = act + 1 <= offset + 2 <= act + PLAY_LATENCY
+            sessions.append([[shot, offset, "wr@", "FF_ENTRY", table, ff.randrange(PKG["FF_TABLE_DEPTH"]),
+                              ff.getrandbits(32), 2 if flight else 0]])
+        else:
+            flight = act + 1 <= offset + 1 <= act + PLAY_LATENCY
+            mask = sum(1 << q for q in tables[table]["mask"])
+            sessions.append([[shot, offset, "rd@", "FF_MASK", table, 0, 0 if flight else mask,
+                              0xFFFFFFFF, 2 if flight else 0]])
+    return sessions
+
+
 def generate(seed, build=None):
     rng = random.Random(seed)
+    ff = random.Random(f"feedforward {seed}")
     build = build or ("1x4" if seed % 2 else "2x8")
     feedlines, per_feedline = (int(v) for v in build.split("x"))
     count = feedlines * per_feedline
 
-    qubits = [Qubit(rng, q) for q in range(count)]
+    qubits = [Qubit(rng, q, ff) for q in range(count)]
     for q, group in enumerate(partition_groups(rng, count)):
         qubits[q].group = group
     groups = {}
     for qubit in qubits:
         groups.setdefault(qubit.group, []).append(qubit.index)
 
-    lanes = [LaneWriter(rng, qubits[q]) for q in range(count)]
+    tables = draw_tables(ff, count)
+    lanes = [LaneWriter(rng, qubits[q], ff, tables) for q in range(count)]
     shot_count = rng.randint(2, 4)
 
     # Now and then one lane meets an illegal word early in a shot, which halts its group until
@@ -460,11 +764,15 @@ def generate(seed, build=None):
         illegal["kind"] = rng.choice(("opcode", "opcode", "reserved", "window", "runoff"))
     durations = []
     drive_low = []
+    lookups = []
     for shot in range(shot_count):
+        plan, lead = plan_round(ff, tables, count) if ff.random() < FF_ROUND_CHANCE else (None, {})
         for lane in lanes:
             if shot == 0:
                 lane.emit(0, "wait")
             lane.begin_shot()
+            lane.round = plan
+            lane.lead = lead.get(lane.qubit.index)
         ends = {}
         # Lanes are written in random order, and a lane branches on measures of lanes written
         # before it whose T0 is still the strobe
@@ -479,8 +787,7 @@ def generate(seed, build=None):
                         lane.begin_segment(start, RELEASE_GAP)
                     if illegal and illegal["shot"] == shot and q == illegal["qubit"] \
                             and segment == 0:
-                        illegal["pc"] = len(lane.words)
-                        illegal["ts"] = emit_illegal(rng, lane, illegal["kind"])
+                        illegal["ts"], illegal["pc"] = emit_illegal(rng, lane, illegal["kind"])
                     sources = [a for other in lanes if other is not lane
                                and getattr(other, "written", -1) == shot for a in other.anchors]
                     lane.block(sources if segment == 0 else [])
@@ -496,6 +803,7 @@ def generate(seed, build=None):
                 for q in members:
                     lanes[q].anchors = []
         durations.append(max(ends.values()) + STROBE_MARGIN)
+        lookups.extend((shot, act, table) for lane in lanes for act, table in lane.lookups)
         if shot == 0:
             first_measures = sum(1 for lane in lanes for entry in lane.words if entry[1] == "measure")
         for lane in lanes:
@@ -581,8 +889,9 @@ def generate(seed, build=None):
             case["programs"][lane.qubit.index] = words
         else:
             if tail:
-                lane.words[illegal["pc"]] = [illegal["ts"], "illegal", 7]
+                lane.words[illegal["pc"]] = [illegal["ts"], "raw", 7, 1 << EXT_SUBOP_LSB]
             case["programs"][lane.qubit.index] = lane.words
+    case["feedforward"] = tables
     if source == "periodic":
         case["shots"] = {"source": "periodic", "period": period, "count": shot_count}
     elif source == "software":
@@ -701,6 +1010,21 @@ def generate(seed, build=None):
         else:
             del case["patches"]
 
+    # Table sessions keep apart from the other timed writes, the patch and the global reset
+    host = []
+    patched = [offsets[p[0]] + p[1] for p in case.get("patches", [])]
+    cut = offsets[case["reset"]["shot"]] + case["reset"]["offset"] if "reset" in case else None
+    for session in table_sessions(ff, tables, lookups, offsets, durations, recover):
+        times = [offsets[entry[0]] + entry[1] for entry in session]
+        if any(abs(t - other) < 60 for t in times for other in cycles) or \
+                any(-80 < t - other < 80 for t in times for other in patched) or \
+                cut is not None and any(cut - 260 < t < cut + 140 for t in times):
+            continue
+        host.extend(session)
+        cycles.extend(times)
+    if host:
+        case["host"] = host
+
     # A failed burst that a global reset follows is never recovered: the reset clears the stream's
     # error and the second run streams as usual. The error must then come in the first run's
     # first burst
@@ -721,7 +1045,22 @@ def generate(seed, build=None):
     shared = [group for group, members in groups.items() if len(members) > 1]
     if shared and rng.random() < 0.3:
         case["watchdog"] = {rng.choice(shared): rng.randint(16, 300)}
+
+    # Plays keep off the ff and identity pulses of their channel, so a trigger with one of them
+    # at the port comes from a lookup
+    for q, words in case["programs"].items():
+        for entry in words.values() if isinstance(words, dict) else words:
+            clear_pulse(entry, qubits[q])
+    for patch in case.get("patches", []):
+        clear_pulse(patch[4], qubits[patch[2]])
     return case
+
+
+def clear_pulse(entry, qubit):
+    taken = set(qubit.ff_pulses) | {qubit.identity_pulse}
+    if entry[1] == "play":
+        while entry[2] in taken:
+            entry[2] = (entry[2] + 1) % 256
 
 
 def features(case):
@@ -732,15 +1071,21 @@ def features(case):
     for words in case["programs"].values():
         entries = words.values() if isinstance(words, dict) else words
         for entry in entries:
-            if entry[1] == "illegal" or entry[1] == "raw" and entry[2] == 7:
+            if entry[1] == "illegal":
                 found.add("illegal opcode")
             elif entry[1] == "raw":
                 opcode, operands = entry[2], entry[3]
                 reserved = any(operands >> bit & 1 for bit in RESERVED_BITS.get(opcode, ()))
-                if reserved or opcode == 4:
+                if opcode == 7 and operands >> EXT_SUBOP_LSB != EXT_FEEDFORWARD:
+                    found.add("illegal opcode")
+                elif reserved or opcode in (4, 7) or opcode == 6 and operands >> ADVANCE_TABLE_BIT & 1:
                     found.add("illegal reserved")
                 else:
                     found.add("illegal window")
+            elif entry[1] == "feedforward":
+                found.add("ff lookup")
+            elif entry[1] == "advance_table":
+                found.add("ff advance table")
             elif entry[1] == "measure" and entry[-1] == "lru":
                 found.add("lru reset" if entry[3] == "reset" else "lru plain")
             elif entry[1] == "count" and entry[4] == DEPTH - 2:
@@ -767,6 +1112,14 @@ def features(case):
         found.add("reset")
     if "watchdog" in case:
         found.add("watchdog")
+    if any(not table["enable"] for table in case.get("feedforward", [])):
+        found.add("ff disabled table")
+    accesses = {}
+    for entry in case.get("host", []):
+        if entry[3].startswith("FF_"):
+            accesses.setdefault((entry[0], entry[4]), []).append(entry[3])
+    for kinds in accesses.values():
+        found.add("ff table session" if "FF_CTRL" in kinds or len(kinds) > 2 else "ff access near a lookup")
     if len(case["shots"].get("offsets", [])) > 1 and \
             min(b - a for a, b in zip(case["shots"]["offsets"], case["shots"]["offsets"][1:])) < 20:
         found.add("lost strobe")

@@ -47,9 +47,21 @@ module tb_cover
   localparam int unsigned InstrDepth = 512;
   localparam int unsigned BeatBytes = AXI_DATA_WIDTH / 8;
   localparam int unsigned MaxWindow = 1024;
+  localparam int unsigned CauseAdc = 0;
   localparam int unsigned CauseTimeout = 1;
   localparam int unsigned CauseDrive = 3;
   localparam int unsigned CauseExhausted = 6;
+  // Opcode bin values past the 3-bit opcodes
+  localparam int OpFeedforward = 8;
+  localparam int OpAdvanceTable = 9;
+  localparam logic [20:0] FeedforwardReserved = 21'h03_FF0C;
+  localparam logic [20:0] AdvanceTableReserved = 21'h1F_E00C;
+  // Kinds of feedforward register
+  localparam int FfNone = 0;
+  localparam int FfCtrl = 1;
+  localparam int FfMask = 2;
+  localparam int FfStates = 3;
+  localparam int FfEntry = 4;
 
   // Sampled values
   int opcode;
@@ -68,6 +80,11 @@ module tb_cover
   int lru_meeting;
   int lru_record;
   int lru_counter;
+  int ff_code;
+  int ff_miss;
+  int ff_event;
+  int ff_table;
+  int ff_access;
 
   covergroup opcodes;
     opcode: coverpoint opcode {
@@ -79,6 +96,8 @@ module tb_cover
       bins barrier = {OP_BARRIER};
       bins advance = {OP_ADVANCE};
       bins undefined = {7};
+      bins feedforward = {OpFeedforward};
+      bins advance_table = {OpAdvanceTable};
     }
   endgroup
 
@@ -270,6 +289,56 @@ module tb_cover
     }
   endgroup
 
+  // Feedforward triggers at the port by the code that picked their pulse
+  covergroup ff_hits;
+    code: coverpoint ff_code {
+      bins identity = {0};
+      bins ff1 = {1};
+      bins ff2 = {2};
+      bins ff3 = {3};
+    }
+  endgroup
+
+  // Misses: a timeout in the records, and the reason the model found
+  covergroup ff_misses;
+    miss: coverpoint ff_miss {
+      bins timeout = {1};
+      bins absent = {2};
+      bins stale = {3};
+      bins disabled = {4};
+    }
+  endgroup
+
+  covergroup ff_events;
+    event_id: coverpoint ff_event {
+      bins adc_mark = {1};
+      bins deadline_cycle = {2};
+      bins target_halt_in_flight = {3};
+      bins play_next_cycle = {4};
+      bins cross_group = {5};
+    }
+  endgroup
+
+  covergroup ff_tables;
+    table_hit: coverpoint ff_table {
+      bins table0 = {0};
+      bins table1 = {1};
+      bins table2 = {2};
+      bins table3 = {3};
+    }
+  endgroup
+
+  // Host accesses to a table's mask, state set or entries by their response
+  covergroup ff_host;
+    access: coverpoint ff_access {
+      bins refused_enabled = {1};
+      bins refused_in_flight = {2};
+      bins accepted_write = {3};
+      bins accepted_read = {4};
+      bins wide_mask_refused = {5};
+    }
+  endgroup
+
   opcodes opcodes_seen = new();
   causes_alone causes_alone_seen = new();
   cause_pairs cause_pairs_seen = new();
@@ -284,6 +353,11 @@ module tb_cover
   lru_drive lru_drive_seen = new();
   lru_records lru_records_seen = new();
   lru_counters lru_counters_seen = new();
+  ff_hits ff_hits_seen = new();
+  ff_misses ff_misses_seen = new();
+  ff_events ff_events_seen = new();
+  ff_tables ff_tables_seen = new();
+  ff_host ff_host_seen = new();
 
   // Register addresses
   longint retry_addr[NumQubits];
@@ -299,6 +373,12 @@ module tb_cover
   longint ring_base_low_addr;
   longint ring_base_high_addr;
   longint ring_size_addr;
+  longint ff_pulse_addr[NumQubits];
+  longint ff_ctrl_addr[FF_TABLES];
+  longint ff_mask_addr[FF_TABLES];
+  longint ff_states_addr[FF_TABLES];
+  longint ff_entry_addr[FF_TABLES];
+  longint ff_entry_stride;
 
   initial begin
     for (int q = 0; q < NumQubits; q++) begin
@@ -310,7 +390,15 @@ module tb_cover
       instr_addr[q] = tb_reg_addr("INSTR_LO", q, 0);
       pulse_addr[q] = tb_reg_addr("QCFG_PULSE", q, 0);
       lru_counter_addr[q] = tb_reg_addr("COUNTER_LRU", q, 0);
+      ff_pulse_addr[q] = tb_reg_addr("FF_PULSE", q, 0);
     end
+    for (int t = 0; t < FF_TABLES; t++) begin
+      ff_ctrl_addr[t] = tb_reg_addr("FF_CTRL", t, 0);
+      ff_mask_addr[t] = tb_reg_addr("FF_MASK", t, 0);
+      ff_states_addr[t] = tb_reg_addr("FF_STATES", t, 0);
+      ff_entry_addr[t] = tb_reg_addr("FF_ENTRY", t, 0);
+    end
+    ff_entry_stride = tb_reg_addr("FF_ENTRY", 0, 1) - tb_reg_addr("FF_ENTRY", 0, 0);
     command_global_addr = tb_reg_addr("REG_CMD", 0, 0);
     stream_ctrl_addr = tb_reg_addr("REG_STREAM_CTRL", 0, 0);
     ring_base_low_addr = tb_reg_addr("REG_RING_BASE_LO", 0, 0);
@@ -338,6 +426,23 @@ module tb_cover
   longint lru_taken[NumQubits];
   logic [PULSE_ID_WIDTH:0] port_log[NumQubits][longint];
   int port_faults[NumQubits];
+  logic [31:0] ff_pulse_shadow[NumQubits];
+  logic [31:0] ff_pulse_active[NumQubits];
+  bit ff_enabled[FF_TABLES];
+  longint ff_port[NumQubits];
+  // What each program holds that tells a lookup's trigger and causes apart: the opcode bin value
+  // and the PLAY pulse at each PC, whether a measure there can make the engine trigger, and counts
+  int op_at[NumQubits][InstrDepth];
+  int play_at[NumQubits][InstrDepth];
+  bit engine_at[NumQubits][InstrDepth];
+  int feedforward_count[NumQubits];
+  int branch_count[NumQubits];
+  int measure_count[NumQubits];
+  int engine_count[NumQubits];
+  int play_count[NumQubits][1<<PULSE_ID_WIDTH];
+  int table_at[NumQubits][InstrDepth];
+  int table_count[NumQubits][FF_TABLES];
+  logic [MAX_QUBITS-1:0] ff_mask[FF_TABLES];
 
   task automatic reset_programmed();
     for (int q = 0; q < NumQubits; q++) begin
@@ -347,6 +452,12 @@ module tb_cover
       group_active[q] = q;
       pulse_shadow[q] = '0;
       pulse_active[q] = '0;
+      ff_pulse_shadow[q] = '0;
+      ff_pulse_active[q] = '0;
+    end
+    for (int t = 0; t < FF_TABLES; t++) begin
+      ff_enabled[t] = 0;
+      ff_mask[t] = '0;
     end
     full_mode = 0;
     ring_base = '0;
@@ -361,9 +472,20 @@ module tb_cover
     reset_programmed();
     for (int q = 0; q < NumQubits; q++) begin
       port_faults[q] = 0;
+      ff_port[q] = -2;
+      feedforward_count[q] = 0;
+      branch_count[q] = 0;
+      measure_count[q] = 0;
+      engine_count[q] = 0;
+      for (int pulse = 0; pulse < (1 << PULSE_ID_WIDTH); pulse++) play_count[q][pulse] = 0;
+      for (int t = 0; t < FF_TABLES; t++) table_count[q][t] = 0;
       for (int pc = 0; pc < InstrDepth; pc++) begin
         lru_plain_at[q][pc] = 0;
         lru_reset_at[q][pc] = 0;
+        op_at[q][pc] = -1;
+        play_at[q][pc] = -1;
+        table_at[q][pc] = -1;
+        engine_at[q][pc] = 0;
       end
       for (int length = 0; length <= MaxWindow; length++) begin
         lru_plain_count[q][length] = 0;
@@ -378,10 +500,12 @@ module tb_cover
       if (addr == retry_addr[q]) retry_shadow[q] = int'(data[2:0]);
       if (addr == group_addr[q]) group_shadow[q] = int'(data[3:0]);
       if (addr == pulse_addr[q]) pulse_shadow[q] = data;
+      if (addr == ff_pulse_addr[q]) ff_pulse_shadow[q] = data;
       if (addr == apply_addr[q] && data[0]) begin
         retry_active[q] = retry_shadow[q];
         group_active[q] = group_shadow[q];
         pulse_active[q] = pulse_shadow[q];
+        ff_pulse_active[q] = ff_pulse_shadow[q];
       end
       if (addr == lru_counter_addr[q]) begin
         lru_loaded[q] = data;
@@ -401,7 +525,7 @@ module tb_cover
         if (addr[2] == 1'b0) begin
           instr_low[q][(addr-instr_addr[q])/8] = data;
         end else begin
-          opcode = int'(data[15:13]);
+          opcode = opcode_bin(int'(data[15:13]), instr_low[q][(addr-instr_addr[q])/8]);
           opcodes_seen.sample();
           if (opcode == OP_MEASURE) begin
             window_length = int'(instr_low[q][(addr-instr_addr[q])/8][10:0]);
@@ -409,6 +533,8 @@ module tb_cover
           end
           lru_program(q, int'((addr - instr_addr[q]) / 8), opcode,
                       instr_low[q][(addr-instr_addr[q])/8]);
+          ff_program(q, int'((addr - instr_addr[q]) / 8), opcode,
+                     instr_low[q][(addr-instr_addr[q])/8]);
         end
       end
     end
@@ -422,6 +548,41 @@ module tb_cover
         lru_taken[q] = 0;
       end
     end
+  endfunction
+
+  // A legal FEEDFORWARD and the table form of ADVANCE get bins of their own, and every other word
+  // with opcode 7 counts as undefined
+  function automatic int opcode_bin(input int op, input logic [31:0] low);
+    if (op == OP_EXT) return low[20:18] == 3'(EXT_FEEDFORWARD) && (low[20:0] & FeedforwardReserved) == '0
+                             ? OpFeedforward : int'(OP_EXT);
+    if (op == OP_ADVANCE && low[ADVANCE_TABLE_BIT] && (low[20:0] & AdvanceTableReserved) == '0)
+      return OpAdvanceTable;
+    return op;
+  endfunction
+
+  function automatic void ff_program(input int q, input int pc, input int op, input logic [31:0] low);
+    case (op_at[q][pc])
+      OpFeedforward: feedforward_count[q]--;
+      OP_BRANCH: branch_count[q]--;
+      OP_MEASURE: measure_count[q]--;
+      default: ;
+    endcase
+    if (play_at[q][pc] >= 0) play_count[q][play_at[q][pc]]--;
+    if (table_at[q][pc] >= 0) table_count[q][table_at[q][pc]]--;
+    if (engine_at[q][pc]) engine_count[q]--;
+    op_at[q][pc] = op;
+    play_at[q][pc] = op == OP_PLAY ? int'(low[7:0]) : -1;
+    table_at[q][pc] = op == OpFeedforward ? int'(low[FF_TABLE_WIDTH-1:0]) : -1;
+    engine_at[q][pc] = op == OP_MEASURE && (low[11] || low[MEASURE_LRU_BIT]);
+    case (op)
+      OpFeedforward: feedforward_count[q]++;
+      OP_BRANCH: branch_count[q]++;
+      OP_MEASURE: measure_count[q]++;
+      default: ;
+    endcase
+    if (play_at[q][pc] >= 0) play_count[q][play_at[q][pc]]++;
+    if (table_at[q][pc] >= 0) table_count[q][table_at[q][pc]]++;
+    if (engine_at[q][pc]) engine_count[q]++;
   endfunction
 
   // Window lengths of the LRU measures at each PC, as the host wrote them
@@ -451,9 +612,45 @@ module tb_cover
     if (rst_ni) begin
       if (awvalid_i && awready_i) write_addr = longint'(awaddr_i);
       if (wvalid_i && wready_i) write_data = wdata_i;
+      if (bvalid_i && bready_i) table_access(write_addr, write_data, bresp_i, 1'b0);
       if (bvalid_i && bready_i && bresp_i == 2'b00) register_write(write_addr, write_data);
     end
   end
+
+  // Table and kind of a feedforward register, -1 for none
+  function automatic int table_of(input longint addr, output int kind);
+    for (int t = 0; t < int'(FF_TABLES); t++) begin
+      kind = addr == ff_ctrl_addr[t] ? FfCtrl : addr == ff_mask_addr[t] ? FfMask :
+             addr == ff_states_addr[t] ? FfStates : FfNone;
+      if (ff_entry_stride > 0 && addr >= ff_entry_addr[t] &&
+          addr < ff_entry_addr[t] + longint'(FF_TABLE_DEPTH) * ff_entry_stride)
+        kind = FfEntry;
+      if (addr >= 0 && kind != FfNone) return t;
+    end
+    kind = FfNone;
+    return -1;
+  endfunction
+
+  // An access to a table's settings or entries by its response. A refusal while the table is
+  // disabled, as the host last wrote it, is one of a lookup in flight, unless it was a mask of
+  // too many bits
+  function automatic void table_access(input longint addr, input logic [31:0] data,
+                                       input logic [1:0] resp, input bit read);
+    int kind;
+    int t;
+    t = table_of(addr, kind);
+    if (t < 0) return;
+    if (kind == FfCtrl) begin
+      if (!read && resp == 2'b00) ff_enabled[t] = data[0];
+      return;
+    end
+    if (kind == FfMask && !read && resp == 2'b00) ff_mask[t] = data[MAX_QUBITS-1:0];
+    if (resp == 2'b00) ff_access = read ? 4 : 3;
+    else if (ff_enabled[t]) ff_access = 1;
+    else if (!read && kind == FfMask && $countones(data[MAX_QUBITS-1:0]) > int'(FF_MAX_SOURCES)) ff_access = 5;
+    else ff_access = 2;
+    ff_host_seen.sample();
+  endfunction
 
   // Register reads, in order
   longint read_addr[$];
@@ -466,6 +663,7 @@ module tb_cover
       if (rvalid_i && rready_i && read_addr.size() != 0) begin
         longint addr;
         addr = read_addr.pop_front();
+        table_access(addr, rdata_i, rresp_i, 1'b1);
         for (int q = 0; q < NumQubits; q++) begin
           if (rresp_i == 2'b00 && addr == lru_counter_addr[q] && rdata_i == '1 &&
               lru_loaded[q] + lru_taken[q] > longint'(32'hFFFF_FFFF)) begin
@@ -499,6 +697,7 @@ module tb_cover
       for (int q = 0; q < NumQubits; q++) begin
         port_log[q].delete();
         port_faults[q] = 0;
+        ff_port[q] = -2;
       end
     end else if (release_count == 2'd2) begin
       for (int q = 0; q < NumQubits; q++) begin
@@ -506,10 +705,82 @@ module tb_cover
           port_log[q][now] = {drive_ready_i[q], drive_pulse_i[q]};
           if (drive_ready_i[q] !== 1'b1) port_faults[q]++;
           else if (drive_pulse_i[q] == lru_pulse(q)) lru_taken[q]++;
+          lookup_trigger(q, drive_pulse_i[q]);
         end
       end
     end
   end
+
+  // A trigger is a lookup's when the lane's program holds a FEEDFORWARD and its pulse is exactly
+  // one of the channel's ff pulses, or the identity pulse, that no PLAY of the program and no
+  // trigger of the engine can have. The engine triggers only for reset and LRU measures.
+  function automatic int lookup_code(input int q, input logic [PULSE_ID_WIDTH-1:0] pulse);
+    int code;
+    int found;
+    if (feedforward_count[q] == 0 || play_count[q][pulse] != 0 || pulse == pi_pulse(q) ||
+        pulse == lru_pulse(q))
+      return -1;
+    code = -1;
+    found = 0;
+    for (int k = 0; k < int'(FF_PULSES); k++) begin
+      if (pulse == ff_pulse(q, k)) begin
+        code = k + 1;
+        found++;
+      end
+    end
+    if (pulse == identity_pulse(q)) begin
+      if (engine_count[q] != 0) return -1;
+      code = 0;
+      found++;
+    end
+    return found == 1 ? code : -1;
+  endfunction
+
+  // A PLAY's trigger has a pulse that some PLAY of the program names and that neither the engine
+  // nor a lookup plays
+  function automatic bit play_trigger(input int q, input logic [PULSE_ID_WIDTH-1:0] pulse);
+    if (play_count[q][pulse] == 0 || pulse == pi_pulse(q) || pulse == identity_pulse(q) ||
+        pulse == lru_pulse(q))
+      return 0;
+    for (int k = 0; k < int'(FF_PULSES); k++) if (pulse == ff_pulse(q, k)) return 0;
+    return 1;
+  endfunction
+
+  // The table of a hit, when every FEEDFORWARD of the lane's program names the same one, and
+  // whether a source of it sits in another group than the lane
+  function automatic void lookup_table(input int q);
+    int named;
+    named = 0;
+    for (int t = 0; t < int'(FF_TABLES); t++) begin
+      if (table_count[q][t] != 0) begin
+        ff_table = t;
+        named++;
+      end
+    end
+    if (named != 1) return;
+    ff_tables_seen.sample();
+    for (int source = 0; source < NumQubits; source++) begin
+      if (ff_mask[ff_table][source] && group_active[source] != group_active[q]) begin
+        ff_event = 5;
+        ff_events_seen.sample();
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void lookup_trigger(input int q, input logic [PULSE_ID_WIDTH-1:0] pulse);
+    int code;
+    code = lookup_code(q, pulse);
+    if (code >= 0) begin
+      ff_code = code;
+      ff_hits_seen.sample();
+      ff_port[q] = now;
+      lookup_table(q);
+    end else if (ff_port[q] == now - 1 && play_trigger(q, pulse)) begin
+      ff_event = 4;
+      ff_events_seen.sample();
+    end
+  endfunction
 
   function automatic logic [PULSE_ID_WIDTH-1:0] pi_pulse(input int q);
     return pulse_active[q][7:0];
@@ -521,6 +792,10 @@ module tb_cover
 
   function automatic logic [PULSE_ID_WIDTH-1:0] lru_pulse(input int q);
     return pulse_active[q][23:16];
+  endfunction
+
+  function automatic logic [PULSE_ID_WIDTH-1:0] ff_pulse(input int q, input int k);
+    return ff_pulse_active[q][8*k+:PULSE_ID_WIDTH];
   endfunction
 
   // Trigger at the port FEEDBACK_LATENCY after the window of a record that starts in `first`, for
@@ -560,6 +835,20 @@ module tb_cover
           cause_pair = 8 * low + high;
           cause_pairs_seen.sample();
         end
+    // Without a BRANCH in the program a timeout can come only from a lookup's miss, since a
+    // missing result never reaches a record at the ports, and without a measure an adc cause only
+    // from a hit on a faulty source. A halt record is left out in case a flush ever reports one.
+    if (qubit < NumQubits && feedforward_count[qubit] != 0 && branch_count[qubit] == 0 &&
+        record_kind != REC_HALT) begin
+      if (causes[CauseTimeout]) begin
+        ff_miss = 1;
+        ff_misses_seen.sample();
+      end
+      if (causes[CauseAdc] && measure_count[qubit] == 0) begin
+        ff_event = 1;
+        ff_events_seen.sample();
+      end
+    end
     if (record_kind == REC_RESET && beat[31] && qubit < NumQubits) begin
       limit_attempts = 16 * retry_active[qubit] + int'(beat[125:122]);
       retries_seen.sample();
@@ -702,6 +991,10 @@ module tb_cover
       if (fd == 0) $fatal(1, "cannot open %s/corners.txt", case_dir);
       begin
         while ($fscanf(fd, "%s %d\n", name, count) == 2) begin
+          if (name.substr(0, 2) == "ff_") begin
+            lookup_corner(name, count);
+            continue;
+          end
           case (name)
             "deadline_cycle": corner = 1;
             "overrange_last_sample": corner = 3;
@@ -717,6 +1010,23 @@ module tb_cover
       read_deferred(case_dir);
     end
   end
+
+  // Lookups as the model found them: why a miss missed, a hit whose last source result came in
+  // the deadline cycle, and a lookup that a halt of its lane's group cancelled in flight
+  task automatic lookup_corner(input string name, input int count);
+    case (name)
+      "ff_miss_absent": ff_miss = 2;
+      "ff_miss_stale": ff_miss = 3;
+      "ff_miss_disabled": ff_miss = 4;
+      "ff_deadline_cycle": ff_event = 2;
+      "ff_target_halt_in_flight": ff_event = 3;
+      default: $fatal(1, "corners.txt: unknown corner %s", name);
+    endcase
+    repeat (count) begin
+      if (name.substr(0, 7) == "ff_miss_") ff_misses_seen.sample();
+      else ff_events_seen.sample();
+    end
+  endtask
 
   // Plain records that the model delays behind an LRU record, from its descriptor cycles: due in
   // E + 20, they come in E + 21 or E + 22. The port shows no cycle of a descriptor.

@@ -463,6 +463,62 @@ property                         assertion
                                  has its trigger request in that cycle
 ================================ ==================================================================
 
+Functional bins
+~~~~~~~~~~~~~~~
+
+The top-level testbench counts functional bins in ``dv/tb/tb_cover.sv``, and ``make coverage`` needs
+every bin hit or waived with its reason in ``dv/coverage/bins.tsv``. Most bins are taken from the
+ports: the drive triggers, the records on the ring and the responses on the register bus. Some are
+taken from the program words and settings that the host writes, and the cases that the ports cannot
+show from ``corners.txt``, which the model writes for each case as lines of a name and a count.
+
+A lookup's trigger is told apart at the drive port by its pulse. The random cases keep the ff pulses
+of a qubit apart from its pi, identity and lru pulses and from the pulses of its PLAYs, and the
+feedforward bins are:
+
+=================================== ============== ===================================================
+bin                                 taken from     hit by
+=================================== ============== ===================================================
+``ff_hits``: ``identity``, ``ff1``, drive port     a trigger of a lane whose program holds a
+``ff2``, ``ff3``                                   FEEDFORWARD, with one of the channel's ff pulses or
+                                                   its identity pulse, which no PLAY of the program
+                                                   names and no engine trigger can carry (the identity
+                                                   pulse only without reset or LRU measures)
+``ff_tables``: ``table0`` to        drive port     such a trigger, where every FEEDFORWARD of the
+``table3``                                         program names that table
+``ff_events``: ``cross_group``      drive port     the same, with a source of the table in another
+                                                   group than the lane
+``ff_events``: ``play_next_cycle``  drive port     the trigger of a PLAY in the cycle after such a
+                                                   trigger
+``ff_misses``: ``timeout``          records        cause timeout in a record other than a halt record,
+                                                   of a lane whose program has a FEEDFORWARD and no
+                                                   BRANCH, because a missing result never reaches a
+                                                   record at the ports
+``ff_events``: ``adc_mark``         records        cause adc in such a record, of a lane whose program
+                                                   has no MEASURE either
+``ff_host``: ``refused_enabled``    register bus   SLVERR to a mask, state set or entry access while
+                                                   the table is enabled, as the host last wrote it
+``ff_host``: ``refused_in_flight``  register bus   SLVERR to such an access while the table is
+                                                   disabled, other than a mask of too many bits
+``ff_host``: ``wide_mask_refused``  register bus   SLVERR to a mask write with more than eight bits
+                                                   set while the table is disabled
+``ff_host``: ``accepted_write``,    register bus   OKAY to such a write or read
+``accepted_read``
+``opcodes``: ``feedforward``,       host writes    a FEEDFORWARD, or an ADVANCE with the table form,
+``advance_table``                                  with its reserved bits 0
+``ff_misses``: ``absent``           model          ``ff_miss_absent``: a miss of an enabled table where
+                                                   a source has no valid entry (never written, cleared
+                                                   or flushed) or lies beyond the build
+``ff_misses``: ``stale``            model          ``ff_miss_stale``: a miss of an enabled table where
+                                                   every source has a valid entry, but one of another
+                                                   shot or index
+``ff_misses``: ``disabled``         model          ``ff_miss_disabled``: a lookup of a disabled table
+``ff_events``: ``deadline_cycle``   model          ``ff_deadline_cycle``: a hit whose last source result
+                                                   arrived in its act cycle
+``ff_events``:                      model          ``ff_target_halt_in_flight``: a lookup in flight
+``target_halt_in_flight``                          that a halt of its lane's group cancelled
+=================================== ============== ===================================================
+
 Mutants
 ~~~~~~~
 

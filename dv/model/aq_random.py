@@ -71,16 +71,17 @@ MEASURE_LENGTHS = (8, 12, 16, 20, 24, 32, 48, 64)
 
 # Chances of the feedforward draws. They come from a stream of their own, so a seed keeps the
 # qubit settings and groups that it drew before
-FF_DISABLED_CHANCE = 0.15
+FF_DISABLED_CHANCE = 0.1
 FF_SINGLE_CHANCE = 0.4
 FF_ABSENT_SOURCE_CHANCE = 0.05
-FF_ROUND_CHANCE = 0.7
-FF_LOOKUP_CHANCE = 0.2
+FF_ROUND_CHANCE = 0.85
+FF_PLANNED_CHANCE = 0.8
+FF_LOOKUP_CHANCE = 0.06
 FF_HIT_CHANCE = 0.65
 FF_LATE_CHANCE = 0.05
 FF_PLAY_AFTER_CHANCE = 0.35
 FF_TABLE_LOOP_CHANCE = 0.08
-FF_LOOP_ADVANCE_CHANCE = 0.35
+FF_LOOP_ADVANCE_CHANCE = 0.2
 FF_HALT_CHANCE = 0.5
 FF_SESSION_CHANCE = 0.5
 FF_IN_FLIGHT_CHANCE = 0.5
@@ -91,6 +92,16 @@ FF_HIT_SPAN = 16
 
 # Cycles between the timed register accesses of one table session
 FF_ACCESS_GAP = 24
+
+# Act cycle of a measure to the cycle of its record, plain or with the LRU flag, where the record
+# may be deferred by one
+RECORD_DELAY = MEAS_LEAD - 1 + 20
+LRU_RECORD_DELAY = MEAS_LEAD - 1 + 25
+
+# The model charges a lookup's cause in its port cycle, so a record of the lane from the second
+# cycle after the act through two cycles after the port cycle would depend on that cycle. Lookups
+# keep a cycle more clear of the lane's records on both sides
+LOOKUP_SHADOW = (1, PLAY_LATENCY + 3)
 
 
 class Qubit:
@@ -155,6 +166,9 @@ class LaneWriter:
         self.shot_advance = {}
         self.round = None
         self.lead = None
+        self.planned = False
+        self.records = []
+        self.sync_point = None
 
     # Shots and segments
 
@@ -167,9 +181,20 @@ class LaneWriter:
         self.lru_ports = []
         self.lookups = []
         self.busy_until = 0
+        self.records = []
+        self.stop_from = 0
+        self.start = 0
         self.begin_segment(0, STROBE_GAP)
 
     def begin_segment(self, start, gap):
+        # Records of the segment before a barrier move into the new frame, which starts no earlier
+        # than the cycle after the barrier acts and no later than the estimated start
+        if self.sync_point is None:
+            self.records = []
+        else:
+            self.records = [(low - (start - self.start), high - self.sync_point - 1)
+                            for low, high in self.records if high - self.sync_point - 1 >= 0]
+        self.sync_point = None
         self.start = start
         self.shift = 0
         self.earliest = gap
@@ -191,6 +216,39 @@ class LaneWriter:
     def advance_bases(self, sources, count):
         for source in sources:
             self.shot_advance[source] = min(255, self.shot_advance.get(source, 0) + count)
+
+    def record_at(self, ts, length, lru, start=None):
+        """Cycles of a measure's record, in the segment's time"""
+        delay = LRU_RECORD_DELAY if lru else RECORD_DELAY
+        last = (ts if start is None else start) + length + delay + (2 if lru or start is not None else 0)
+        self.records.append((self.shift + ts + length + delay, self.shift + last))
+
+    def repeat_records(self, mark, period, iterations):
+        """Records of a loop's body, whose first pass starts at `mark`, in every later pass"""
+        body = self.records[mark:]
+        for number in range(1, iterations):
+            self.records.extend((low + number * period, high + number * period) for low, high in body)
+
+    def shadowed(self, ts):
+        low = self.shift + ts + LOOKUP_SHADOW[0]
+        high = self.shift + ts + LOOKUP_SHADOW[1]
+        return [end for start, end in self.records if start <= high and end >= low]
+
+    def clear_of_records(self, ts):
+        """The first timestamp from ts on at which a lookup keeps clear of the lane's records"""
+        while True:
+            ends = self.shadowed(ts)
+            if not ends:
+                return ts
+            ts = max(ends) - self.shift
+
+    def loop_lookup_clear(self, position, first_pass, period, iterations):
+        """Turns the loop's lookup at `position` into a PLAY unless every pass keeps clear of
+        the lane's records. `first_pass` is its timestamp in the first pass."""
+        ts = self.words[position][0]
+        if all(not self.shadowed(first_pass + number * period) for number in range(iterations)):
+            return
+        self.words[position] = [ts, "play", self.ff.randint(0, 255)]
 
     def lane_trigger(self, ts):
         if self.anchored:
@@ -249,6 +307,7 @@ class LaneWriter:
             self.slots.append(ts + length + LRU_SLOT_DELAY)
             if self.anchored:
                 self.lru_ports.append(self.now(ts) + length + LRU_SLOT_DELAY)
+        self.record_at(ts, length, lru, None if start == ts else start)
         self.shot_measures += 1
         self.earliest = ts + 1
         self.measure_free = max(self.measure_free, start + length + 4)
@@ -315,9 +374,12 @@ class LaneWriter:
         """COUNT loop of plays and at most one measure, run 1 to 5 times."""
         if self.shot_measures + 5 > MAX_MEASURES:
             return
+        if self.planned:
+            self.planned_lookup()
         iterations = self.rng.randint(1, 5)
         counter = self.rng.randint(0, 3)
         target = len(self.words)
+        mark = len(self.records)
         self.anchored = False
         measures = 0
         length = 0
@@ -330,9 +392,11 @@ class LaneWriter:
                 self.play()
         # A lookup and the table form of ADVANCE end the body now and then
         advanced = None
+        lookup = None
         if self.ff.random() < FF_LOOP_ADVANCE_CHANCE:
             table = self.ff.randrange(FF_TABLES)
-            self.feedforward(self.ff_stamp(3), table, self.ff.randint(0, 3))
+            lookup = (len(self.words), self.clear_of_records(self.ff_stamp(3)))
+            self.feedforward(lookup[1], table, self.ff.randint(0, 3))
             count = self.ff.choice((1, 1, 2, self.ff.randint(0, 255)))
             ts = self.ff_stamp(3)
             self.emit(ts, "advance_table", table, count)
@@ -346,6 +410,9 @@ class LaneWriter:
             ts = max(ts, first + length + 4 - REFETCH_GAP)
         self.emit(ts, "count", counter, iterations, target)
         period = ts - first + REFETCH_GAP
+        self.repeat_records(mark, period, iterations)
+        if lookup:
+            self.loop_lookup_clear(*lookup, period, iterations)
         self.shot_measures += measures * iterations
         if advanced:
             self.advance_bases(advanced[0], advanced[1] * iterations)
@@ -358,6 +425,8 @@ class LaneWriter:
         branches on its own result."""
         if self.shot_measures + 5 > MAX_MEASURES:
             return
+        if self.planned:
+            self.planned_lookup()
         iterations = self.rng.randint(2, 5)
         counter = self.rng.randint(0, 3)
         qubit = self.qubit.index
@@ -372,6 +441,7 @@ class LaneWriter:
             return
         self.anchored = False
         target = len(self.words)
+        mark = len(self.records)
         first, length = self.measure()
         self.shot_measures -= 1
         branch_ts = first + length + RESULT_ARRIVAL + self.rng.choice((0, 0, 1, 4, -1))
@@ -388,6 +458,7 @@ class LaneWriter:
         ts = self.stamp(3)
         self.emit(ts, "count", counter, iterations, target)
         period = ts - first + REFETCH_GAP
+        self.repeat_records(mark, period, iterations)
         self.shot_measures += iterations
         self.shot_advance[qubit] = min(255, self.shot_advance.get(qubit, 0) + iterations)
         self.shift += (iterations - 1) * period
@@ -406,35 +477,42 @@ class LaneWriter:
                      lru=self.ff.random() < 0.2)
         hold = self.round["deadline"] + FF_HIT_SPAN - min(MEASURE_LENGTHS) - RESULT_ARRIVAL
         self.measure_free = max(self.measure_free, hold)
+        self.stop_from = self.round["deadline"] + FF_HIT_SPAN
 
-    def lookup(self):
-        """FEEDFORWARD on a table. In a planned round the lane acts at the round's deadline or
-        after it, where every lead result is in, or a little before it, where one is still
-        missing. Elsewhere the table and index are drawn freely."""
+    def planned_lookup(self):
+        """FEEDFORWARD on the table of the shot's round, at the round's deadline or after it,
+        where every lead result is in, or a little before it, where one is still missing, unless
+        the lane is past that time or no longer on the strobe's time. It comes before the lane
+        leaves the strobe's time in a loop or at a barrier."""
         ff = self.ff
         plan = self.round
-        if plan and self.anchored and self.qubit.index not in plan["done"]:
-            deadline = plan["deadline"]
-            if ff.random() < FF_HIT_CHANCE:
-                ts = deadline + ff.choice((0, 0, 1, ff.randint(2, FF_HIT_SPAN - 1)))
-            else:
-                ts = deadline - ff.choice((1, 1, 2, ff.randint(3, 12)))
-            if ts >= self.earliest:
-                bases = {self.shot_advance.get(q, 0) for q in plan["sources"]}
-                index = 0 if bases <= {0} else ff.randint(0, 15)
-                plan["done"].add(self.qubit.index)
-                self.feedforward(ts, plan["table"], index)
-                return
+        self.planned = False
+        deadline = plan["deadline"]
+        if ff.random() < FF_HIT_CHANCE:
+            ts = deadline + ff.choice((0, 0, 1, ff.randint(2, FF_HIT_SPAN - 1)))
+        else:
+            ts = deadline - ff.choice((1, 1, 2, ff.randint(3, 12)))
+        if ts < self.earliest <= deadline + FF_HIT_SPAN // 2:
+            ts = self.earliest
+        if not self.anchored or ts < self.earliest:
+            return
+        bases = {self.shot_advance.get(q, 0) for q in plan["sources"]}
+        index = 0 if bases <= {0} else ff.randint(0, 15)
+        self.feedforward(self.clear_of_records(ts), plan["table"], index)
+
+    def lookup(self):
+        """FEEDFORWARD on a table and index drawn freely."""
+        ff = self.ff
         table = ff.randrange(FF_TABLES)
         index = ff.choice((0, 0, 1, 2, ff.randint(0, 15)))
-        if self.earliest > 0 and ff.random() < FF_LATE_CHANCE:
+        if self.earliest > 0 and ff.random() < FF_LATE_CHANCE and not self.shadowed(self.earliest):
             # Late: it acts as soon as it can and marks the shot late
             act = self.earliest
             self.emit(max(0, act - ff.randint(1, 4)), "feedforward", table, index)
             self.earliest = act + 1
             self.busy_until = max(self.busy_until, self.now(act) + PLAY_LATENCY + 1)
             return
-        self.feedforward(self.ff_stamp(), table, index)
+        self.feedforward(self.clear_of_records(self.ff_stamp()), table, index)
 
     def feedforward(self, ts, table, index):
         """FEEDFORWARD acting on time in ts, now and then with a PLAY in one of the next cycles,
@@ -459,6 +537,8 @@ class LaneWriter:
         own = [t for t, table in enumerate(self.tables) if qubit in table["mask"]]
         if not own or self.shot_measures + 5 > MAX_MEASURES:
             return
+        if self.planned:
+            self.planned_lookup()
         single = [t for t in own if len(self.tables[t]["mask"]) == 1]
         table = ff.choice(single or own)
         mask = self.tables[table]["mask"]
@@ -481,22 +561,29 @@ class LaneWriter:
         counter = ff.randint(0, 3)
         self.anchored = False
         target = len(self.words)
+        mark = len(self.records)
         length = ff.choice(MEASURE_LENGTHS)
         first = max(self.ff_stamp(), self.measure_free)
-        if ff.random() < 0.2:
+        lru = ff.random() < 0.2
+        if lru:
             self.emit(first, "measure", length, "plain", "lru")
         else:
             self.emit(first, "measure", length)
+        self.record_at(first, length, lru)
         self.earliest = first + 1
         self.measure_free = max(self.measure_free, first + length + 4)
-        lookup = max(first + length + RESULT_ARRIVAL + ff.choice((0, 0, 0, 1, 3, -1)), self.earliest)
-        self.feedforward(lookup, table, field)
+        # At the deadline or a little after it, and after the pass's own record
+        lookup = max(first + length + RESULT_ARRIVAL + ff.choice((0, 0, 0, 1, 3)), self.earliest)
+        lookup = (len(self.words), self.clear_of_records(lookup))
+        self.feedforward(lookup[1], table, field)
         ts = self.ff_stamp(3)
         self.emit(ts, "advance_table", table, 1)
         self.earliest = ts + 1
         ts = self.ff_stamp(3)
         self.emit(ts, "count", counter, iterations, target)
         period = ts - first + REFETCH_GAP
+        self.repeat_records(mark, period, iterations)
+        self.loop_lookup_clear(*lookup, period, iterations)
         self.shot_measures += iterations
         self.advance_bases(mask, iterations)
         self.shift += (iterations - 1) * period
@@ -510,7 +597,9 @@ class LaneWriter:
         if self.lead:
             self.lead_measure()
         for _ in range(self.rng.randint(1, 5)):
-            if self.ff.random() < FF_LOOKUP_CHANCE:
+            if self.planned and self.earliest >= self.round["deadline"] - 20:
+                self.planned_lookup()
+            elif self.ff.random() < FF_LOOKUP_CHANCE:
                 self.lookup()
             elif self.ff.random() < FF_TABLE_LOOP_CHANCE:
                 self.table_loop()
@@ -529,10 +618,14 @@ class LaneWriter:
                 self.loop()
             else:
                 self.own_loop()
+        if self.planned:
+            self.planned_lookup()
 
     def sync(self, reset):
         """Barrier or conditional reset measure. Returns the cycle after the strobe from which the
         member has arrived, at the latest."""
+        if self.planned:
+            self.planned_lookup()
         if reset and self.shot_measures < MAX_MEASURES:
             anchored = self.anchored
             self.anchored = False
@@ -548,15 +641,22 @@ class LaneWriter:
             self.shot_measures += 1
             arrival = self.now(ts) + self.qubit.reset_span(length)
             self.busy_until = max(self.busy_until, arrival + 8)
+            # Every record of the segment, the reset's own among them, comes by two cycles after
+            # the release, and the next segment acts no earlier
+            self.sync_point = None
             return arrival
         # The barrier waits for the last window so the next segment measures freely
         self.anchored = False
         ts = max(self.stamp(), self.measure_free)
         self.emit(ts, "barrier")
+        self.sync_point = self.shift + ts
         return self.now(ts) + 1
 
     def end_shot(self, stop):
+        # A lane that stops clears its entry, so a source of the round stops after the round
         ts = self.stamp(10)
+        if stop:
+            ts = max(ts, self.stop_from - self.start - self.shift)
         self.emit(ts, "stop" if stop else "wait")
         end = max(self.now(ts), self.busy_until) + 8
         return end
@@ -572,7 +672,9 @@ def emit_illegal(rng, lane, kind):
     ts = lane.stamp(8)
     ff = lane.ff
     if kind != "runoff" and ff.random() < FF_HALT_CHANCE:
-        gap = ff.randint(1, PLAY_LATENCY - 1)
+        # The group halts two cycles after the illegal word acts, at the latest in the lookup's port
+        # cycle, which cancels it
+        gap = ff.randint(1, PLAY_LATENCY - 2)
         if lane.round and ff.random() < 0.5:
             lookup = max(lane.earliest, lane.round["deadline"] + ff.randint(0, 3))
             table = lane.round["table"]
@@ -668,8 +770,10 @@ def draw_tables(ff, count):
 
 def plan_round(ff, tables, count):
     """Lead measures of the sources of one table in a shot, with their windows ending within a
-    few cycles of each other. Returns the plan and each source's timestamp and length."""
-    table = ff.randrange(FF_TABLES)
+    few cycles of each other, mostly on an enabled table. Returns the plan and each source's
+    timestamp and length."""
+    enabled = [t for t in range(FF_TABLES) if tables[t]["enable"]]
+    table = ff.choice(enabled) if enabled and ff.random() < 0.9 else ff.randrange(FF_TABLES)
     sources = [q for q in tables[table]["mask"] if q < count]
     end = ff.randint(90, 130)
     lead = {}
@@ -678,62 +782,62 @@ def plan_round(ff, tables, count):
         lead[q] = (end - length + ff.randint(0, 3), length)
     deadline = max((ts + length + RESULT_ARRIVAL for ts, length in lead.values()),
                    default=end + RESULT_ARRIVAL)
-    return {"table": table, "sources": sources, "deadline": deadline, "done": set()}, lead
+    return {"table": table, "sources": sources, "deadline": deadline}, lead
 
 
-def table_sessions(ff, tables, lookups, offsets, durations, skip_first):
+def table_sessions(ff, tables, lookups, offsets, durations, skip_first, quiet):
     """Timed register accesses of the tables, each a list of host entries that stand or fall
     together. One session disables a table, is refused a mask of nine or more bits, writes and
-    reads back an entry and enables the table again, after a write that the enabled table
+    reads back an entry and enables the table again, after accesses that the enabled table
     refuses. Another one meets a lookup of a disabled table around its act cycle, so it is
-    refused while the lookup is in flight and taken otherwise.
-
-    The response given here assumes a write is checked two cycles after it is offered and a
-    read one cycle after, as for the instruction RAM."""
+    refused while the lookup is in flight and taken otherwise. The model gives every response
+    and read value. Lookups of lanes whose group halts, restarts or stops in their shot are left
+    out, because a cancelled lookup leaves the table's state open."""
     sessions = []
     shots = [shot for shot in range(len(offsets)) if shot or not skip_first]
     if shots and ff.random() < FF_SESSION_CHANCE:
         shot = ff.choice(shots)
         table = ff.randrange(FF_TABLES)
         entry = ff.randrange(PKG["FF_TABLE_DEPTH"])
-        word = ff.getrandbits(32)
-        enabled = tables[table]["enable"]
-        steps = []
-        if enabled:
-            steps.append(("wr", "FF_ENTRY", entry, ff.getrandbits(32), 2))
-            steps.append(("wr", "FF_CTRL", 0, 0, 0))
-        wide = sum(1 << bit for bit in ff.sample(range(PKG["MAX_QUBITS"]), ff.randint(FF_MAX_SOURCES + 1, 16)))
-        steps.append(("wr", "FF_MASK", 0, wide, 2))
-        steps.append(("wr", "FF_ENTRY", entry, word, 0))
-        steps.append(("rd", "FF_ENTRY", entry, word, 0))
+        steps = [("rd", "FF_STATUS", 0, "auto")]
+        if tables[table]["enable"]:
+            steps.append(ff.choice((("wr", "FF_ENTRY", entry, ff.getrandbits(32)),
+                                    ("wr", "FF_STATES", 0, ff.randint(0, 15)),
+                                    ("rd", "FF_ENTRY", entry, "auto"))))
+            steps.append(("wr", "FF_CTRL", 0, 0))
+            steps.append(("rd", "FF_STATUS", 0, "auto"))
+        wide = ff.sample(range(PKG["MAX_QUBITS"]), ff.randint(FF_MAX_SOURCES + 1, PKG["MAX_QUBITS"]))
+        steps.append(("wr", "FF_MASK", 0, sum(1 << q for q in wide)))
+        steps.append(("wr", "FF_ENTRY", entry, ff.getrandbits(32)))
+        steps.append(("rd", "FF_ENTRY", entry, "auto"))
+        steps.append(("rd", "FF_MASK", 0, "auto"))
         if ff.random() < 0.5:
-            steps.append(("wr", "FF_STATES", 0, ff.randint(0, 15), 0))
-        if enabled or ff.random() < 0.3:
-            steps.append(("wr", "FF_CTRL", 0, 1, 0))
-        start = ff.randint(20, max(20, durations[shot] - len(steps) * FF_ACCESS_GAP))
+            steps.append(("wr", "FF_STATES", 0, ff.randint(0, 15)))
+        if tables[table]["enable"] or ff.random() < 0.3:
+            steps.append(("wr", "FF_CTRL", 0, 1))
+        begin = ff.randint(20, max(20, durations[shot] - len(steps) * FF_ACCESS_GAP))
         session = []
-        for number, (op, name, element, value, resp) in enumerate(steps):
-            offset = start + number * FF_ACCESS_GAP
+        for number, (op, name, element, value) in enumerate(steps):
+            offset = begin + number * FF_ACCESS_GAP
             if op == "wr":
-                session.append([shot, offset, "wr@", name, table, element, value, resp])
+                session.append([shot, offset, "wr@", name, table, element, value, "auto"])
             else:
-                session.append([shot, offset, "rd@", name, table, element, value, 0xFFFFFFFF, resp])
+                session.append([shot, offset, "rd@", name, table, element, value, 0xFFFFFFFF, "auto"])
         sessions.append(session)
 
-    idle = [(shot, act, table) for shot, act, table in lookups
-            if shot in shots and not tables[table]["enable"]]
+    idle = [(shot, act, table) for shot, act, table, q in lookups
+            if shot in shots and not tables[table]["enable"] and (shot, q) not in quiet]
     if idle and ff.random() < FF_IN_FLIGHT_CHANCE:
         shot, act, table = ff.choice(idle)
         offset = act + ff.randint(-3, PLAY_LATENCY + 1)
-        if ff.random() < 0.7:
-            flight = act + 1 <= offset + 2 <= act + PLAY_LATENCY
-            sessions.append([[shot, offset, "wr@", "FF_ENTRY", table, ff.randrange(PKG["FF_TABLE_DEPTH"]),
-                              ff.getrandbits(32), 2 if flight else 0]])
-        else:
-            flight = act + 1 <= offset + 1 <= act + PLAY_LATENCY
-            mask = sum(1 << q for q in tables[table]["mask"])
-            sessions.append([[shot, offset, "rd@", "FF_MASK", table, 0, 0 if flight else mask,
-                              0xFFFFFFFF, 2 if flight else 0]])
+        access = ff.choice((["wr@", "FF_ENTRY", table, ff.randrange(PKG["FF_TABLE_DEPTH"]),
+                             ff.getrandbits(32), "auto"],
+                            ["rd@", "FF_ENTRY", table, ff.randrange(PKG["FF_TABLE_DEPTH"]), "auto",
+                             0xFFFFFFFF, "auto"],
+                            ["wr@", "FF_MASK", table, 0, sum(1 << q for q in tables[table]["mask"]),
+                             "auto"],
+                            ["rd@", "FF_STATUS", table, 0, "auto", 0xFFFFFFFF, "auto"]))
+        sessions.append([[shot, offset, *access]])
     return sessions
 
 
@@ -773,6 +877,7 @@ def generate(seed, build=None):
             lane.begin_shot()
             lane.round = plan
             lane.lead = lead.get(lane.qubit.index)
+            lane.planned = plan is not None and ff.random() < FF_PLANNED_CHANCE
         ends = {}
         # Lanes are written in random order, and a lane branches on measures of lanes written
         # before it whose T0 is still the strobe
@@ -803,7 +908,8 @@ def generate(seed, build=None):
                 for q in members:
                     lanes[q].anchors = []
         durations.append(max(ends.values()) + STROBE_MARGIN)
-        lookups.extend((shot, act, table) for lane in lanes for act, table in lane.lookups)
+        lookups.extend((shot, act, table, lane.qubit.index) for lane in lanes
+                       for act, table in lane.lookups)
         if shot == 0:
             first_measures = sum(1 for lane in lanes for entry in lane.words if entry[1] == "measure")
         for lane in lanes:
@@ -1014,7 +1120,10 @@ def generate(seed, build=None):
     host = []
     patched = [offsets[p[0]] + p[1] for p in case.get("patches", [])]
     cut = offsets[case["reset"]["shot"]] + case["reset"]["offset"] if "reset" in case else None
-    for session in table_sessions(ff, tables, lookups, offsets, durations, recover):
+    quiet = {(command[0], q) for command in kept for q in groups[command[2]]}
+    if illegal:
+        quiet |= {(illegal["shot"], q) for q in groups[illegal["group"]]}
+    for session in table_sessions(ff, tables, lookups, offsets, durations, recover, quiet):
         times = [offsets[entry[0]] + entry[1] for entry in session]
         if any(abs(t - other) < 60 for t in times for other in cycles) or \
                 any(-80 < t - other < 80 for t in times for other in patched) or \

@@ -506,18 +506,19 @@ bin                                 taken from     hit by
 ``accepted_read``
 ``opcodes``: ``feedforward``,       host writes    a FEEDFORWARD, or an ADVANCE with the table form,
 ``advance_table``                                  with its reserved bits 0
-``ff_misses``: ``absent``           model          ``ff_miss_absent``: a miss of an enabled table where
-                                                   a source has no valid entry (never written, cleared
-                                                   or flushed) or lies beyond the build
-``ff_misses``: ``stale``            model          ``ff_miss_stale``: a miss of an enabled table where
-                                                   every source has a valid entry, but one of another
-                                                   shot or index
-``ff_misses``: ``disabled``         model          ``ff_miss_disabled``: a lookup of a disabled table
-``ff_events``: ``deadline_cycle``   model          ``ff_deadline_cycle``: a hit whose last source result
-                                                   arrived in its act cycle
+``ff_misses``: ``absent``,          model          ``ff_miss_absent`` and the others of
+``cleared``, ``flushed``,                          ``corners.txt``: a miss by the kind of the first
+``stale``, ``disabled``                            source of the mask that fails (see below), or by a
+                                                   disabled table
+``ff_events``: ``deadline_cycle``   model          a line of ``ff_marks.txt``: a hit whose last source
+                                                   result arrived in its act cycle
 ``ff_events``:                      model          ``ff_target_halt_in_flight``: a lookup in flight
 ``target_halt_in_flight``                          that a halt of its lane's group cancelled
 =================================== ============== ===================================================
+
+A source is absent when it has no entry at all or lies beyond the build, cleared when its lane took a
+shot strobe or stopped, flushed when a halt of its group emptied its entry, and stale when its entry
+belongs to another shot or measure.
 
 Mutants
 ~~~~~~~

@@ -299,13 +299,15 @@ module tb_cover
     }
   endgroup
 
-  // Misses: a timeout in the records, and the reason the model found
+  // Misses: a timeout in the records, and the kind the model found
   covergroup ff_misses;
     miss: coverpoint ff_miss {
       bins timeout = {1};
       bins absent = {2};
-      bins stale = {3};
-      bins disabled = {4};
+      bins cleared = {3};
+      bins flushed = {4};
+      bins stale = {5};
+      bins disabled = {6};
     }
   endgroup
 
@@ -390,7 +392,7 @@ module tb_cover
       instr_addr[q] = tb_reg_addr("INSTR_LO", q, 0);
       pulse_addr[q] = tb_reg_addr("QCFG_PULSE", q, 0);
       lru_counter_addr[q] = tb_reg_addr("COUNTER_LRU", q, 0);
-      ff_pulse_addr[q] = tb_reg_addr("FF_PULSE", q, 0);
+      ff_pulse_addr[q] = tb_reg_addr("QCFG_FF_PULSE", q, 0);
     end
     for (int t = 0; t < FF_TABLES; t++) begin
       ff_ctrl_addr[t] = tb_reg_addr("FF_CTRL", t, 0);
@@ -1008,17 +1010,34 @@ module tb_cover
         $fclose(fd);
       end
       read_deferred(case_dir);
+      read_deadline_hits(case_dir);
     end
   end
 
-  // Lookups as the model found them: why a miss missed, a hit whose last source result came in
-  // the deadline cycle, and a lookup that a halt of its lane's group cancelled in flight
+  // Corrections whose lookup acted in its deadline cycle, one a line, as the model marks them for
+  // the latency measured at the ports
+  task automatic read_deadline_hits(input string case_dir);
+    longint last;
+    int qubit;
+    int fd;
+    fd = $fopen({case_dir, "/ff_marks.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/ff_marks.txt", case_dir);
+    while ($fscanf(fd, "%d %d\n", last, qubit) == 2) begin
+      ff_event = 2;
+      ff_events_seen.sample();
+    end
+    $fclose(fd);
+  endtask
+
+  // Lookups as the model found them: the kind of each miss, and a lookup that a halt of its
+  // lane's group cancelled in flight
   task automatic lookup_corner(input string name, input int count);
     case (name)
       "ff_miss_absent": ff_miss = 2;
-      "ff_miss_stale": ff_miss = 3;
-      "ff_miss_disabled": ff_miss = 4;
-      "ff_deadline_cycle": ff_event = 2;
+      "ff_miss_cleared": ff_miss = 3;
+      "ff_miss_flushed": ff_miss = 4;
+      "ff_miss_stale": ff_miss = 5;
+      "ff_miss_disabled": ff_miss = 6;
       "ff_target_halt_in_flight": ff_event = 3;
       default: $fatal(1, "corners.txt: unknown corner %s", name);
     endcase

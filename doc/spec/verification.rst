@@ -506,19 +506,20 @@ bin                                 taken from     hit by
 ``accepted_read``
 ``opcodes``: ``feedforward``,       host writes    a FEEDFORWARD, or an ADVANCE with the table form,
 ``advance_table``                                  with its reserved bits 0
-``ff_misses``: ``absent``,          model          ``ff_miss_absent`` and the others of
-``cleared``, ``flushed``,                          ``corners.txt``: a miss by the kind of the first
-``stale``, ``disabled``                            source of the mask that fails (see below), or by a
+``ff_misses``: ``absent``,          model          ``ff_miss_absent``, ``ff_miss_stale`` and
+``stale``, ``disabled``                            ``ff_miss_disabled`` in ``corners.txt``: a miss of
+                                                   an enabled table with a source that has no valid
+                                                   entry, a miss where every source has one but some
+                                                   of another shot or measure, and a lookup of a
                                                    disabled table
-``ff_events``: ``deadline_cycle``   model          a line of ``ff_marks.txt``: a hit whose last source
+``ff_events``: ``deadline_cycle``   model          ``ff_deadline_cycle``: a hit whose last source
                                                    result arrived in its act cycle
 ``ff_events``:                      model          ``ff_target_halt_in_flight``: a lookup in flight
 ``target_halt_in_flight``                          that a halt of its lane's group cancelled
 =================================== ============== ===================================================
 
-A source is absent when it has no entry at all or lies beyond the build, cleared when its lane took a
-shot strobe or stopped, flushed when a halt of its group emptied its entry, and stale when its entry
-belongs to another shot or measure.
+A source has no valid entry when it never measured, when its lane took a shot strobe or stopped, when
+a halt of its group flushed the entry, or when it lies beyond the build.
 
 Mutants
 ~~~~~~~

@@ -304,10 +304,8 @@ module tb_cover
     miss: coverpoint ff_miss {
       bins timeout = {1};
       bins absent = {2};
-      bins cleared = {3};
-      bins flushed = {4};
-      bins stale = {5};
-      bins disabled = {6};
+      bins stale = {3};
+      bins disabled = {4};
     }
   endgroup
 
@@ -1010,34 +1008,17 @@ module tb_cover
         $fclose(fd);
       end
       read_deferred(case_dir);
-      read_deadline_hits(case_dir);
     end
   end
 
-  // Corrections whose lookup acted in its deadline cycle, one a line, as the model marks them for
-  // the latency measured at the ports
-  task automatic read_deadline_hits(input string case_dir);
-    longint last;
-    int qubit;
-    int fd;
-    fd = $fopen({case_dir, "/ff_marks.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/ff_marks.txt", case_dir);
-    while ($fscanf(fd, "%d %d\n", last, qubit) == 2) begin
-      ff_event = 2;
-      ff_events_seen.sample();
-    end
-    $fclose(fd);
-  endtask
-
-  // Lookups as the model found them: the kind of each miss, and a lookup that a halt of its
-  // lane's group cancelled in flight
+  // Lookups as the model found them: the kind of each miss, a hit whose last source result came
+  // in its act cycle, and a lookup that a halt of its lane's group cancelled in flight
   task automatic lookup_corner(input string name, input int count);
     case (name)
       "ff_miss_absent": ff_miss = 2;
-      "ff_miss_cleared": ff_miss = 3;
-      "ff_miss_flushed": ff_miss = 4;
-      "ff_miss_stale": ff_miss = 5;
-      "ff_miss_disabled": ff_miss = 6;
+      "ff_miss_stale": ff_miss = 3;
+      "ff_miss_disabled": ff_miss = 4;
+      "ff_deadline_cycle": ff_event = 2;
       "ff_target_halt_in_flight": ff_event = 3;
       default: $fatal(1, "corners.txt: unknown corner %s", name);
     endcase

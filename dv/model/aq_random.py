@@ -759,10 +759,10 @@ def draw_tables(ff, count):
         if count < PKG["MAX_QUBITS"] and size < FF_MAX_SOURCES and ff.random() < FF_ABSENT_SOURCE_CHANCE:
             mask.append(ff.randrange(count, PKG["MAX_QUBITS"]))
         states = [] if ff.random() < 0.05 else sorted(ff.sample(range(len(STATES)), ff.randint(1, 3)))
-        # Every syndrome of a small mask has its word, a large one 32 of them, the rest 0
-        syndromes = 1 << len(mask)
-        chosen = range(syndromes) if syndromes <= 32 else sorted(ff.sample(range(syndromes), 32))
-        entries = {syndrome: ff.getrandbits(32) for syndrome in chosen if ff.random() < 0.9}
+        # The entry RAM is not reset, so set-up writes every syndrome that the mask can form, a
+        # few of them 0
+        entries = {syndrome: ff.getrandbits(32) if ff.random() < 0.8 else 0
+                   for syndrome in range(1 << len(mask))}
         tables.append({"table": number, "mask": mask, "states": [STATES[s] for s in states],
                        "enable": ff.random() >= FF_DISABLED_CHANCE, "entries": entries})
     return tables

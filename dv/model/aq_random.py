@@ -98,9 +98,9 @@ FF_ACCESS_GAP = 24
 RECORD_DELAY = MEAS_LEAD - 1 + 20
 LRU_RECORD_DELAY = MEAS_LEAD - 1 + 25
 
-# The model charges a lookup's cause in its port cycle, so a record of the lane from the second
-# cycle after the act through two cycles after the port cycle would depend on that cycle. Lookups
-# keep a cycle more clear of the lane's records on both sides
+# The specification charges a lookup's cause to the lane's shot without naming the cycle, so the
+# model refuses a record of the lane from the second cycle after the act through two cycles after
+# the port cycle. Lookups keep a cycle more clear of the lane's records on both sides
 LOOKUP_SHADOW = (1, PLAY_LATENCY + 3)
 
 

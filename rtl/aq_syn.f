@@ -18,6 +18,7 @@ rtl/ctrl/aq_seq_decode.sv
 rtl/ctrl/aq_seq_shot.sv
 rtl/ctrl/aq_seq_lane.sv
 rtl/ctrl/aq_feedback.sv
+rtl/ctrl/aq_feedforward.sv
 rtl/ctrl/aq_engine_inflight.sv
 rtl/ctrl/aq_engine_records.sv
 rtl/ctrl/aq_reset_engine.sv
@@ -28,6 +29,7 @@ rtl/regs/aq_regs_global.sv
 rtl/regs/aq_regs_group.sv
 rtl/regs/aq_regs_qubit.sv
 rtl/regs/aq_regs_ram.sv
+rtl/regs/aq_regs_ff.sv
 rtl/regs/aq_regs.sv
 rtl/stream/aq_stream_stage.sv
 rtl/stream/aq_stream_arbiter.sv

@@ -37,7 +37,8 @@ lane requested. Every lane sees the same table, which holds one entry per source
 =========== ====== ==============================================================================
 field       bits   value
 =========== ====== ==============================================================================
-valid       1      set by a result, cleared by a flush of the source
+valid       1      set by a result, cleared by a flush of the source and when its lane takes a
+                   shot strobe or stops
 state       2      the result's state
 adc_fault   1      the result's ADC fault flag
 shot        32     the source lane's whole shot number in the arrival cycle
@@ -72,7 +73,17 @@ branch with deadline 99 asks                100      miss
 
 Only the latest result of a source is kept. If a source is measured twice in a shot, a branch on the
 first measure misses once the second one has arrived, and a branch on the second measure hits. A result
-stays in the table until the next result of its source or a flush, however long ago it arrived.
+stays in the table until the next result of its source, a flush, or the next shot strobe or stop of the
+source's lane, however long ago it arrived.
+
+The entry of source s is cleared when lane s takes a shot strobe or stops. The entry is empty from the
+next cycle, so a request in the cycle of the take or the stop still sees it and a later one misses.
+A lane takes a strobe or stops only once its own measures have drained, so no result of the source is
+in flight at that moment. A consumer in another group that still works on the source's old shot
+therefore times out instead of deciding on a result that the source has left behind. For example,
+lane 4 measures qubit 4 with index 0 in shot 9, the result arrives in cycle 300 and lane 4 takes the
+strobe of shot 10 in cycle 340. A branch of a lane of another group, still in shot 9, that asks for
+(4, index 0) in 340 hits, and one that asks in 341 misses and times out.
 
 A loop that measures and branches in every pass names a new index in each pass with ADVANCE (see
 Measure bases). Say qubit 0 measures with index 0 in pass 1 and with index 1 in pass 2 of shot 7. If the
@@ -80,10 +91,11 @@ result of pass 2 arrives one cycle after the deadline of its branch, the branch 
 entry still holds (7, 0) from pass 1, so it misses and times out. It never decides on the result of
 pass 1.
 
-The whole shot number also keeps old results out of later shots. Qubit 2 measures with index 0 in shot
-0x105 and not again until shot 0x205, where a branch on (2, index 0) acts before the new result arrives.
-The entry still holds the result of shot 0x105. The two numbers agree in their low 8 bits, but the entry
-does not match, so the branch times out.
+The whole shot number also keeps old results out of later shots when the groups drift apart. Qubit 2
+measures with index 0 in shot 0x105, and its group then loses strobes and stays in that shot while a
+lane of another group runs on to shot 0x205 and branches on (2, index 0). The entry still holds the
+result of shot 0x105. The two numbers agree in their low 8 bits, but the entry does not match, so the
+branch times out.
 
 Measurement control
 ~~~~~~~~~~~~~~~~~~~
@@ -550,28 +562,43 @@ stays there, and no fault is reported for it.
 Drive channels
 ~~~~~~~~~~~~~~
 
-Drive channel q takes the plays of lane q and the triggers of engine q and puts them on the ports
-``drive_valid_o[q]``, ``drive_pulse_o[q]`` and ``drive_phase_reset_o[q]``.
+Drive channel q takes the lane triggers of lane q and the triggers of engine q and puts them on the
+ports ``drive_valid_o[q]``, ``drive_pulse_o[q]`` and ``drive_phase_reset_o[q]``. A lane trigger is a
+play of a PLAY or the trigger of a FEEDFORWARD that hit (see Syndrome feedforward).
 
-A request in cycle c passes two register stages (DRIVE_DEPTH) and is on the port in cycle c + 2. The
-channel takes it if ``drive_ready_i`` is high in that cycle. Every trigger is on the port for exactly one
-cycle and is never held. A trigger that meets a low ready is dropped, because a late pulse would shift the
-qubit's timeline, and the fault is reported to the engine in cycle c + 3. This holds for plays and
-conditional triggers alike. ``drive_valid_o`` comes straight from a register and does not depend on
-``drive_ready_i``.
+A request that enters the channel's stages in cycle c passes two register stages (DRIVE_DEPTH) and is on
+the port in cycle c + 2. The channel takes it if ``drive_ready_i`` is high in that cycle. Every trigger is
+on the port for exactly one cycle and is never held. A trigger that meets a low ready is dropped, because
+a late pulse would shift the qubit's timeline, and the fault is reported to the engine in cycle c + 3.
+This holds for lane and engine triggers alike. ``drive_valid_o`` comes straight from a register and does
+not depend on ``drive_ready_i``.
 
-A channel is busy from the cycle of a request to the cycle of its fault report (c to c + 3), so a lane
-that sees the channel idle knows that every fault of its triggers has been reported. In reset
-``drive_valid_o`` is low.
+Every lane trigger is on the port PLAY_LATENCY (6) cycles after its instruction acts. The lane puts a
+play request out in A + 1, and the channel holds it for FEEDFORWARD_DEPTH (3) cycles, so that it enters
+the stages in A + 4, the cycle in which the feedforward block hands over the trigger of a FEEDFORWARD
+that acted in A. Engine triggers enter the stages in the cycle they are requested.
 
-A lane and its engine can request in the same cycle, for example a PLAY that lands in an LRU slot. The
-engine's trigger goes to the port and the lane's is dropped, because an engine trigger is part of a
-fixed feedback latency. The channel reports a fault in c + 3 for the dropped play, so the lane's shot is
-marked with cause drive, and the engine's trigger is taken or not by ``drive_ready_i`` as usual. A low
-ready in that port cycle gives the same single fault report. The channel also reports ``played`` in
-c + 3 when an engine trigger was taken at the port, which the engine needs for its LRU count. Two lane
-triggers never meet in one port cycle, since a lane acts at most one PLAY per cycle and every lane trigger
-has the same latency.
+======================== ================= ================= ========== ==============
+trigger                  reaches channel   enters stages     port       fault report
+======================== ================= ================= ========== ==============
+PLAY acting in A         A + 1             A + 4             A + 6      A + 7
+FEEDFORWARD acting in A  A + 4             A + 4             A + 6      A + 7
+engine trigger in c      c                 c                 c + 2      c + 3
+======================== ================= ================= ========== ==============
+
+A channel is busy from the cycle a request reaches it to the cycle of its fault report, so a lane that
+sees its drive channels idle knows that every fault of its triggers has been reported. For a
+FEEDFORWARD the feedforward block is busy from A + 1 to A + 4, and the lane's drive busy is the OR of
+the two, which covers A + 1 to A + 7 for every lane trigger. In reset ``drive_valid_o`` is low.
+
+Two lane triggers never meet in one port cycle, since a lane acts at most one instruction per cycle and
+every lane trigger has the same latency. A lane trigger and an engine trigger can meet, for example a
+PLAY that lands in an LRU slot. The engine's trigger goes to the port and the lane's is dropped, because
+an engine trigger is part of a fixed feedback latency. The channel reports a fault in the cycle after
+the port cycle for the dropped trigger, so the lane's shot is marked with cause drive, and the engine's
+trigger is taken or not by ``drive_ready_i`` as usual. A low ready in that port cycle gives the same
+single fault report. The channel also reports ``played`` in the cycle after the port cycle when an
+engine trigger was taken, which the engine needs for its LRU count.
 
 ============================================= =========================================================
 port cycle                                    outcome
@@ -582,3 +609,7 @@ engine and lane trigger, ready high           engine trigger taken and played re
                                               dropped, fault reported (cause drive)
 any trigger, ready low                        dropped, one fault reported (cause drive)
 ============================================= =========================================================
+
+A halt of the qubit's group in cycle h flushes the channel. Every trigger whose port cycle is later than
+h is cancelled, whether it is still held as a play or already in the stages, and the channel is idle
+from h + 1. A trigger that is on the port in h itself goes out, but nothing is reported for it.

@@ -20,7 +20,7 @@ typedef struct {
 } reg_entry_t;
 
 enum { GLOBAL, QCFG, QCFG_BOUNDARY_AB, QCFG_BOUNDARY_C, GROUP, COUNTER, QSTATUS, INSTR_LO, INSTR_HI,
-       KERNEL };
+       KERNEL, FF, FF_ENTRY };
 
 static const reg_entry_t reg_table[] = {
     {"REG_ID", GLOBAL, AQ_REG_ID},
@@ -63,6 +63,7 @@ static const reg_entry_t reg_table[] = {
     {"QCFG_GROUP", QCFG, AQ_QCFG_GROUP},
     {"QCFG_APPLY", QCFG, AQ_QCFG_APPLY},
     {"QCFG_APPLIED_SHOT", QCFG, AQ_QCFG_APPLIED_SHOT},
+    {"QCFG_FF_PULSE", QCFG, AQ_QCFG_FF_PULSE},
     {"GROUP_CMD", GROUP, AQ_GROUP_CMD},
     {"GROUP_STATUS", GROUP, AQ_GROUP_STATUS},
     {"GROUP_WATCHDOG", GROUP, AQ_GROUP_WATCHDOG},
@@ -76,6 +77,11 @@ static const reg_entry_t reg_table[] = {
     {"INSTR_LO", INSTR_LO, 0},
     {"INSTR_HI", INSTR_HI, 0},
     {"KERNEL", KERNEL, 0},
+    {"FF_CTRL", FF, AQ_FF_CTRL},
+    {"FF_MASK", FF, AQ_FF_MASK},
+    {"FF_STATES", FF, AQ_FF_STATES},
+    {"FF_STATUS", FF, AQ_FF_STATUS},
+    {"FF_ENTRY", FF_ENTRY, 0},
 };
 
 /* Returns the byte address of a register, or -1 for an unknown name */
@@ -94,6 +100,8 @@ long long tb_reg_addr(const char *name, int index, int element) {
       case INSTR_LO: return AQ_INSTR_LO(index, element);
       case INSTR_HI: return AQ_INSTR_HI(index, element);
       case KERNEL: return AQ_KERNEL(index, element);
+      case FF: return AQ_FF(index, entry->offset);
+      case FF_ENTRY: return AQ_FF_ENTRY(index, element);
       default: return -1;
     }
   }

@@ -40,7 +40,15 @@ export TNS_END_PERCENT = 100
 
 # Hold is repaired with 30 ps to spare at the clock tree and after global route, because routed
 # wires took up to 20 ps of hold slack at the fast corner from the macros' data pins
+# Hold repair margin. The 1 x 4 build's own clock tree is shorter than the full build's, whose
+# insertion delay the output clock carries, and detailed routing took up to 50 ps of hold slack from
+# its outputs, which no step repairs afterwards. Its repair therefore keeps 70 ps, while the full
+# build keeps 30 ps.
+ifeq ($(PNR_BUILD),2x8)
 export HOLD_SLACK_MARGIN = 30
+else
+export HOLD_SLACK_MARGIN = 70
+endif
 
 # Timing at each corner after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corners.tcl

@@ -504,9 +504,9 @@ class Lookup:
     adc: bool
     deadline: bool
     last_end: int
-    shot_begin: int
     absent: bool
     cancelled: int | None = None
+    cause: tuple | None = None
 
     @property
     def hit(self):
@@ -631,7 +631,6 @@ class Engine:
         self.halted_at = None
         self.epoch = 0
         self.epoch_log = []
-        self.halt_cycles = []
         self.window_count = 0
         self.last_record = -(1 << 40)
         self.counter_start = dict.fromkeys(COUNTER_NAMES, 0)
@@ -674,8 +673,9 @@ class Engine:
         for lookup in model.lookups:
             if lookup.qubit == self.qubit and lookup.port >= cycle and lookup.cancelled is None:
                 lookup.cancelled = cycle
+                if lookup.cause in self.causes:
+                    self.causes.remove(lookup.cause)
         model.clear_entry(self.qubit, "flushed")
-        self.halt_cycles.append(cycle)
         self.halted_at = cycle
         self.new_epoch(cycle)
         self.busy_spans = [(start, min(end, cycle)) for start, end in self.busy_spans]
@@ -1620,22 +1620,22 @@ class Model:
                         syndrome=syndrome, word=word, code=code, pulse=pulse, adc=adc,
                         deadline=miss is None and last == now,
                         last_end=-1 if last is None else last - PKG["RESULT_LATENCY"],
-                        shot_begin=lane.engine.shot_begin, absent=absent)
+                        absent=absent)
         self.lookups.append(lookup)
 
-        # The cause is charged with the slot's fault report in the cycle after the port cycle,
-        # since a halt up to the port cycle cancels the lookup without a cause and the lane
-        # drains through that report
+        # The timeout or adc mark is reported with the slot's fault report in the cycle after the
+        # port cycle. It is entered now, so that a reset accepted before the report counts it, and
+        # a halt that cancels the lookup takes it back
         engine = lane.engine
         report = port + 1
         if miss is None:
             self.trigger(lane.qubit, port, pulse, 0, conditional=0, busy_from=now + 1,
                          lookup=lookup)
-            if adc:
-                engine.later(report, 0, lambda: engine.add_cause(report, "adc"))
         else:
             self.drive_spans[lane.qubit].append((now + 1, report))
-            engine.later(report, 0, lambda: engine.add_cause(report, "timeout"))
+        if miss or adc:
+            lookup.cause = (report, CAUSE["timeout" if miss else "adc"])
+            engine.causes.append(lookup.cause)
 
     def in_flight(self, table, cycle):
         """Lookups of a table in flight in `cycle`, and whether that holds for certain. A lookup
@@ -2308,8 +2308,8 @@ def simulate_checked(case, origin=0, script=None):
 
 
 def feedforward_problems(model):
-    """Table accesses whose outcome the case gets wrong, accesses whose outcome depends on when
-    the bus lets them out, and records whose causes depend on the cycle a lookup charges them."""
+    """Table accesses whose outcome the case gets wrong, and accesses whose outcome depends on
+    when the bus lets them out."""
     problems = []
     for access in model.ff_accesses:
         where = f"{access.op} {access.name} of table {access.table} planned for {access.start}"
@@ -2327,21 +2327,6 @@ def feedforward_problems(model):
                 problems.append(f"{where}: a lookup of the table acts in {near[0]}, so the access must"
                                 " be timed")
 
-    # The specification names the shot that carries a lookup's cause but not its cycle. A halt up
-    # to the port cycle cancels it, so it is charged in the port cycle or the one after, and a
-    # record or halt of the shot in the cycle after the port cycle would depend on which
-    for k in model.lookups:
-        if k.hit and not k.adc or k.cancelled is not None:
-            continue
-        bit = CAUSE["adc" if k.hit else "timeout"]
-        carried = any(k.shot_begin <= cycle <= k.port and found & bit
-                      for cycle, found in model.engines[k.qubit].causes)
-        if carried:
-            continue
-        if any(r.qubit == k.qubit and r.shot == k.shot and r.cycle == k.port + 1
-               for r in model.records) or k.port + 1 in model.engines[k.qubit].halt_cycles:
-            problems.append(f"lane {k.qubit}: a record or halt one cycle after the port cycle of"
-                            f" the lookup in {k.act} leaves its causes open")
     return problems
 
 

@@ -93,16 +93,6 @@ FF_HIT_SPAN = 16
 # Cycles between the timed register accesses of one table session
 FF_ACCESS_GAP = 24
 
-# Act cycle of a measure to the cycle of its record, plain or with the LRU flag, where the record
-# may be deferred by one
-RECORD_DELAY = MEAS_LEAD - 1 + 20
-LRU_RECORD_DELAY = MEAS_LEAD - 1 + 25
-
-# The specification charges a lookup's cause to the lane's shot without naming the cycle, so the
-# model refuses a record of the lane from the second cycle after the act through two cycles after
-# the port cycle. Lookups keep a cycle more clear of the lane's records on both sides
-LOOKUP_SHADOW = (1, PLAY_LATENCY + 3)
-
 
 class Qubit:
     """Fixed settings of one qubit for the whole case."""
@@ -167,8 +157,6 @@ class LaneWriter:
         self.round = None
         self.lead = None
         self.planned = False
-        self.records = []
-        self.sync_point = None
 
     # Shots and segments
 
@@ -181,20 +169,10 @@ class LaneWriter:
         self.lru_ports = []
         self.lookups = []
         self.busy_until = 0
-        self.records = []
         self.stop_from = 0
-        self.start = 0
         self.begin_segment(0, STROBE_GAP)
 
     def begin_segment(self, start, gap):
-        # Records of the segment before a barrier move into the new frame, which starts no earlier
-        # than the cycle after the barrier acts and no later than the estimated start
-        if self.sync_point is None:
-            self.records = []
-        else:
-            self.records = [(low - (start - self.start), high - self.sync_point - 1)
-                            for low, high in self.records if high - self.sync_point - 1 >= 0]
-        self.sync_point = None
         self.start = start
         self.shift = 0
         self.earliest = gap
@@ -216,39 +194,6 @@ class LaneWriter:
     def advance_bases(self, sources, count):
         for source in sources:
             self.shot_advance[source] = min(255, self.shot_advance.get(source, 0) + count)
-
-    def record_at(self, ts, length, lru, start=None):
-        """Cycles of a measure's record, in the segment's time"""
-        delay = LRU_RECORD_DELAY if lru else RECORD_DELAY
-        last = (ts if start is None else start) + length + delay + (2 if lru or start is not None else 0)
-        self.records.append((self.shift + ts + length + delay, self.shift + last))
-
-    def repeat_records(self, mark, period, iterations):
-        """Records of a loop's body, whose first pass starts at `mark`, in every later pass"""
-        body = self.records[mark:]
-        for number in range(1, iterations):
-            self.records.extend((low + number * period, high + number * period) for low, high in body)
-
-    def shadowed(self, ts):
-        low = self.shift + ts + LOOKUP_SHADOW[0]
-        high = self.shift + ts + LOOKUP_SHADOW[1]
-        return [end for start, end in self.records if start <= high and end >= low]
-
-    def clear_of_records(self, ts):
-        """The first timestamp from ts on at which a lookup keeps clear of the lane's records"""
-        while True:
-            ends = self.shadowed(ts)
-            if not ends:
-                return ts
-            ts = max(ends) - self.shift
-
-    def loop_lookup_clear(self, position, first_pass, period, iterations):
-        """Turns the loop's lookup at `position` into a PLAY unless every pass keeps clear of
-        the lane's records. `first_pass` is its timestamp in the first pass."""
-        ts = self.words[position][0]
-        if all(not self.shadowed(first_pass + number * period) for number in range(iterations)):
-            return
-        self.words[position] = [ts, "play", self.ff.randint(0, 255)]
 
     def lane_trigger(self, ts):
         if self.anchored:
@@ -307,7 +252,6 @@ class LaneWriter:
             self.slots.append(ts + length + LRU_SLOT_DELAY)
             if self.anchored:
                 self.lru_ports.append(self.now(ts) + length + LRU_SLOT_DELAY)
-        self.record_at(ts, length, lru, None if start == ts else start)
         self.shot_measures += 1
         self.earliest = ts + 1
         self.measure_free = max(self.measure_free, start + length + 4)
@@ -379,7 +323,6 @@ class LaneWriter:
         iterations = self.rng.randint(1, 5)
         counter = self.rng.randint(0, 3)
         target = len(self.words)
-        mark = len(self.records)
         self.anchored = False
         measures = 0
         length = 0
@@ -392,11 +335,9 @@ class LaneWriter:
                 self.play()
         # A lookup and the table form of ADVANCE end the body now and then
         advanced = None
-        lookup = None
         if self.ff.random() < FF_LOOP_ADVANCE_CHANCE:
             table = self.ff.randrange(FF_TABLES)
-            lookup = (len(self.words), self.clear_of_records(self.ff_stamp(3)))
-            self.feedforward(lookup[1], table, self.ff.randint(0, 3))
+            self.feedforward(self.ff_stamp(3), table, self.ff.randint(0, 3))
             count = self.ff.choice((1, 1, 2, self.ff.randint(0, 255)))
             ts = self.ff_stamp(3)
             self.emit(ts, "advance_table", table, count)
@@ -410,9 +351,6 @@ class LaneWriter:
             ts = max(ts, first + length + 4 - REFETCH_GAP)
         self.emit(ts, "count", counter, iterations, target)
         period = ts - first + REFETCH_GAP
-        self.repeat_records(mark, period, iterations)
-        if lookup:
-            self.loop_lookup_clear(*lookup, period, iterations)
         self.shot_measures += measures * iterations
         if advanced:
             self.advance_bases(advanced[0], advanced[1] * iterations)
@@ -441,7 +379,6 @@ class LaneWriter:
             return
         self.anchored = False
         target = len(self.words)
-        mark = len(self.records)
         first, length = self.measure()
         self.shot_measures -= 1
         branch_ts = first + length + RESULT_ARRIVAL + self.rng.choice((0, 0, 1, 4, -1))
@@ -458,7 +395,6 @@ class LaneWriter:
         ts = self.stamp(3)
         self.emit(ts, "count", counter, iterations, target)
         period = ts - first + REFETCH_GAP
-        self.repeat_records(mark, period, iterations)
         self.shot_measures += iterations
         self.shot_advance[qubit] = min(255, self.shot_advance.get(qubit, 0) + iterations)
         self.shift += (iterations - 1) * period
@@ -498,21 +434,21 @@ class LaneWriter:
             return
         bases = {self.shot_advance.get(q, 0) for q in plan["sources"]}
         index = 0 if bases <= {0} else ff.randint(0, 15)
-        self.feedforward(self.clear_of_records(ts), plan["table"], index)
+        self.feedforward(ts, plan["table"], index)
 
     def lookup(self):
         """FEEDFORWARD on a table and index drawn freely."""
         ff = self.ff
         table = ff.randrange(FF_TABLES)
         index = ff.choice((0, 0, 1, 2, ff.randint(0, 15)))
-        if self.earliest > 0 and ff.random() < FF_LATE_CHANCE and not self.shadowed(self.earliest):
+        if self.earliest > 0 and ff.random() < FF_LATE_CHANCE:
             # Late: it acts as soon as it can and marks the shot late
             act = self.earliest
             self.emit(max(0, act - ff.randint(1, 4)), "feedforward", table, index)
             self.earliest = act + 1
             self.busy_until = max(self.busy_until, self.now(act) + PLAY_LATENCY + 1)
             return
-        self.feedforward(self.clear_of_records(self.ff_stamp()), table, index)
+        self.feedforward(self.ff_stamp(), table, index)
 
     def feedforward(self, ts, table, index):
         """FEEDFORWARD acting on time in ts, now and then with a PLAY in one of the next cycles,
@@ -561,7 +497,6 @@ class LaneWriter:
         counter = ff.randint(0, 3)
         self.anchored = False
         target = len(self.words)
-        mark = len(self.records)
         length = ff.choice(MEASURE_LENGTHS)
         first = max(self.ff_stamp(), self.measure_free)
         lru = ff.random() < 0.2
@@ -569,21 +504,16 @@ class LaneWriter:
             self.emit(first, "measure", length, "plain", "lru")
         else:
             self.emit(first, "measure", length)
-        self.record_at(first, length, lru)
         self.earliest = first + 1
         self.measure_free = max(self.measure_free, first + length + 4)
-        # At the deadline or a little after it, and after the pass's own record
-        lookup = max(first + length + RESULT_ARRIVAL + ff.choice((0, 0, 0, 1, 3)), self.earliest)
-        lookup = (len(self.words), self.clear_of_records(lookup))
-        self.feedforward(lookup[1], table, field)
+        lookup = max(first + length + RESULT_ARRIVAL + ff.choice((0, 0, 0, 1, 3, -1)), self.earliest)
+        self.feedforward(lookup, table, field)
         ts = self.ff_stamp(3)
         self.emit(ts, "advance_table", table, 1)
         self.earliest = ts + 1
         ts = self.ff_stamp(3)
         self.emit(ts, "count", counter, iterations, target)
         period = ts - first + REFETCH_GAP
-        self.repeat_records(mark, period, iterations)
-        self.loop_lookup_clear(*lookup, period, iterations)
         self.shot_measures += iterations
         self.advance_bases(mask, iterations)
         self.shift += (iterations - 1) * period
@@ -641,15 +571,11 @@ class LaneWriter:
             self.shot_measures += 1
             arrival = self.now(ts) + self.qubit.reset_span(length)
             self.busy_until = max(self.busy_until, arrival + 8)
-            # Every record of the segment, the reset's own among them, comes by two cycles after
-            # the release, and the next segment acts no earlier
-            self.sync_point = None
             return arrival
         # The barrier waits for the last window so the next segment measures freely
         self.anchored = False
         ts = max(self.stamp(), self.measure_free)
         self.emit(ts, "barrier")
-        self.sync_point = self.shift + ts
         return self.now(ts) + 1
 
     def end_shot(self, stop):
@@ -672,9 +598,9 @@ def emit_illegal(rng, lane, kind):
     ts = lane.stamp(8)
     ff = lane.ff
     if kind != "runoff" and ff.random() < FF_HALT_CHANCE:
-        # The group halts two cycles after the illegal word acts, at the latest in the lookup's port
-        # cycle, which cancels it
-        gap = ff.randint(1, PLAY_LATENCY - 2)
+        # The group halts two cycles after the illegal word acts, so a gap of up to PLAY_LATENCY - 2
+        # cancels the lookup and a longer one halts just after its port cycle
+        gap = ff.randint(1, PLAY_LATENCY - 1)
         if lane.round and ff.random() < 0.5:
             lookup = max(lane.earliest, lane.round["deadline"] + ff.randint(0, 3))
             table = lane.round["table"]

@@ -718,13 +718,14 @@ def table_sessions(ff, tables, lookups, offsets, durations, skip_first, quiet):
     refuses. Another one meets a lookup of a disabled table around its act cycle, so it is
     refused while the lookup is in flight and taken otherwise. The model gives every response
     and read value. Lookups of lanes whose group halts, restarts or stops in their shot are left
-    out, because a cancelled lookup leaves the table's state open."""
+    out, because a cancelled lookup leaves the table's state open. Entries are taken from those
+    that set-up wrote, since the RAM starts unknown."""
     sessions = []
     shots = [shot for shot in range(len(offsets)) if shot or not skip_first]
     if shots and ff.random() < FF_SESSION_CHANCE:
         shot = ff.choice(shots)
         table = ff.randrange(FF_TABLES)
-        entry = ff.randrange(PKG["FF_TABLE_DEPTH"])
+        entry = ff.randrange(1 << len(tables[table]["mask"]))
         steps = [("rd", "FF_STATUS", 0, "auto")]
         if tables[table]["enable"]:
             steps.append(ff.choice((("wr", "FF_ENTRY", entry, ff.getrandbits(32)),
@@ -756,10 +757,9 @@ def table_sessions(ff, tables, lookups, offsets, durations, skip_first, quiet):
     if idle and ff.random() < FF_IN_FLIGHT_CHANCE:
         shot, act, table = ff.choice(idle)
         offset = act + ff.randint(-3, PLAY_LATENCY + 1)
-        access = ff.choice((["wr@", "FF_ENTRY", table, ff.randrange(PKG["FF_TABLE_DEPTH"]),
-                             ff.getrandbits(32), "auto"],
-                            ["rd@", "FF_ENTRY", table, ff.randrange(PKG["FF_TABLE_DEPTH"]), "auto",
-                             0xFFFFFFFF, "auto"],
+        entry = ff.randrange(1 << len(tables[table]["mask"]))
+        access = ff.choice((["wr@", "FF_ENTRY", table, entry, ff.getrandbits(32), "auto"],
+                            ["rd@", "FF_ENTRY", table, entry, "auto", 0xFFFFFFFF, "auto"],
                             ["wr@", "FF_MASK", table, 0, sum(1 << q for q in tables[table]["mask"]),
                              "auto"],
                             ["rd@", "FF_STATUS", table, 0, "auto", 0xFFFFFFFF, "auto"]))
@@ -1059,6 +1059,9 @@ def generate(seed, build=None):
         cycles.extend(times)
     if host:
         case["host"] = host
+        # The testbench's watchdog counts from the model's last activity, which may come long
+        # before a session when every lane has stopped early
+        case["drain"] = 4000 + max(offsets[entry[0]] + entry[1] for entry in host)
 
     # A failed burst that a global reset follows is never recovered: the reset clears the stream's
     # error and the second run streams as usual. The error must then come in the first run's

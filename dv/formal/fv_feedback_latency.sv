@@ -82,32 +82,34 @@ module fv_feedback_latency
   end
 
   // Units under proof
-  meas_req_t      meas;
-  logic           meas_ready;
-  logic           busy;
-  cause_t         lane_cause;
-  logic           win_req;
-  window_req_t    win_req_data;
-  logic           own_valid;
-  result_t        own_result;
-  logic           trig_valid;
-  drive_req_t     trig;
-  logic           drive_fault;
-  logic           drive_played;
-  logic           arrive;
-  logic           record_valid;
-  record_desc_t   record;
-  counter_event_t counter;
-  cause_t         cause_event;
-  logic           feed_valid;
-  result_t        feed_result;
-  logic           drive_valid;
-  pulse_id_t      drive_pulse;
-  logic           drive_phase_reset;
-  logic           drive_busy;
-  logic           capture_rsp_valid;
-  capture_rsp_t   capture_rsp;
-  logic           window_busy;
+  meas_req_t       meas;
+  logic            meas_ready;
+  logic            busy;
+  cause_t          lane_cause;
+  logic            win_req;
+  window_req_t     win_req_data;
+  logic            own_valid;
+  result_t         own_result;
+  logic            trig_valid;
+  drive_req_t      trig;
+  logic            drive_fault;
+  logic            drive_played;
+  logic            arrive;
+  logic            record_valid;
+  record_desc_t    record;
+  counter_event_t  counter;
+  cause_t          cause_event;
+  logic            feed_valid;
+  result_t         feed_result;
+  logic            drive_valid;
+  pulse_id_t       drive_pulse;
+  logic            drive_phase_reset;
+  logic            drive_busy;
+  logic            capture_rsp_valid;
+  capture_rsp_t    capture_rsp;
+  logic            window_busy;
+  logic            entry_valid;
+  feedback_entry_t entry;
 
   always_comb begin
     meas = '0;
@@ -162,13 +164,16 @@ module fv_feedback_latency
       .result_valid_i     (feed_valid),
       .result_i           (feed_result),
       .flush_i            (halt_i),
+      .clear_i            (1'b0),
       .shot_i             (shot_t'(shot_i)),
       .own_valid_o        (own_valid),
       .own_result_o       (own_result),
       .capture_valid_i    (1'b0),
       .capture_i          ('0),
       .capture_rsp_valid_o(capture_rsp_valid),
-      .capture_rsp_o      (capture_rsp)
+      .capture_rsp_o      (capture_rsp),
+      .entry_valid_o      (entry_valid),
+      .entry_o            (entry)
   );
 
   aq_drive_if #(
@@ -178,6 +183,8 @@ module fv_feedback_latency
       .rst_ni             (rst_ni),
       .play_valid_i       (1'b0),
       .play_i             ('0),
+      .ff_valid_i         (1'b0),
+      .ff_i               ('0),
       .trig_valid_i       (trig_valid),
       .trig_i             (trig),
       .flush_i            (halt_i),

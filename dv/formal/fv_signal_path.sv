@@ -128,10 +128,12 @@ module fv_signal_path
       .result_o      (disc_result)
   );
 
-  logic         [NUM_QUBITS-1:0] own_valid;
-  result_t      [NUM_QUBITS-1:0] own_result;
-  logic         [NUM_QUBITS-1:0] capture_rsp_valid;
-  capture_rsp_t [NUM_QUBITS-1:0] capture_rsp;
+  logic            [NUM_QUBITS-1:0] own_valid;
+  result_t         [NUM_QUBITS-1:0] own_result;
+  logic            [NUM_QUBITS-1:0] capture_rsp_valid;
+  capture_rsp_t    [NUM_QUBITS-1:0] capture_rsp;
+  logic            [NUM_QUBITS-1:0] entry_valid;
+  feedback_entry_t [NUM_QUBITS-1:0] entry;
 
   aq_feedback #(
       .NUM_QUBITS(NUM_QUBITS)
@@ -141,13 +143,16 @@ module fv_signal_path
       .result_valid_i     (disc_valid),
       .result_i           (disc_result),
       .flush_i            (flush_i),
+      .clear_i            ('0),
       .shot_i             ('0),
       .own_valid_o        (own_valid),
       .own_result_o       (own_result),
       .capture_valid_i    ('0),
       .capture_i          ('0),
       .capture_rsp_valid_o(capture_rsp_valid),
-      .capture_rsp_o      (capture_rsp)
+      .capture_rsp_o      (capture_rsp),
+      .entry_valid_o      (entry_valid),
+      .entry_o            (entry)
   );
 
   // Rotation is a setting and stays constant over the run

@@ -36,9 +36,11 @@ bind aq_qcu aq_qcu_props #(
 );
 
 bind aq_seq_lane aq_lane_play_props u_play_props (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .act_play    (act_play),
-    .clear       (clear),
-    .play_valid_o(play_valid_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .act_play       (act_play),
+    .act_feedforward(act_feedforward),
+    .clear          (clear),
+    .play_valid_o   (play_valid_o),
+    .ff_valid_o     (ff_valid_o)
 );

@@ -135,6 +135,28 @@ PROPERTIES = {
             "new": "      trig_valid_o <= ((fire_q && !fire_slot_q) || trig_slot_q) && !clear;",
         }],
     },
+    "feedforward": {
+        "title": "7 feedforward latency",
+        "sby": "feedforward.sby",
+        "task": "prove",
+        "bug_task": "bug",
+        "files": [PKG, "rtl/ctrl/aq_feedback.sv", "rtl/lib/aq_ram_1p.sv", "dv/formal/fv_entry_ram.sv",
+                  "rtl/ctrl/aq_feedforward.sv", "rtl/ctrl/aq_drive_if.sv",
+                  "dv/formal/fv_feedforward.sv"],
+        "bugs": [{
+            "key": "stale_shot",
+            "file": "rtl/ctrl/aq_feedforward.sv",
+            "what": "a lookup accepts a source entry of another shot",
+            "old": "          && source_entry[s].shot == req_i[q].shot\n",
+            "new": "",
+        }, {
+            "key": "play_early",
+            "file": "rtl/ctrl/aq_drive_if.sv",
+            "what": "a lane play leaves the delay line one cycle early",
+            "old": "assign lane_valid = delay_valid_q[DelayStage] | ff_valid_i;",
+            "new": "assign lane_valid = delay_valid_q[DelayStage-1] | ff_valid_i;",
+        }],
+    },
 }
 
 # Depths of the sby files (@DEPTH:name@), as expressions over the constants of the package that
@@ -164,12 +186,16 @@ DEPTHS = {
     "feedback_latency_cover": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 9",
     # two of the longest windows in a row from the first cycle after reset
     "signal_path": "2 * SIGNAL_WINDOW + 2",
+    # a hit on a result that entered the network in the first cycle, at the port and its report
+    "feedforward": "1 + FEEDBACK_DEPTH + PLAY_LATENCY + 2",
+    "feedforward_cover": "1 + FEEDBACK_DEPTH + PLAY_LATENCY + 2",
     # induction lengths, long enough for every state that the helper invariants leave free to have
     # passed out of the pipelines
     "group_induction": "10",
     "discard_induction": "10",
     "feedback_latency_induction": "2",
     "signal_path_induction": "SIGNAL_WINDOW + 8",
+    "feedforward_induction": "PLAY_LATENCY + 2",
 }
 
 # Package constants changed in the build folder's copy for some proofs

@@ -199,12 +199,17 @@ module fv_feedforward
 
   // Host and settings
   // The register block checks a host access against open_o and hands it to the table two cycles
-  // later. It writes the mask and the state set only in the cycle after an open check, never
-  // together with the enable, and the enable at any time.
+  // later, and holds the check back while it writes an enable. It writes the mask and the state set
+  // only in the cycle after an open check, and the enable at any time, but with six cycles between
+  // two writes a table is enabled only once its mask is MaskLead cycles old.
+  localparam int unsigned MaskLead = 3;
+
   ff_table_cfg_t [FF_TABLES-1:0] cfg_q;
   logic [FF_TABLES-1:0] enable_q;
   logic [FF_TABLES-1:0] open_q;
   logic [FF_TABLES-1:0] checked_q;
+  logic [FF_TABLES-1:0] enable_checked_q;
+  logic [MaskLead:1][FF_TABLES-1:0][MAX_QUBITS-1:0] mask_q;
   pulse_id_t [NUM_QUBITS-1:0] identity_pulse_q;
   pulse_id_t [NUM_QUBITS-1:0][FF_PULSES-1:0] ff_pulse_q;
 
@@ -215,6 +220,13 @@ module fv_feedforward
     cfg_q <= cfg_i;
     open_q <= rst_ni ? open : '0;
     checked_q <= rst_ni ? open_q : '0;
+    for (int t = 0; t < FF_TABLES; t++) begin
+      enable_checked_q[t] <= cfg_q[t].enable;
+      mask_q[1][t] <= cfg_i[t].mask;
+      for (int k = 2; k <= MaskLead; k++) begin
+        mask_q[k][t] <= mask_q[k-1][t];
+      end
+    end
     identity_pulse_q <= identity_pulse_i;
     ff_pulse_q <= ff_pulse_i;
   end
@@ -237,8 +249,13 @@ module fv_feedforward
         if (cfg_i[t].mask != cfg_q[t].mask || cfg_i[t].states != cfg_q[t].states) begin
           assume (open_q[t] && !cfg_i[t].enable);
         end
+        if (cfg_i[t].enable) begin
+          for (int k = 1; k <= MaskLead; k++) begin
+            assume (mask_q[k][t] == cfg_i[t].mask);
+          end
+        end
         if (host_req_i[t]) begin
-          assume (checked_q[t]);
+          assume (checked_q[t] && cfg_q[t].enable == enable_checked_q[t]);
         end
       end
     end else begin
@@ -398,6 +415,7 @@ module fv_feedforward
     ff_table_t table_id;
     ff_syndrome_t syndrome;
     logic known;
+    logic looked;
     drive_req_t request;
   } act_t;
 
@@ -443,6 +461,7 @@ module fv_feedforward
         act_q[q][1].ff <= act_ff_i[q];
         act_q[q][1].table_id <= ff_table_i[q];
         act_q[q][1].known <= act_play_i[q];
+        act_q[q][1].looked <= act_ff_i[q] && !flush_i[q];
         act_q[q][1].request <= play_i[q];
         for (int k = 2; k <= Port; k++) begin
           act_q[q][k] <= (k == Lookup + 1) ? looked_up[q] : (k == Read + 1) ? read[q]
@@ -511,17 +530,35 @@ module fv_feedforward
     end
   end
 
-  // The one RAM port carries the lookup read of an enabled table or a host access, and a host
-  // access that meets a lookup read is dropped
+  // A table is open only while it is disabled and no lookup of it is in flight, from the cycle
+  // after the act through the port cycle, and its one RAM port never sees the host and a lookup
+  // read in one cycle
+  logic [FF_TABLES-1:0] in_flight_lookup;
+
+  always_comb begin
+    in_flight_lookup = '0;
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      for (int k = 1; k <= Port; k++) begin
+        if (act_q[q][k].looked) begin
+          in_flight_lookup[act_q[q][k].table_id] = 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar t = 0; t < FF_TABLES; t++) begin : g_ram
     always_comb begin
       if (rst_ni) begin
+        if (open[t]) begin
+          a_open : assert (!cfg_i[t].enable && !enable_q[t] && !in_flight_lookup[t]);
+        end
+        a_ram_no_meeting : assert (!(host_req_i[t] && enable_q[t]));
         if (enable_q[t]) begin
           a_ram_lookup : assert (ram_ce[t] && !ram_we[t] && ram_addr[t] == syndrome_q[t]);
         end else if (host_req_i[t]) begin
           a_ram_host :
           assert (ram_ce[t] && ram_we[t] == host_we_i && ram_addr[t] == host_addr_i
-                               && (!host_we_i || ram_wdata[t] == host_wdata_i));
+                  && (!host_we_i || ram_wdata[t] == host_wdata_i));
         end else begin
           a_ram_idle : assert (!ram_ce[t]);
         end
@@ -566,8 +603,7 @@ module fv_feedforward
 
   // Reach: a hit on four sources whose last result arrived in the act cycle, a miss of the same
   // lookup one cycle earlier, a hit that plays an ff pulse from an entry that the host wrote, an
-  // engine trigger that takes a hit's port cycle, an ADC fault, and a host access that meets a
-  // lookup read
+  // engine trigger that takes a hit's port cycle, and an ADC fault
   logic          [NUM_QUBITS-1:0] arrived_q;
   logic          [ FF_TABLES-1:0] written_q;
   ff_table_cfg_t                  looked_cfg;
@@ -606,7 +642,6 @@ module fv_feedforward
                                && ff_pulse_i[0][2] != identity_pulse_i[0]);
       c_engine_wins : cover (drive_valid[0] && engine_due[0] && lane_due[0] && act_q[0][Port].ff);
       c_adc : cover (adc[0]);
-      c_host_meets_lookup : cover (host_req_i[0] && enable_q[0]);
     end
   end
 

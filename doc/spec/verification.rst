@@ -1,12 +1,12 @@
 Verification notes
 ------------------
 
-Six properties carry the promises of this specification that a test can only sample: the group
+Seven properties carry the promises of this specification that a test can only sample: the group
 completion bound, the release of a group only once all of it is done, the discard bit, contiguous
-sequence numbers in the ring, the fixed feedback latency and the fixed latency of the signal path. Each
-is proved with SymbiYosys on the RTL as it is, in the smallest composition of units that carries it. The
-first five are also checked by concurrent assertions that are bound into ``aq_qcu`` for the top-level
-tests. ``make formal`` runs the proofs in parallel and prints one line per property. ``make formal-bugs``
+sequence numbers in the ring, the fixed feedback latency, the fixed latency of the signal path and the
+fixed latency of lane triggers and feedforward corrections. Each is proved with SymbiYosys on the RTL
+as it is, in the smallest composition of units that carries it. All but property 6 are also checked
+by concurrent assertions that are bound into ``aq_qcu`` for the top-level tests. ``make formal`` runs the proofs in parallel and prints one line per property. ``make formal-bugs``
 runs every property again, once for each of its deliberate test bugs on a copy of the RTL that carries
 that bug, and reports whether it failed.
 
@@ -44,8 +44,8 @@ Property 1 adds, for every running member, the age at which its next result is d
 rounds fired so far (see below), property 2 adds that an open barrier has seen every member done, and
 property 3 adds that every LRU slot waiting for its drive report has its measure record in the engine's
 record queue, and property 5 follows each result across the feedback network and each trigger to the
-port. Property 6
-needs only that adc_if's window counters stay within the longest window. The deliberate test bugs and
+port. Property 6 needs only that adc_if's window counters stay within the longest window, and property
+7 ties the feedback network's stages and entries to the harness's copy. The deliberate test bugs and
 the covers run without the helper invariants (``FV_NO_HELPERS``), so a bug has to fail the property
 itself.
 
@@ -95,6 +95,11 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
        and ``aq_feedback``
      - smtbmc yices
      - k = 37
+     - all
+   * - 7 feedforward latency
+     - ``aq_feedback``, ``aq_feedforward`` (4 qubits, 4 tables) and ``aq_drive_if``
+     - smtbmc yices
+     - k = 8
      - all
 
 ``make formal`` runs all six proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
@@ -411,12 +416,83 @@ covers reach back-to-back windows of the shortest length, the longest window, a 
 the discriminator and results of both qubits in one cycle. The deliberate test bug runs as a bounded
 check of depth 60, two of the longest windows in a row.
 
+Feedforward latency
+^^^^^^^^^^^^^^^^^^^
+
+``aq_feedback``, ``aq_feedforward`` and ``aq_drive_if`` with four qubits and all four tables are
+connected as ``aq_qcu`` connects them. Results enter the feedback network freely, and each lane is a
+stub that acts a PLAY or a FEEDFORWARD, or nothing, in every cycle and presents the request one cycle
+later, as the lane does. Engine triggers, flushes, drive ready, the lookups' tables, shots and the
+indices of all 16 sources are free. The harness keeps its own copy of the network's entries, built
+from the results it presented, and decides every lookup in the cycle after its act on those entries
+and on the table's settings of that cycle, as the section Syndrome feedforward gives it. For each act it keeps
+the outcome, the syndrome and the pulse until the port cycle, and asserts that:
+
+======= ========================================================================================
+check   assertion
+======= ========================================================================================
+answer  a lookup that no flush cancelled gives a trigger request on a hit, a timeout on a miss and
+        an adc mark on a hit with a faulty source, FEEDFORWARD_DEPTH after the lookup, and nothing
+        else (``a_hit``, ``a_miss``, ``a_fault``)
+port    the port carries a trigger exactly when a PLAY, or a FEEDFORWARD that hit, acted
+        PLAY_LATENCY earlier and no flush came from its act through the cycle before the port
+        cycle, or when an engine trigger is due (``a_port``)
+pulse   an engine trigger carries its own request, otherwise a PLAY its pulse and phase reset and a
+        FEEDFORWARD the pulse of its code with phase reset 0 (``a_engine_request``,
+        ``a_lane_request``)
+fault   a fault is reported after a port cycle exactly when ready was low or an engine trigger met
+        a lane trigger, so two lane triggers never meet (``a_fault_report``)
+open    a table is open only while it is disabled, in this cycle and the one before, and no
+        lookup of it is in flight from the cycle after its act through its port cycle (``a_open``)
+RAM     no host access reaches a table in a cycle in which it reads its RAM for lookups
+        (``a_ram_no_meeting``). While a table was enabled in the cycle before, its RAM is read at
+        the syndrome that the harness formed from that cycle's entries, and otherwise it sees
+        exactly the host's access or nothing (``a_ram_lookup``, ``a_ram_host``, ``a_ram_idle``)
+======= ========================================================================================
+
+A hit uses only entries of the lane's own shot, because the harness's decision compares every
+source's shot and index with the lookup. The entries are those after a result that arrived in the act
+cycle, so the cover ``c_deadline_hit`` hits on a result that arrived in A, and ``c_late_miss``
+misses on one that arrives in A + 1.
+
+The RAM stand-in (``fv_entry_ram.sv``) keeps the word of one address, chosen freely for each table
+and fixed for the run, and returns free data for every other address. The pulse check applies when
+the syndrome is that address, so it holds for every address. The assumptions are:
+
+* the register block hands a host access to a table two cycles after open_o allowed it, one table
+  at a time, and never in the cycle after a write of that table's enable, because a read of the
+  entries waits out the execute cycle of an FF_CTRL write,
+* the register block changes the mask and the state set only in the cycle after open_o was set and
+  never together with the enable, and changes the enable at any time, except that a table is enabled
+  only once its mask has been the same for three cycles, which the register bus gives with six
+  cycles between two writes,
+* no mask has more than eight sources, and mask bits of qubits 4 to 15, which the harness does not
+  have, are free,
+* a lane keeps its shot and takes no strobe or stop while a result of its own crosses the network,
+  which is the rule that ``aq_feedback`` asserts,
+* a lane acts at most one PLAY or FEEDFORWARD per cycle, and the pulse IDs are constant over the run.
+
+Without the wait for an FF_CTRL write, one meeting would remain: a write of the enable in the cycle
+in which a host access is checked enables the table in the cycle in which the access reaches its RAM.
+The table would keep its read and drop the host's access, as ``a_ram_lookup`` states.
+
+The proof is unbounded, with k = PLAY_LATENCY + 2 = 8, in smtbmc with yices. Its helper invariants
+state that the network's stages and entries hold exactly the results that the harness presented,
+with the shot of their arrival, and that the tables' copies of the enable, and of the mask and the
+state set while enabled, are those of the cycle before. The covers reach a hit on all four sources
+with the last result arriving in the act cycle (step 5), a miss of a result that arrives one cycle
+late (step 4), an engine trigger that takes a hit's port cycle (step 7), a hit that plays ff3 from
+an entry that the host wrote (step 8) and an ADC fault (step 8). The deliberate test bugs run as
+bounded checks of depth 1 + FEEDBACK_DEPTH + PLAY_LATENCY + 2 = 12 without the helper invariants,
+which holds a hit on a result that entered the network in the first cycle, its port cycle and its
+fault report.
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 The bugs below are deliberate test bugs. Each is applied by ``make formal-bugs`` as a text replacement
 in a copy of one RTL file in the build folder, never in the product RTL, and each must make a bounded
-check of its property fail with a trace. Property 5 has two, each in a copy of its own. For the
+check of its property fail with a trace. Properties 5 and 7 have two each, each in a copy of its own. For the
 unbounded proofs that check leaves out the helper invariants and runs to the depth given in the
 property's section.
 
@@ -430,6 +506,8 @@ property                         file                     deliberate test bug
 5 fixed feedback latency         ``aq_reset_engine.sv``   an excited result raises its trigger one cycle early
 5 fixed feedback latency         ``aq_reset_engine.sv``   a plain measure's LRU slot reaches the port one cycle late
 6 signal path latency            ``aq_ddc_channel.sv``    the down-converter passes its tags one cycle early
+7 feedforward latency            ``aq_feedforward.sv``    a lookup accepts a source entry of another shot
+7 feedforward latency            ``aq_drive_if.sv``       a lane play leaves the delay line one cycle early
 ================================ ======================== =====================================================================
 
 Concurrent checks

@@ -1,4 +1,4 @@
-// Concurrent checks of the five key properties, bound into aq_qcu for the top-level tests
+// Concurrent checks of the key properties, bound into aq_qcu for the top-level tests
 
 `include "aq_assert.svh"
 
@@ -7,36 +7,56 @@ module aq_qcu_props
 #(
     parameter int unsigned NUM_QUBITS = 16
 ) (
-    input logic                          clk_i,
-    input logic                          rst_n,
-    input qubit_cfg_t   [NUM_QUBITS-1:0] qubit_cfg,
-    input window_tag_t  [NUM_QUBITS-1:0] adc_tag,
-    input logic         [NUM_QUBITS-1:0] trig_valid,
-    input drive_req_t   [NUM_QUBITS-1:0] trig,
-    input logic         [NUM_QUBITS-1:0] own_valid,
-    input result_t      [NUM_QUBITS-1:0] own_result,
-    input logic         [NUM_QUBITS-1:0] drive_valid_o,
-    input logic         [NUM_QUBITS-1:0] member_halt,
-    input logic         [NUM_QUBITS-1:0] member_release,
-    input logic         [NUM_QUBITS-1:0] lane_arrive,
-    input logic         [NUM_QUBITS-1:0] engine_arrive,
-    input logic         [NUM_QUBITS-1:0] lane_running,
-    input logic         [NUM_QUBITS-1:0] capture_rsp_valid,
-    input capture_rsp_t [NUM_QUBITS-1:0] capture_rsp,
-    input cause_t       [NUM_QUBITS-1:0] lane_cause,
-    input logic         [NUM_QUBITS-1:0] record_valid,
-    input record_desc_t [NUM_QUBITS-1:0] record,
-    input logic         [NUM_QUBITS-1:0] meas_valid,
-    input meas_req_t    [NUM_QUBITS-1:0] meas,
-    input logic         [NUM_QUBITS-1:0] meas_ready,
-    input logic         [NUM_QUBITS-1:0] win_req,
-    input window_req_t  [NUM_QUBITS-1:0] win_req_data,
-    input logic                          m_axi_wvalid_o,
-    input logic                          m_axi_wready_i,
-    input logic         [ SEQ_WIDTH-1:0] wdata_sequence,
-    input logic         [NUM_QUBITS-1:0] stream_drop,
-    input logic                          stream_start,
-    input logic                          stream_full_mode
+    input logic                                            clk_i,
+    input logic                                            rst_n,
+    input qubit_cfg_t      [NUM_QUBITS-1:0]                qubit_cfg,
+    input window_tag_t     [NUM_QUBITS-1:0]                adc_tag,
+    input logic            [NUM_QUBITS-1:0]                trig_valid,
+    input drive_req_t      [NUM_QUBITS-1:0]                trig,
+    input logic            [NUM_QUBITS-1:0]                own_valid,
+    input result_t         [NUM_QUBITS-1:0]                own_result,
+    input logic            [NUM_QUBITS-1:0]                drive_valid_o,
+    input logic            [NUM_QUBITS-1:0]                member_halt,
+    input logic            [NUM_QUBITS-1:0]                member_release,
+    input logic            [NUM_QUBITS-1:0]                lane_arrive,
+    input logic            [NUM_QUBITS-1:0]                engine_arrive,
+    input logic            [NUM_QUBITS-1:0]                lane_running,
+    input logic            [NUM_QUBITS-1:0]                capture_rsp_valid,
+    input capture_rsp_t    [NUM_QUBITS-1:0]                capture_rsp,
+    input cause_t          [NUM_QUBITS-1:0]                lane_cause,
+    input logic            [NUM_QUBITS-1:0]                record_valid,
+    input record_desc_t    [NUM_QUBITS-1:0]                record,
+    input logic            [NUM_QUBITS-1:0]                meas_valid,
+    input meas_req_t       [NUM_QUBITS-1:0]                meas,
+    input logic            [NUM_QUBITS-1:0]                meas_ready,
+    input logic            [NUM_QUBITS-1:0]                win_req,
+    input window_req_t     [NUM_QUBITS-1:0]                win_req_data,
+    input logic                                            m_axi_wvalid_o,
+    input logic                                            m_axi_wready_i,
+    input logic            [ SEQ_WIDTH-1:0]                wdata_sequence,
+    input logic            [NUM_QUBITS-1:0]                stream_drop,
+    input logic                                            stream_start,
+    input logic                                            stream_full_mode,
+    // lane triggers and feedforward
+    input logic            [NUM_QUBITS-1:0]                play_valid,
+    input drive_req_t      [NUM_QUBITS-1:0]                play,
+    input logic            [NUM_QUBITS-1:0]                ff_valid,
+    input ff_req_t         [NUM_QUBITS-1:0]                ff_lookup,
+    input ff_table_cfg_t   [ FF_TABLES-1:0]                ff_cfg,
+    input logic            [ FF_TABLES-1:0]                ff_open,
+    input logic            [ FF_TABLES-1:0]                ff_host_req,
+    input ff_entry_t       [ FF_TABLES-1:0]                ff_rdata,
+    input logic            [NUM_QUBITS-1:0]                entry_valid,
+    input feedback_entry_t [NUM_QUBITS-1:0]                entry,
+    input logic            [NUM_QUBITS-1:0]                ff_trig_valid,
+    input logic            [NUM_QUBITS-1:0]                ff_timeout,
+    input logic            [NUM_QUBITS-1:0]                ff_adc,
+    input pulse_id_t       [NUM_QUBITS-1:0]                identity_pulse,
+    input pulse_id_t       [NUM_QUBITS-1:0][FF_PULSES-1:0] ff_pulse,
+    input pulse_id_t       [NUM_QUBITS-1:0]                drive_pulse_o,
+    input logic            [NUM_QUBITS-1:0]                drive_phase_reset_o,
+    input logic            [NUM_QUBITS-1:0]                drive_ready_i,
+    input logic            [NUM_QUBITS-1:0]                drive_fault
 );
 
 `ifdef AQ_ASSERTIONS_ON
@@ -343,6 +363,182 @@ module aq_qcu_props
                && (record[q].kind == REC_MEASURE || record[q].kind == REC_RESET)
                |-> record[q].causes.exhausted && record[q].discard,
                clk_i, rst_n)
+  end
+
+  // Property 7: every lane trigger is at the port PLAY_LATENCY after its act. Lookups and plays
+  // are seen as the lanes present them, LANE_ISSUE_DEPTH after the act, and each is followed to
+  // its answer and its port cycle. A FEEDFORWARD hits when every source of its table has an entry
+  // of the lane's shot and the index that the lane names, with the table enabled as the registers
+  // hold it in that cycle.
+  localparam int unsigned LaneToPort = PLAY_LATENCY - LANE_ISSUE_DEPTH;
+  localparam int unsigned LaneToWord = FEEDFORWARD_DEPTH - 1;
+
+  typedef struct packed {
+    logic       valid;
+    logic       ff;
+    logic       hit;
+    logic       fault;
+    ff_table_t  table_id;
+    drive_req_t request;
+  } lane_trigger_t;
+
+  logic [FF_TABLES-1:0] ff_enable_q;
+  logic [LaneToPort-1:0][FF_TABLES-1:0] looked_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ff_enable_q <= '0;
+      looked_q <= '0;
+    end else begin
+      for (int t = 0; t < FF_TABLES; t++) begin
+        ff_enable_q[t] <= ff_cfg[t].enable;
+      end
+      looked_q[0] <= '0;
+      for (int q = 0; q < NUM_QUBITS; q++) begin
+        if (ff_valid[q]) begin
+          looked_q[0][ff_lookup[q].table_id] <= 1'b1;
+        end
+      end
+      for (int k = 1; k < LaneToPort; k++) begin
+        looked_q[k] <= looked_q[k-1];
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_lane_trigger
+    ff_table_cfg_t                     lookup_cfg;
+    lane_trigger_t                     presented;
+    lane_trigger_t [     LaneToPort:1] trigger_q;
+    logic          [    DRIVE_DEPTH:1] engine_q;
+    drive_req_t    [    DRIVE_DEPTH:1] engine_request_q;
+    logic                              lane_due;
+    logic                              engine_due;
+    logic                              dropped_q;
+    logic          [FF_CODE_WIDTH-1:0] code;
+    pulse_id_t                         code_pulse;
+
+    assign lookup_cfg = ff_cfg[ff_lookup[q].table_id];
+
+    always_comb begin
+      presented = '0;
+      presented.valid = (play_valid[q] || ff_valid[q]) && !member_halt[q];
+      presented.ff = ff_valid[q];
+      presented.table_id = ff_lookup[q].table_id;
+      presented.request = play[q];
+      presented.hit = lookup_cfg.enable;
+      for (int s = 0; s < MAX_QUBITS; s++) begin
+        if (lookup_cfg.mask[s]) begin
+          if (s >= NUM_QUBITS) begin
+            presented.hit = 1'b0;
+          end else begin
+            if (!entry_valid[s] || entry[s].shot != ff_lookup[q].shot
+                || entry[s].index != ff_lookup[q].index[s]
+                || ff_lookup[q].index[s] == MEAS_INDEX_NONE) begin
+              presented.hit = 1'b0;
+            end
+            if (entry_valid[s] && entry[s].adc_fault) begin
+              presented.fault = 1'b1;
+            end
+          end
+        end
+      end
+      // the lane's code comes from the word that its table read for the lookup
+      code = ff_rdata[trigger_q[LaneToWord].table_id][FF_CODE_WIDTH*q+:FF_CODE_WIDTH];
+      code_pulse = (code == '0) ? identity_pulse[q] : ff_pulse[q][code-1];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        trigger_q <= '0;
+        engine_q  <= '0;
+      end else begin
+        trigger_q[1] <= presented;
+        for (int k = 2; k <= LaneToPort; k++) begin
+          trigger_q[k] <= trigger_q[k-1];
+          trigger_q[k].valid <= trigger_q[k-1].valid && !member_halt[q];
+        end
+        if (trigger_q[LaneToWord].ff) begin
+          trigger_q[LaneToWord+1].request.pulse <= code_pulse;
+          trigger_q[LaneToWord+1].request.phase_reset <= 1'b0;
+        end
+        engine_q[1] <= trig_valid[q] && !member_halt[q];
+        for (int k = 2; k <= DRIVE_DEPTH; k++) begin
+          engine_q[k] <= engine_q[k-1] && !member_halt[q];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      engine_request_q[1] <= trig[q];
+      for (int k = 2; k <= DRIVE_DEPTH; k++) begin
+        engine_request_q[k] <= engine_request_q[k-1];
+      end
+    end
+
+    assign lane_due = trigger_q[LaneToPort].valid
+        && (!trigger_q[LaneToPort].ff || trigger_q[LaneToPort].hit);
+    assign engine_due = engine_q[DRIVE_DEPTH];
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        dropped_q <= 1'b0;
+      end else begin
+        dropped_q <= drive_valid_o[q] && !member_halt[q]
+            && (!drive_ready_i[q] || (lane_due && engine_due));
+      end
+    end
+
+    // the tables answer each lookup FEEDFORWARD_DEPTH after it unless a halt cancelled it
+    `AQ_ASSERT(a_ff_hit,
+               ff_trig_valid[q] == (trigger_q[FEEDFORWARD_DEPTH].valid
+                                    && trigger_q[FEEDFORWARD_DEPTH].ff
+                                    && trigger_q[FEEDFORWARD_DEPTH].hit && !member_halt[q]),
+               clk_i, rst_n)
+    `AQ_ASSERT(a_ff_miss,
+               ff_timeout[q] == (trigger_q[FEEDFORWARD_DEPTH].valid
+                                 && trigger_q[FEEDFORWARD_DEPTH].ff
+                                 && !trigger_q[FEEDFORWARD_DEPTH].hit && !member_halt[q]),
+               clk_i, rst_n)
+    `AQ_ASSERT(a_ff_adc,
+               ff_adc[q] == (trigger_q[FEEDFORWARD_DEPTH].valid && trigger_q[FEEDFORWARD_DEPTH].ff
+                             && trigger_q[FEEDFORWARD_DEPTH].hit
+                             && trigger_q[FEEDFORWARD_DEPTH].fault && !member_halt[q]),
+               clk_i, rst_n)
+    // the port carries a lane trigger of an act PLAY_LATENCY ago or an engine trigger, and the
+    // engine's wins a meeting
+    `AQ_ASSERT(a_lane_trigger_port, drive_valid_o[q] == (lane_due || engine_due), clk_i, rst_n)
+    `AQ_ASSERT(a_engine_trigger_pulse,
+               engine_due |-> drive_pulse_o[q] == engine_request_q[DRIVE_DEPTH].pulse
+               && drive_phase_reset_o[q] == engine_request_q[DRIVE_DEPTH].phase_reset,
+               clk_i, rst_n)
+    `AQ_ASSERT(a_lane_trigger_pulse,
+               lane_due && !engine_due |-> drive_pulse_o[q] == trigger_q[LaneToPort].request.pulse
+               && drive_phase_reset_o[q] == trigger_q[LaneToPort].request.phase_reset,
+               clk_i, rst_n)
+    // a lane trigger is dropped only by a low ready or an engine trigger, never by another one
+    `AQ_ASSERT(a_lane_trigger_fault, drive_fault[q] == dropped_q, clk_i, rst_n)
+    `AQ_COVER(c_ff_hit_port, lane_due && trigger_q[LaneToPort].ff && !engine_due, clk_i, rst_n)
+    `AQ_COVER(c_ff_engine_meeting, lane_due && trigger_q[LaneToPort].ff && engine_due, clk_i, rst_n)
+  end
+
+  // A table is open only while it is disabled and no lookup of it is in flight, and no host
+  // access reaches a table that reads its RAM for lookups
+  for (genvar t = 0; t < FF_TABLES; t++) begin : g_table
+    logic in_flight;
+
+    always_comb begin
+      in_flight = 1'b0;
+      for (int q = 0; q < NUM_QUBITS; q++) begin
+        in_flight |= ff_valid[q] && ff_lookup[q].table_id == ff_table_t'(t);
+      end
+      for (int k = 0; k < LaneToPort; k++) begin
+        in_flight |= looked_q[k][t];
+      end
+    end
+
+    `AQ_ASSERT(a_ff_open, ff_open[t] |-> !ff_cfg[t].enable && !ff_enable_q[t] && !in_flight, clk_i,
+               rst_n)
+    `AQ_ASSERT(a_ff_ram_one_user, !(ff_host_req[t] && ff_enable_q[t]), clk_i, rst_n)
   end
 
   // Property 4: in the write data of one run, each record's number follows the one before it by one

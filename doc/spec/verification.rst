@@ -157,6 +157,12 @@ property 5 gives. ``aq_ddc_channel`` and
 ``aq_integrator_channel`` check their depth constants statically, so a stage added without its constant
 stops the read.
 
+Property 7 takes its k (PLAY_LATENCY + 2) and the depth of its test bugs (1 + FEEDBACK_DEPTH +
+PLAY_LATENCY + 2) from the package as well. The lane trigger latency PLAY_LATENCY of 6 changes no
+assumption or depth of properties 1 to 6: property 5 gives its drive channel no lane plays, and the
+others do not contain one. Their harnesses only connect the new ports of the feedback network and
+the drive channel, with the entry clear tied off, and all six closed again.
+
 The signal path is abstracted as the result timing of Feedback, conditional reset and groups in the
 proofs of properties 1 to 5. A window requested in cycle w ends in E0 = w + WINDOW_LEAD + L - 1, and its
 result, with the window's tag and a state, ADC fault or loss chosen freely in that cycle, reaches the
@@ -513,7 +519,7 @@ property                         file                     deliberate test bug
 Concurrent checks
 ~~~~~~~~~~~~~~~~~
 
-``dv/props/aq_qcu_props.sv`` states the same five properties as concurrent assertions, and
+``dv/props/aq_qcu_props.sv`` states properties 1 to 5 and 7 as concurrent assertions, and
 ``dv/props/aq_qcu_bind.sv`` binds them into every ``aq_qcu``. They see the whole design, so they are
 stated per qubit and per record:
 
@@ -539,7 +545,22 @@ property                         assertion
                                  one that the result, the mode and the LRU flag call for (see Fixed
                                  feedback latency above). A plain measure with the LRU flag always
                                  has its trigger request in that cycle
+7 feedforward latency            the tables answer each lookup FEEDFORWARD_DEPTH after the lane
+                                 presents it, with a trigger request on a hit, a timeout on a miss
+                                 and an adc mark on a hit with a faulty source, decided on the
+                                 network's entries and the table's settings of the lookup cycle. The
+                                 port carries a trigger exactly when a lane trigger of an act
+                                 PLAY_LATENCY earlier or an engine trigger is due, with the engine's
+                                 request, the PLAY's request or the pulse of the lane's code in the
+                                 word that its table read, and a fault is reported only for a low
+                                 ready or an engine meeting. A table is open only while it is
+                                 disabled and none of its lookups is in flight, and no host access
+                                 reaches a table that reads its RAM for lookups
 ================================ ==================================================================
+
+``dv/props/aq_lane_play_props.sv`` is bound into every lane and checks the lane's side of property
+7: each PLAY and FEEDFORWARD becomes its request exactly LANE_ISSUE_DEPTH after its act, and a lane
+acts at most one of them per cycle.
 
 Mutants
 ~~~~~~~

@@ -437,9 +437,9 @@ the outcome, the syndrome and the pulse until the port cycle, and asserts that:
 ======= ========================================================================================
 check   assertion
 ======= ========================================================================================
-answer  a lookup that no flush cancelled gives a trigger request on a hit, a timeout on a miss and
-        an adc mark on a hit with a faulty source, FEEDFORWARD_DEPTH after the lookup, and nothing
-        else (``a_hit``, ``a_miss``, ``a_fault``)
+answer  a lookup that no flush cancelled gives a trigger request FEEDFORWARD_DEPTH after the lookup
+        on a hit, and in the cycle after its port cycle a timeout on a miss and an adc mark on a
+        hit with a faulty source, and nothing else (``a_hit``, ``a_miss``, ``a_fault``)
 port    the port carries a trigger exactly when a PLAY, or a FEEDFORWARD that hit, acted
         PLAY_LATENCY earlier and no flush came from its act through the cycle before the port
         cycle, or when an engine trigger is due (``a_port``)
@@ -488,10 +488,10 @@ with the shot of their arrival, and that the tables' copies of the enable, and o
 state set while enabled, are those of the cycle before. The covers reach a hit on all four sources
 with the last result arriving in the act cycle (step 5), a miss of a result that arrives one cycle
 late (step 4), an engine trigger that takes a hit's port cycle (step 7), a hit that plays ff3 from
-an entry that the host wrote (step 8) and an ADC fault (step 8). The deliberate test bugs run as
+an entry that the host wrote (step 8) and the adc mark of a faulty source (step 11). The deliberate test bugs run as
 bounded checks of depth 1 + FEEDBACK_DEPTH + PLAY_LATENCY + 2 = 12 without the helper invariants,
-which holds a hit on a result that entered the network in the first cycle, its port cycle and its
-fault report.
+which holds a hit on a result that entered the network in the first cycle, its port cycle, its fault
+report and its adc mark.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -545,10 +545,11 @@ property                         assertion
                                  one that the result, the mode and the LRU flag call for (see Fixed
                                  feedback latency above). A plain measure with the LRU flag always
                                  has its trigger request in that cycle
-7 feedforward latency            the tables answer each lookup FEEDFORWARD_DEPTH after the lane
-                                 presents it, with a trigger request on a hit, a timeout on a miss
-                                 and an adc mark on a hit with a faulty source, decided on the
-                                 network's entries and the table's settings of the lookup cycle. The
+7 feedforward latency            the tables answer a hit with a trigger request FEEDFORWARD_DEPTH
+                                 after the lane presents the lookup, and mark a miss with a timeout
+                                 and a hit with a faulty source with adc in the cycle after the port
+                                 cycle, decided on the network's entries and the table's settings
+                                 of the lookup cycle. The
                                  port carries a trigger exactly when a lane trigger of an act
                                  PLAY_LATENCY earlier or an engine trigger is due, with the engine's
                                  request, the PLAY's request or the pulse of the lane's code in the

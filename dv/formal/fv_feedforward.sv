@@ -39,11 +39,13 @@ module fv_feedforward
     input pulse_id_t [NUM_QUBITS-1:0][FF_PULSES-1:0] ff_pulse_i
 );
 
-  // Cycles after the act: the lookup, the answer of the tables, and the port
+  // Cycles after the act: the lookup, the trigger from the tables, the port, and the causes of a
+  // lookup, which wait until a halt can no longer cancel it
   localparam int unsigned Lookup = LANE_ISSUE_DEPTH;
   localparam int unsigned Read = LANE_ISSUE_DEPTH + 1;
   localparam int unsigned Answer = LANE_ISSUE_DEPTH + FEEDFORWARD_DEPTH;
   localparam int unsigned Port = PLAY_LATENCY;
+  localparam int unsigned Cause = PLAY_LATENCY + 1;
 
   logic rst_ni = 1'b0;
 
@@ -419,7 +421,7 @@ module fv_feedforward
     drive_req_t request;
   } act_t;
 
-  act_t [NUM_QUBITS-1:0][Port:1] act_q;
+  act_t [NUM_QUBITS-1:0][Cause:1] act_q;
   logic [NUM_QUBITS-1:0][DRIVE_DEPTH:1] engine_q;
   drive_req_t [NUM_QUBITS-1:0][DRIVE_DEPTH:1] engine_request_q;
   act_t [NUM_QUBITS-1:0] looked_up;
@@ -463,7 +465,7 @@ module fv_feedforward
         act_q[q][1].known <= act_play_i[q];
         act_q[q][1].looked <= act_ff_i[q] && !flush_i[q];
         act_q[q][1].request <= play_i[q];
-        for (int k = 2; k <= Port; k++) begin
+        for (int k = 2; k <= Cause; k++) begin
           act_q[q][k] <= (k == Lookup + 1) ? looked_up[q] : (k == Read + 1) ? read[q]
                        : act_q[q][k-1];
           // a flush cancels the act up to the cycle before its port cycle
@@ -501,16 +503,18 @@ module fv_feedforward
 
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_lane
     act_t answer;
+    act_t cause;
 
     assign answer = act_q[q][Answer];
+    assign cause  = act_q[q][Cause];
 
     always_comb begin
       if (rst_ni) begin
-        // the tables answer every lookup in its answer cycle unless a flush cancelled it
+        // the tables answer a hit with its trigger, and mark a miss or a hit on a faulty source
+        // after the port cycle, unless a flush cancelled the lookup
         a_hit : assert (ff_valid[q] == (answer.valid && answer.ff && answer.hit && !flush_i[q]));
-        a_miss : assert (timeout[q] == (answer.valid && answer.ff && !answer.hit && !flush_i[q]));
-        a_fault :
-        assert (adc[q] == (answer.valid && answer.ff && answer.hit && answer.fault && !flush_i[q]));
+        a_miss : assert (timeout[q] == (cause.valid && cause.ff && !cause.hit));
+        a_fault : assert (adc[q] == (cause.valid && cause.ff && cause.hit && cause.fault));
         // every trigger at the port is a lane trigger of an act exactly PLAY_LATENCY ago or an
         // engine trigger, and the engine's wins a meeting
         a_port : assert (drive_valid[q] == (lane_due[q] || engine_due[q]));

@@ -371,6 +371,8 @@ module aq_qcu_props
   // of the lane's shot and the index that the lane names, with the table enabled as the registers
   // hold it in that cycle.
   localparam int unsigned LaneToPort = PLAY_LATENCY - LANE_ISSUE_DEPTH;
+  // a lookup's timeout or adc mark comes in the cycle after its port cycle
+  localparam int unsigned LaneToCause = LaneToPort + 1;
   localparam int unsigned LaneToWord = FEEDFORWARD_DEPTH - 1;
 
   typedef struct packed {
@@ -408,7 +410,7 @@ module aq_qcu_props
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_lane_trigger
     ff_table_cfg_t                     lookup_cfg;
     lane_trigger_t                     presented;
-    lane_trigger_t [     LaneToPort:1] trigger_q;
+    lane_trigger_t [    LaneToCause:1] trigger_q;
     logic          [    DRIVE_DEPTH:1] engine_q;
     drive_req_t    [    DRIVE_DEPTH:1] engine_request_q;
     logic                              lane_due;
@@ -453,7 +455,7 @@ module aq_qcu_props
         engine_q  <= '0;
       end else begin
         trigger_q[1] <= presented;
-        for (int k = 2; k <= LaneToPort; k++) begin
+        for (int k = 2; k <= LaneToCause; k++) begin
           trigger_q[k] <= trigger_q[k-1];
           trigger_q[k].valid <= trigger_q[k-1].valid && !member_halt[q];
         end
@@ -488,21 +490,20 @@ module aq_qcu_props
       end
     end
 
-    // the tables answer each lookup FEEDFORWARD_DEPTH after it unless a halt cancelled it
+    // the tables answer a hit with its trigger FEEDFORWARD_DEPTH after the lookup, and mark a miss
+    // or a faulty source after the port cycle, unless a halt cancelled the lookup
     `AQ_ASSERT(a_ff_hit,
                ff_trig_valid[q] == (trigger_q[FEEDFORWARD_DEPTH].valid
                                     && trigger_q[FEEDFORWARD_DEPTH].ff
                                     && trigger_q[FEEDFORWARD_DEPTH].hit && !member_halt[q]),
                clk_i, rst_n)
     `AQ_ASSERT(a_ff_miss,
-               ff_timeout[q] == (trigger_q[FEEDFORWARD_DEPTH].valid
-                                 && trigger_q[FEEDFORWARD_DEPTH].ff
-                                 && !trigger_q[FEEDFORWARD_DEPTH].hit && !member_halt[q]),
+               ff_timeout[q] == (trigger_q[LaneToCause].valid && trigger_q[LaneToCause].ff
+                                 && !trigger_q[LaneToCause].hit),
                clk_i, rst_n)
     `AQ_ASSERT(a_ff_adc,
-               ff_adc[q] == (trigger_q[FEEDFORWARD_DEPTH].valid && trigger_q[FEEDFORWARD_DEPTH].ff
-                             && trigger_q[FEEDFORWARD_DEPTH].hit
-                             && trigger_q[FEEDFORWARD_DEPTH].fault && !member_halt[q]),
+               ff_adc[q] == (trigger_q[LaneToCause].valid && trigger_q[LaneToCause].ff
+                             && trigger_q[LaneToCause].hit && trigger_q[LaneToCause].fault),
                clk_i, rst_n)
     // the port carries a lane trigger of an act PLAY_LATENCY ago or an engine trigger, and the
     // engine's wins a meeting

@@ -25,9 +25,31 @@ PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 PNR_PARAMS = -G NUM_FEEDLINES=$(call feedlines,$(PNR_BUILD)) -G QUBITS_PER_FEEDLINE=$(call qubits,$(PNR_BUILD))
 
-# Units kept whole with the ports of their text, so that each can be proved on its own
-PNR_UNITS := aq_rst_sync aq_regs aq_timebase aq_adc_if aq_ddc_bank aq_integrator aq_discriminator \
-  aq_feedback aq_seq_lane aq_reset_engine aq_group_ctrl aq_drive_if aq_result_stream
+PNR_QUBITS := $(shell echo $$(( $(call feedlines,$(PNR_BUILD)) * $(call qubits,$(PNR_BUILD)) )))
+pnr_qubit_list := $(shell seq 0 $$(( $(PNR_QUBITS) - 1 )))
+
+# pnr_unit(check, instance in aq_qcu, module, parameters of that instance): a unit that synthesis
+# keeps whole with the ports of its text, so that each can be proved on its own
+EQUIV_UNITS :=
+pnr_unit = $(eval equiv_unit_$(1) := $(2) $(3) $(4))$(eval EQUIV_UNITS += $(1))
+
+# Units, largest first so that their parallel checks end close together
+$(call pnr_unit,ddc_bank,u_ddc_bank,aq_ddc_bank,$(PNR_PARAMS))
+$(call pnr_unit,discriminator,u_discriminator,aq_discriminator,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,integrator,u_integrator,aq_integrator,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,regs,u_regs,aq_regs,$(PNR_PARAMS))
+$(call pnr_unit,result_stream,u_result_stream,aq_result_stream,-G NUM_QUBITS=$(PNR_QUBITS))
+$(foreach q,$(pnr_qubit_list),$(call pnr_unit,engine$(q),g_qubit[$(q)].u_engine,aq_reset_engine,-G QUBIT=$(q)))
+$(foreach q,$(pnr_qubit_list),$(call pnr_unit,lane$(q),g_qubit[$(q)].u_lane,aq_seq_lane,-G LANE=$(q)))
+$(call pnr_unit,feedback,u_feedback,aq_feedback,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,feedforward,u_feedforward,aq_feedforward,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,group_ctrl,u_group_ctrl,aq_group_ctrl,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,drive_if,u_drive_if,aq_drive_if,-G NUM_QUBITS=$(PNR_QUBITS))
+$(call pnr_unit,adc_if,u_adc_if,aq_adc_if,$(PNR_PARAMS))
+$(call pnr_unit,timebase,u_timebase,aq_timebase)
+$(call pnr_unit,rst_sync,u_rst_sync,aq_rst_sync)
+
+PNR_UNITS := $(sort $(foreach unit,$(EQUIV_UNITS),$(word 2,$(equiv_unit_$(unit)))))
 PNR_SOURCES := $(filter %.sv %.v,$(shell cat $(RTL_SYN)))
 
 # Options of every synthesis of the build, that of a unit alone included
@@ -97,29 +119,9 @@ pnr-cts-build: $(PNR_RESULTS)/1_2_yosys.v
 EQUIV_NETLIST_DIR := $(BUILD)/equiv-$(PNR_BUILD)
 EQUIV_NETLIST_BUDGET_S ?= 1800
 EQUIV_JOBS ?= 3
-EQUIV_QUBITS := $(shell echo $$(( $(call feedlines,$(PNR_BUILD)) * $(call qubits,$(PNR_BUILD)) )))
-equiv_qubit_list := $(shell seq 0 $$(( $(EQUIV_QUBITS) - 1 )))
 equiv_macro_libs = $(addprefix --lib ,$(addprefix $(PNR_LIB_DIR)/,$(PNR_MACRO_LIBS)))
 equiv_netlist_libs = $(subst $(equiv_space),$(equiv_comma) ,$(strip $(patsubst %,'%',$(PNR_LIBS))))
 
-# Unit: instance in aq_qcu, module, parameters of that instance
-equiv_unit_rst_sync := u_rst_sync aq_rst_sync
-equiv_unit_regs := u_regs aq_regs $(PNR_PARAMS)
-equiv_unit_timebase := u_timebase aq_timebase
-equiv_unit_adc_if := u_adc_if aq_adc_if $(PNR_PARAMS)
-equiv_unit_ddc_bank := u_ddc_bank aq_ddc_bank $(PNR_PARAMS)
-equiv_unit_integrator := u_integrator aq_integrator -G NUM_QUBITS=$(EQUIV_QUBITS)
-equiv_unit_discriminator := u_discriminator aq_discriminator -G NUM_QUBITS=$(EQUIV_QUBITS)
-equiv_unit_feedback := u_feedback aq_feedback -G NUM_QUBITS=$(EQUIV_QUBITS)
-equiv_unit_group_ctrl := u_group_ctrl aq_group_ctrl -G NUM_QUBITS=$(EQUIV_QUBITS)
-equiv_unit_drive_if := u_drive_if aq_drive_if -G NUM_QUBITS=$(EQUIV_QUBITS)
-equiv_unit_result_stream := u_result_stream aq_result_stream -G NUM_QUBITS=$(EQUIV_QUBITS)
-$(foreach q,$(equiv_qubit_list),$(eval equiv_unit_lane$(q) := g_qubit[$(q)].u_lane aq_seq_lane -G LANE=$(q)))
-$(foreach q,$(equiv_qubit_list),$(eval equiv_unit_engine$(q) := g_qubit[$(q)].u_engine aq_reset_engine -G QUBIT=$(q)))
-
-# Largest first, so that the parallel checks end close together
-EQUIV_UNITS := ddc_bank discriminator integrator regs result_stream $(addprefix engine,$(equiv_qubit_list)) \
-  $(addprefix lane,$(equiv_qubit_list)) feedback group_ctrl drive_if adc_if timebase rst_sync
 EQUIV_CHECKS := $(EQUIV_UNITS) glue
 
 # equiv_job(folder, reference top, netlist top, hints, threads, further keys): the check after two
@@ -219,3 +221,54 @@ equiv-routed: equiv-routed-present
 equiv-routed-whole:
 	test -f $(PNR_ROUTED) || { echo "no routed netlist $(PNR_ROUTED): run make pnr" >&2; exit 1; }
 	$(call equiv_whole,$(EQUIV_NETLIST_DIR)/routed-whole,$(PNR_ROUTED))
+
+# ---------------------------------------------------------------------------------------------
+# The routed netlist against the synthesized netlist that went into the layout, gate to gate. The
+# layout keeps the names of registers, so each pairs by name with its own, and the check compares
+# every pin of each pair, every output port and every macro pin in each cycle, from any power-up
+# in which paired registers hold the same value, so no start value is assumed. The flow writes
+# 6_final.v without its fill, tap and decap cells, which have no function. A register of the
+# synthesized netlist without a partner passes only if the layout's own record lists it as removed
+# because nothing reads it.
+
+EQUIV_LAYOUT_DIR := $(EQUIV_NETLIST_DIR)/layout
+EQUIV_LAYOUT_BUDGET_S ?= 600
+EQUIV_LAYOUT_FAULTS := and-or invert-d
+
+# equiv_layout_job(folder): registers paired and no mode named, which is the strict claim
+equiv_layout_job = printf '%s\n' "input_paths: ['in/golden.v', 'in/netlist.v']" \
+    "verilog_design1_top: 'aq_qcu'" "verilog_design2_top: 'aq_qcu'" "liberty_files: [$(equiv_netlist_libs)]" \
+    "registers: paired" "clock: ['clk_i']" "threads: $(EQUIV_JOBS)" "report_json: report.json" \
+    "budget_wall_s: $(EQUIV_LAYOUT_BUDGET_S)" > $(1)/job.yaml
+
+# equiv_layout_inputs(folder, netlist): the synthesized netlist as golden and a copy of the other
+equiv_layout_inputs = rm -rf $(1) && mkdir -p $(1)/in && cp $(PNR_NETLIST) $(1)/in/golden.v && \
+  $(if $(2),cp $(2) $(1)/in/netlist.v &&) $(call equiv_layout_job,$(1))
+
+# What became of registers in the layout, from the routed database
+equiv_layout_record = printf '%s\n' $(foreach lib,$(PNR_LIBS),"read_liberty $(lib)") \
+    "read_db $(CURDIR)/$(PNR_RESULTS)/6_final.odb" "write_register_changes registers.tsv" > $(1)/record.tcl && \
+  (cd $(1) && $(PNR_EXE) -exit record.tcl > record.log 2>&1) || { tail -5 $(1)/record.log; exit 1; }
+
+.PHONY: equiv-layout-present equiv-layout equiv-layout-faults
+equiv-layout-present:
+	test -f $(PNR_ROUTED) || { echo "no routed netlist $(PNR_ROUTED): run make pnr" >&2; exit 1; }
+	cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || \
+	  { echo "$(PNR_ROUTED) was laid out from another synthesized netlist: run make pnr" >&2; exit 1; }
+
+equiv-layout: equiv-layout-present
+	$(call equiv_layout_inputs,$(EQUIV_LAYOUT_DIR),$(PNR_ROUTED))
+	$(call equiv_check,$(EQUIV_LAYOUT_DIR))
+	$(call equiv_layout_record,$(EQUIV_LAYOUT_DIR))
+	cd $(EQUIV_LAYOUT_DIR) && $(PYTHON) $(CURDIR)/tools/equiv_routed.py registers in/golden.v in/netlist.v registers.tsv \
+	  report.json | tee registers.txt
+
+# A copy of the routed netlist with one gate changed must be found different (exit 1), so that a
+# pass of equiv-layout is known to mean something
+equiv-layout-fault-%: equiv-layout-present
+	$(call equiv_layout_inputs,$(EQUIV_LAYOUT_DIR)-fault-$*)
+	$(PYTHON) tools/equiv_routed.py fault $* $(PNR_ROUTED) $(EQUIV_LAYOUT_DIR)-fault-$*/in/netlist.v
+	($(call equiv_check,$(EQUIV_LAYOUT_DIR)-fault-$*)) && status=0 || status=$$?; \
+	  test $$status -eq 1 || { echo "the planted fault $* was not found (exit $$status)" >&2; exit 1; }
+
+equiv-layout-faults: $(addprefix equiv-layout-fault-,$(EQUIV_LAYOUT_FAULTS))

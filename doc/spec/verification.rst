@@ -102,9 +102,10 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
      - k = 8
      - all
 
-``make formal`` runs all six proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
-property 5. With FORMAL_JOBS=3 on an 8-core machine shared with other jobs (load 20 to 30) the run
-took 4.4 minutes, and the proofs took 84, 76, 18, 141, 183 and 85 seconds in the order of the table.
+``make formal`` runs all seven proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
+property 5. With FORMAL_JOBS=2 on an 8-core machine shared with other jobs (load 7 to 10) the run
+took 8.1 minutes, and the proofs took 120, 113, 29, 218, 298, 128 and 43 seconds in the order of the
+table. ``make formal-bugs`` took 75 seconds in the same way.
 Each proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided
 fails the run.
 

@@ -107,6 +107,8 @@ this table from the design's package, never from a copy.
 
 .. include:: spec/records.rst
 
+.. include:: spec/port_timing.rst
+
 .. include:: spec/registers.rst
 
 .. include:: spec/verification.rst

@@ -627,11 +627,12 @@ Mutants
 
 The mutant table in ``dv/mutants`` checks that the tests catch one-line faults of the RTL. Each row is
 one fault, run against the test named in the row, and the notes of the table (Mutants, sections Drawing
-the table and Results) give the rules of the draws and of the results. The table holds 59 rows from
-three draws. The first two (M01 to M50, one row left the table) were drawn from release 1.0. The third
+the table and Results) give the rules of the draws and of the results. The table holds 68 rows from
+four draws. The first two (M01 to M50, two rows left the table) were drawn from release 1.0. The third
 (M51 to M60) was drawn from the lines that the leakage-reduction pulses changed: nine from the reset
 engine's in-flight list and record modules and one from the record format, which held the only changed
-datapath line.
+datapath line. The fourth (M61 to M70) was drawn from the lines that syndrome feedforward changed, five
+control lines and five datapath lines.
 
 The rows of the third draw ran against the new RTL with these results:
 
@@ -659,6 +660,30 @@ are written long before the window is due. A k-induction proof (``make mutants-f
 fault's copy beside the list, with the engine's issue spacing and cycle count, and shows that both
 copies agree at every pop. The same harness with the fault of M56 fails, as it must. None of the new
 rows is waived.
+
+The rows of the fourth draw ran against the RTL with syndrome feedforward:
+
+=== ================================================ ================================ ==========
+row fault                                            test                             result
+=== ================================================ ================================ ==========
+M61 drive channel not busy in a play's request cycle ``test-engine-sim``              killed
+M62 lane trigger select inverted                     ``test-top-drive_not_ready-sim`` killed
+M63 ADVANCE leaves the source's base                 ``test-lane-sim``                killed
+M64 lookup presented in a halt's cycle               ``test-lane-sim``                killed
+M65 no read wait for an FF_CTRL or window write      ``test-regs-sim``                killed
+M66 mask bits below a source miscounted              ``test-feedforward-sim``         killed
+M67 no syndrome bit has a source                     ``test-feedforward-sim``         killed
+M68 every host access writes the entry RAM           ``test-feedforward-sim``         killed
+M69 every lookup of an enabled table hits            ``test-feedforward-sim``         killed
+M70 adc mark never set                               ``test-feedforward-sim``         killed
+=== ================================================ ================================ ==========
+
+M61 survived its top case ``drive_not_ready``, and no top case can see it. The lane reads the drive
+channel's busy only to finish a drain, where it has acted nothing in the cycle before, and to report
+idle, which a running lane does not. So it never reads busy in the cycle in which a play request
+arrives, the only cycle that the fault changes. The engine test checks the channel's busy from the
+play request through the fault report and catches it, and the row names that test. None of the new
+rows is waived. The earlier rows were not run again on this state.
 
 The rows of the first two draws were run again on the new RTL against their own tests. 44 were killed
 and the 4 that are proved equivalent survived, as before. M03 no longer finds its line, because the

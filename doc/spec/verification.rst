@@ -668,7 +668,7 @@ row fault                                            test                       
 === ================================================ ================================ ==========
 M61 drive channel not busy in a play's request cycle ``test-engine-sim``              killed
 M62 lane trigger select inverted                     ``test-top-drive_not_ready-sim`` killed
-M63 ADVANCE leaves the source's base                 ``test-lane-sim``                killed
+M63 ADVANCE of one source leaves its base            ``test-lane-sim``                killed
 M64 lookup presented in a halt's cycle               ``test-lane-sim``                killed
 M65 no read wait for an FF_CTRL or window write      ``test-regs-sim``                killed
 M66 mask bits below a source miscounted              ``test-feedforward-sim``         killed

@@ -1,5 +1,9 @@
 # Tool commands of the flow, included by the Makefile
 
+# Flow scripts and the platform's cell libraries, where the machine keeps them unless the
+# environment names another place
+FLOW_HOME ?= /opt/orfs/flow
+
 # Simulator: compiles and runs in one step, exits 1 on $error or a failed assertion
 SIM ?= poppy sim
 SIM_FLAGS ?= -Irtl/include --timescale 1ns/1ps

@@ -126,7 +126,8 @@ The host writes the enable at any time, and a FEEDFORWARD that acts in A uses th
 holds it in A + 1. The mask, the state set and the
 entries are accepted, for writes and reads, only while the table is disabled and no lookup of the table
 is in flight; any other access is refused with SLVERR and changes nothing. A lookup is in flight from
-the cycle after its FEEDFORWARD acts through its port cycle. A mask write with more than eight bits set
+the cycle after its FEEDFORWARD acts through its port cycle, whether it hits, misses or is cancelled by
+a halt, and a lookup of a disabled table is in flight as well. A mask write with more than eight bits set
 is refused with SLVERR. The register section gives the addresses and the cycle in which each access is
 checked.
 

@@ -105,6 +105,8 @@ this table from the design's package, never from a copy.
 
 .. include:: spec/feedforward.rst
 
+.. include:: spec/tracking.rst
+
 .. include:: spec/records.rst
 
 .. include:: spec/port_timing.rst

@@ -62,8 +62,8 @@ word   bits    field
 2      3:0     LRU pulses taken at the drive port for this record (0 to 8)
 2      4       shelved, reserved (0)
 2      7:5     reserved, 0
-2      15:8    boundary epoch, reserved (0)
-2      16      tracking alarm, reserved (0)
+2      15:8    boundary epoch (see Centroid tracking)
+2      16      tracking alarm active
 2      31:17   reserved, 0
 3      31:0    reserved, 0
 ====== ======= =================================================================================

@@ -24,6 +24,7 @@ base        stride   instances    contents
 0x04000     0x20     N qubits     counters
 0x05000     0x10     N qubits     sticky error status and lane status
 0x06000     0x10     4 tables     feedforward table settings and status
+0x07000                           tracking snapshot
 0x10000     0x1000   N qubits     instruction RAM window (512 instructions)
 0x20000     0x1000   N qubits     kernel RAM window (1,024 weights)
 0x30000     0x400    4 tables     feedforward entry window (256 entries)
@@ -91,6 +92,7 @@ SLVERR   FF_MASK write with more than eight of bits 15:0 set
 SLVERR   instruction window read or commit that the lane refuses
 SLVERR   configuration shadow write while that qubit's APPLY is pending
 SLVERR   GROUP value not below the number of groups
+SLVERR   TRACK_SNAP value not below the number of qubits
 SLVERR   TB_SOURCE value 3
 SLVERR   TB_CMD or GROUP_CMD with more than one command bit set
 SLVERR   STREAM_CTRL write that changes FULL_MODE while the stream is enabled
@@ -127,7 +129,7 @@ Registers marked as input show the named port of the block.
 offset  name             type   reset        fields
 ======= ================ ====== ============ ====================================================
 0x000   ID               RO     0x41514355   "AQCU"
-0x004   VERSION          RO     0x00010002   [31:16] major, [15:0] minor
+0x004   VERSION          RO     0x00010003   [31:16] major, [15:0] minor
 0x008   CONFIG           RO     0x00100802   [7:0] feedlines, [15:8] qubits per feedline,
                                              [23:16] qubits (value of the 2 x 8 build)
 0x00C   SCRATCH          RW     0            free for software
@@ -201,7 +203,8 @@ Errors and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every qubit has a sticky ERROR register whose bits are set by the shot error causes the reset engine
-reports on ``cause_event_i`` and by records of that qubit that the result stream drops. ERROR_CAUSE
+reports on ``cause_event_i``, by records of that qubit that the result stream drops and by alarms of
+its tracking. ERROR_CAUSE
 collects the same bits over all qubits.
 
 ===== ============ =========================================================
@@ -215,6 +218,7 @@ bit   name         set by
 5     HALT         ``cause_event_i[q].halt``
 6     EXHAUSTED    ``cause_event_i[q].exhausted``
 7     OVERFLOW     ``drop_i`` with ``drop_qubit_i`` = q
+8     TRACK        ``track_alarm_i[q]``, an alarm of the qubit's tracking applied
 ===== ============ =========================================================
 
 Bits 0 to 6 are the causes of record word 0 in the same order.
@@ -264,12 +268,26 @@ offset  name               type   reset   fields
 0x3C    APPLIED_SHOT       RO     0       shot number latched by the last copy
 0x40    FF_PULSE           RW     0       [7:0] ff1 pulse ID, [15:8] ff2 pulse ID,
                                           [23:16] ff3 pulse ID
+0x44    TRACK_CTRL         RW     0       [0] tracking enable, [7:4] gain shift k,
+                                          [26:16] tracking window length
+0x48    TRACK_LIMIT_I      RW     0       drift limit in I, unsigned
+0x4C    TRACK_LIMIT_Q      RW     0       drift limit in Q, unsigned
+0x50    TRACK_MARGIN01     RW     0       [15:0] m0, [31:16] m1 (signed)
+0x54    TRACK_MARGIN2      RW     0       [15:0] m2 (signed)
+0x58    REF_GROUND_I       RW     0       reference centroid of ground, I
+0x5C    REF_GROUND_Q       RW     0       reference centroid of ground, Q
+0x60    REF_EXCITED_I      RW     0       reference centroid of excited, I
+0x64    REF_EXCITED_Q      RW     0       reference centroid of excited, Q
+0x68    REF_LEAKAGE_I      RW     0       reference centroid of leakage, I
+0x6C    REF_LEAKAGE_Q      RW     0       reference centroid of leakage, Q
 ======= ================== ====== ======= =========================================================
 
 The active set resets to the same values as the shadows: every field 0 except the group, which is the
 qubit's own index. So after reset a qubit has herald off, no retries, pulse IDs 0 and all boundary
 coefficients 0, and each qubit is a group of its own. FF_PULSE holds the pulses that the feedforward
-codes 1 to 3 select, in ``ff_pulse[0]`` to ``ff_pulse[2]``.
+codes 1 to 3 select, in ``ff_pulse[0]`` to ``ff_pulse[2]``. TRACK_CTRL to REF_LEAKAGE_Q hold the
+tracking settings of the Centroid tracking section (``track_*`` fields, references in ``track_ref[j]``
+for class j). Every copy also reloads the qubit's tracking one cycle later.
 
 Software writes the shadows in any order and then sets APPLY. The whole set is copied to the active set
 in one cycle. A busy qubit takes it at the start of its next shot and an idle qubit takes it at once (by
@@ -339,9 +357,46 @@ Block base 0x05000 + q x 0x10.
 ======= ================ ====== ======= ====================================================
 offset  name             type   reset   fields
 ======= ================ ====== ======= ====================================================
-0x0     ERROR            W1C    0       [7:0] sticky error causes, bits as listed above
+0x0     ERROR            W1C    0       [8:0] sticky error causes, bits as listed above
 0x4     LANE_STATUS      RO     input   [0] running, [1] halted, [2] idle, [24:16] PC
+0x8     TRACK_STATUS     RO     input   [0] running, [1] alarm, [2] drift in I, [3] drift in Q,
+                                        [4] saturated, [15:8] epoch, [23:16] generation
 ======= ================ ====== ======= ====================================================
+
+TRACK_STATUS shows ``track_status_i[q]`` (type ``track_status_t``) as it is in the read's sample cycle.
+Bits 4:2 are the kinds of the active alarm and read 0 without one.
+
+Tracking snapshot
+~~~~~~~~~~~~~~~~~
+
+Block base 0x07000. A write of TRACK_SNAP takes a snapshot of one qubit as the Centroid tracking section
+describes. The request leaves on ``track_snap_o`` with the qubit on ``track_snap_qubit_o`` in the
+write's execute cycle, and the snapshot is back on ``track_snap_i`` (type ``track_snap_t``) from the
+second cycle after it, so a read whose AR handshake follows the write's response sees it.
+
+======= ================ ====== ======= ==========================================================
+offset  name             type   reset   fields
+======= ================ ====== ======= ==========================================================
+0x00    TRACK_SNAP       RW     0       [3:0] qubit, writing takes the snapshot, reads return the
+                                        qubit of the snapshot
+0x04    SNAP_STATUS      RO     0       the qubit's TRACK_STATUS in the snapshot cycle
+0x08    SNAP_TIME        RO     0       NOW[31:0] of the snapshot cycle
+0x10    SNAP_GROUND_I    RO     0       centroid of ground, I
+0x14    SNAP_GROUND_Q    RO     0       centroid of ground, Q
+0x18    SNAP_EXCITED_I   RO     0       centroid of excited, I
+0x1C    SNAP_EXCITED_Q   RO     0       centroid of excited, Q
+0x20    SNAP_LEAKAGE_I   RO     0       centroid of leakage, I
+0x24    SNAP_LEAKAGE_Q   RO     0       centroid of leakage, Q
+0x28    SNAP_B0_AB       RO     0       [15:0] a0, [31:16] b0 of the coefficients in use
+0x2C    SNAP_B0_C        RO     0       [15:0] c0
+0x30    SNAP_B1_AB       RO     0       [15:0] a1, [31:16] b1
+0x34    SNAP_B1_C        RO     0       [15:0] c1
+0x38    SNAP_B2_AB       RO     0       [15:0] a2, [31:16] b2
+0x3C    SNAP_B2_C        RO     0       [15:0] c2
+======= ================ ====== ======= ==========================================================
+
+A TRACK_SNAP write naming a qubit that the build does not have is refused with SLVERR and takes no
+snapshot. The snapshot registers read 0 until the first snapshot.
 
 RAM windows
 ~~~~~~~~~~~

@@ -77,6 +77,19 @@ package aq_pkg;
   localparam int unsigned FF_ENTRY_WIDTH = MAX_QUBITS * FF_CODE_WIDTH;
   localparam int unsigned FF_PULSES = 3;
 
+  // Centroid tracking. The shared boundary unit reads qubit q in the cycles where
+  // NOW mod TRACK_PERIOD = q * TRACK_SLOT, and its set is complete TRACK_SET_LATENCY cycles later.
+  localparam int unsigned NUM_CENTROIDS = 3;
+  localparam int unsigned TRACK_SHIFT_WIDTH = 4;
+  localparam int unsigned TRACK_PERIOD = 1024;
+  localparam int unsigned TRACK_SLOT = TRACK_PERIOD / MAX_QUBITS;
+  localparam int unsigned TRACK_SET_LATENCY = 40;
+  localparam int unsigned TRACK_UPDATE_DEPTH = 3;
+  localparam int unsigned TRACK_APPLY_DELAY = 2;
+  localparam int unsigned TRACK_SNAP_DELAY = 1;
+  localparam int unsigned TRACK_GEN_WIDTH = 8;
+  localparam int unsigned TRACK_EPOCH_WIDTH = 8;
+
   // Conditional reset
   localparam int unsigned RETRY_WIDTH = 3;
   localparam int unsigned ATTEMPT_WIDTH = 4;
@@ -207,6 +220,7 @@ package aq_pkg;
     iq_t i;
     iq_t q;
     logic adc_fault;
+    window_len_t length;
     meas_tag_t tag;
   } integ_result_t;
 
@@ -215,8 +229,50 @@ package aq_pkg;
     iq_t i;
     iq_t q;
     logic adc_fault;
+    window_len_t length;
     meas_tag_t tag;
   } result_t;
+
+  // Centroid tracking
+  typedef logic [TRACK_GEN_WIDTH-1:0] track_gen_t;
+  typedef logic [TRACK_EPOCH_WIDTH-1:0] track_epoch_t;
+
+  // One centroid, indexed by its class (STATE_GROUND, STATE_EXCITED, STATE_LEAKAGE)
+  typedef struct packed {
+    iq_t q;
+    iq_t i;
+  } centroid_t;
+
+  // The nine coefficients the discriminator of one qubit uses
+  typedef struct packed {
+    coef_t [NUM_BOUNDARIES-1:0] c;
+    coef_t [NUM_BOUNDARIES-1:0] b;
+    coef_t [NUM_BOUNDARIES-1:0] a;
+  } boundary_set_t;
+
+  typedef struct packed {
+    logic saturate;
+    logic drift_q;
+    logic drift_i;
+  } track_alarm_t;
+
+  // Tracking state of one qubit as the host sees it
+  typedef struct packed {
+    track_gen_t generation;
+    track_epoch_t epoch;
+    track_alarm_t kind;
+    logic alarm;
+    logic running;
+  } track_status_t;
+
+  // Snapshot of one qubit, taken in one cycle
+  typedef struct packed {
+    boundary_set_t boundaries;
+    centroid_t [NUM_CENTROIDS-1:0] centroid;
+    logic [31:0] time_low;
+    track_status_t status;
+    qubit_id_t qubit;
+  } track_snap_t;
 
   // Entry of the feedback network kept per source, with the source lane's whole shot number
   typedef struct packed {
@@ -356,6 +412,8 @@ package aq_pkg;
     iq_t i;
     iq_t q;
     logic [LRU_COUNT_WIDTH-1:0] lru_count;
+    track_epoch_t epoch;
+    logic track_alarm;
   } record_desc_t;
 
   // Counter events per qubit
@@ -386,6 +444,13 @@ package aq_pkg;
     logic [RETRY_WIDTH-1:0] retry_limit;
     logic herald_enable;
     group_id_t group;
+    logic track_enable;
+    logic [TRACK_SHIFT_WIDTH-1:0] track_shift;
+    window_len_t track_length;
+    logic [IQ_WIDTH-1:0] track_limit_i;
+    logic [IQ_WIDTH-1:0] track_limit_q;
+    coef_t [NUM_BOUNDARIES-1:0] track_margin;
+    centroid_t [NUM_CENTROIDS-1:0] track_ref;
   } qubit_cfg_t;
 
   // Shot sources of the timebase
@@ -421,7 +486,10 @@ package aq_pkg;
         && (RESULT_LATENCY + ENGINE_LATENCY + BARRIER_LATENCY <= GROUP_MARGIN_LIMIT)
         && (BARRIER_LATENCY <= 2)
         && (RESULT_LATENCY + PLAY_LATENCY <= FEEDBACK_LIMIT)
-        && (PLAY_LATENCY <= PLAY_LATENCY_LIMIT);
+        && (PLAY_LATENCY <= PLAY_LATENCY_LIMIT)
+        && (TRACK_SLOT * MAX_QUBITS <= TRACK_PERIOD)
+        && (TRACK_SET_LATENCY < TRACK_SLOT)
+        && (TRACK_UPDATE_DEPTH < MIN_WINDOW);
   endfunction
 
 endpackage

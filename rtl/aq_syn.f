@@ -13,6 +13,11 @@ rtl/integ/aq_integrator_channel.sv
 rtl/integ/aq_integrator.sv
 rtl/integ/aq_discriminator_channel.sv
 rtl/integ/aq_discriminator.sv
+rtl/track/aq_track_bisector.sv
+rtl/track/aq_track_boundary.sv
+rtl/track/aq_track_update.sv
+rtl/track/aq_track_qubit.sv
+rtl/track/aq_tracker.sv
 rtl/ctrl/aq_timebase.sv
 rtl/ctrl/aq_seq_fetch.sv
 rtl/ctrl/aq_seq_decode.sv

@@ -101,10 +101,10 @@ has A = 2000, B = 0, p = 0, SI = 4000, SQ = 0, P = 8,000,000 and R = 4,000,000, 
 s = 8 the same pair gives R = floor(8,000,256 / 512) = 15,625, and the vote is 2000 x I >= 15,625 x 256,
 that is I >= 2000, the midpoint.
 
-The unit also checks every centroid against its reference. If |I - I_ref| of any class is larger than
-track_limit_i, the set raises a drift alarm in I, and likewise in Q with track_limit_q (the differences are
-taken in 33 bits and compared unsigned). A set that saturates raises a saturation alarm. A set can raise
-several kinds at once.
+The unit also checks every centroid against its reference. If the magnitude of I - I_ref of any class
+is larger than track_limit_i, the set raises a drift alarm in I, and likewise in Q with track_limit_q
+(the differences are taken in 33 bits and compared unsigned). A set that saturates raises a saturation
+alarm. A set can raise several kinds at once.
 
 Three exact perpendicular bisectors meet in one point, and their votes are never cyclic, so without
 margins a tracked set leaves no ambiguous class. The rounding of a, b and C moves each boundary by less

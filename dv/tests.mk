@@ -49,6 +49,15 @@ TEST_regs_GEN =
 TEST_regs_ARGS =
 TEST_regs_CHECK =
 
+# The same on the 1 x 4 build, where a qubit index can name a qubit the build does not have
+TEST_regs1x4_TOP := regs_tb
+TEST_regs1x4_DIR := dv/unit/regs
+TEST_regs1x4_FILES := $(TEST_regs_FILES)
+TEST_regs1x4_PARAMS := NUM_FEEDLINES=1 QUBITS_PER_FEEDLINE=4
+TEST_regs1x4_GEN =
+TEST_regs1x4_ARGS =
+TEST_regs1x4_CHECK =
+
 # Reset engine, group controller and drive channels
 TEST_engine_TOP := engine_tb
 TEST_engine_FILES := -f dv/unit/engine/engine_tb.f
@@ -63,7 +72,13 @@ TEST_feedforward_GEN =
 TEST_feedforward_ARGS =
 TEST_feedforward_CHECK =
 
-UNIT_TESTS := nco accuracy feedback lane stream regs engine feedforward
+UNIT_TESTS := nco accuracy feedback lane stream regs regs1x4 engine feedforward
+
+# A test takes its sources from dv/unit/<name> unless TEST_<name>_DIR names another folder, and
+# TEST_<name>_PARAMS sets testbench parameters (name=value) in both simulators
+test_dir = $(or $(TEST_$(1)_DIR),dv/unit/$(1))
+test_vl_params = $(addprefix -G,$(TEST_$(1)_PARAMS))
+test_sim_params = $(foreach p,$(TEST_$(1)_PARAMS),$(call sim_param,$(firstword $(subst =, ,$(p))),$(lastword $(subst =, ,$(p)))))
 
 # test_rules(name): generate, then run and check in both simulators
 define test_rules
@@ -75,14 +90,14 @@ gen-$(1):
 
 test-$(1)-sim: gen-$(1)
 	rm -rf $(TESTS_DIR)/$(1)/sim && mkdir -p $(TESTS_DIR)/$(1)/sim
-	$$(call sim_run,$$(TEST_$(1)_TOP),$(SEED),-f $(RTL_SIM) $$(TEST_$(1)_FILES),\
+	$$(call sim_run,$$(TEST_$(1)_TOP),$(SEED),-f $(RTL_SIM) $$(TEST_$(1)_FILES) $$(call test_sim_params,$(1)),\
 	  $$(call TEST_$(1)_ARGS,$(TESTS_DIR)/$(1)/gen,$(TESTS_DIR)/$(1)/sim)) \
 	  > $(TESTS_DIR)/$(1)/sim/run.log 2>&1 || { tail -40 $(TESTS_DIR)/$(1)/sim/run.log; exit 1; }
 	$$(call TEST_$(1)_CHECK,$(TESTS_DIR)/$(1)/gen,$(TESTS_DIR)/$(1)/sim)
 
-$(VL_DIR)/$(1)/$$(TEST_$(1)_TOP): $(RTL_SOURCES) $(wildcard dv/unit/$(1)/*)
+$(VL_DIR)/$(1)/$$(TEST_$(1)_TOP): $(RTL_SOURCES) $(wildcard $(call test_dir,$(1))/*)
 	rm -rf $(VL_DIR)/$(1) && mkdir -p $(VL_DIR)/$(1)
-	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) -f $(RTL_SIM) $$(TEST_$(1)_FILES) \
+	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) -f $(RTL_SIM) $$(TEST_$(1)_FILES) $$(call test_vl_params,$(1)) \
 	  --top-module $$(TEST_$(1)_TOP) --Mdir $(VL_DIR)/$(1) -o $$(TEST_$(1)_TOP) \
 	  > $(VL_DIR)/$(1)/build.log 2>&1 || { tail -40 $(VL_DIR)/$(1)/build.log; exit 1; }
 

@@ -109,9 +109,9 @@ Event inputs
 ~~~~~~~~~~~~
 
 The block registers these inputs on entry: ``counter_event_i``, ``cause_event_i``, ``drop_i`` with
-``drop_qubit_i``, ``shot_start_i`` with ``shot_i``, ``group_halted_i``, ``stream_error_i``,
-``stream_busy_i``, ``tail_error_i``, ``timebase_running_i``, ``timebase_done_i``, and ``qubit_idle_i``
-where it decides a configuration copy. An event on one of them in cycle c acts at the end of cycle c + 1,
+``drop_qubit_i``, ``track_alarm_i``, ``shot_start_i`` with ``shot_i``, ``group_halted_i``,
+``stream_error_i``, ``stream_busy_i``, ``tail_error_i``, ``timebase_running_i``, ``timebase_done_i``,
+and ``qubit_idle_i`` where it decides a configuration copy. An event on one of them in cycle c acts at the end of cycle c + 1,
 together with a write whose execute cycle is c + 1, and shows in the registers from cycle c + 2. The other
 inputs are read as they are in the read's cycle 2. ``qubit_idle_i`` and ``ff_open_i`` are used
 unregistered for the window and table checks, and ``instr_error_i`` is taken with the read data of its
@@ -229,7 +229,7 @@ and each sets its INT_STATUS bit from cycle c + 2:
 ===== ================ =============================================================
 bit   name             event
 ===== ================ =============================================================
-0     ERROR            any ERROR bit of any qubit set (any cause event or drop)
+0     ERROR            any ERROR bit of any qubit set (any cause event, drop or tracking alarm)
 1     GROUP_HALT       ``group_halted_i`` of some group rises
 2     STREAM_ERROR     ``stream_error_i`` or ``tail_error_i`` rises
 3     TIMEBASE_DONE    ``timebase_done_i`` rises

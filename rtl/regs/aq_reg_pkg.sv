@@ -20,6 +20,7 @@ package aq_reg_pkg;
   localparam reg_addr_t COUNTER_BASE = 18'h04000;
   localparam reg_addr_t QSTATUS_BASE = 18'h05000;
   localparam reg_addr_t FF_BASE = 18'h06000;
+  localparam reg_addr_t TRACK_BASE = 18'h07000;
   localparam reg_addr_t INSTR_BASE = 18'h10000;
   localparam reg_addr_t KERNEL_BASE = 18'h20000;
   localparam reg_addr_t FF_ENTRY_BASE = 18'h30000;
@@ -79,6 +80,17 @@ package aq_reg_pkg;
   localparam reg_offset_t QCFG_APPLY = 12'h038;
   localparam reg_offset_t QCFG_APPLIED_SHOT = 12'h03C;
   localparam reg_offset_t QCFG_FF_PULSE = 12'h040;
+  localparam reg_offset_t QCFG_TRACK_CTRL = 12'h044;
+  localparam reg_offset_t QCFG_TRACK_LIMIT_I = 12'h048;
+  localparam reg_offset_t QCFG_TRACK_LIMIT_Q = 12'h04C;
+  localparam reg_offset_t QCFG_TRACK_MARGIN01 = 12'h050;
+  localparam reg_offset_t QCFG_TRACK_MARGIN2 = 12'h054;
+  localparam reg_offset_t QCFG_REF_GROUND_I = 12'h058;
+  localparam reg_offset_t QCFG_REF_GROUND_Q = 12'h05C;
+  localparam reg_offset_t QCFG_REF_EXCITED_I = 12'h060;
+  localparam reg_offset_t QCFG_REF_EXCITED_Q = 12'h064;
+  localparam reg_offset_t QCFG_REF_LEAKAGE_I = 12'h068;
+  localparam reg_offset_t QCFG_REF_LEAKAGE_Q = 12'h06C;
 
   // Per-group block
   localparam reg_offset_t GROUP_CMD = 12'h000;
@@ -95,6 +107,24 @@ package aq_reg_pkg;
   // Per-qubit status block
   localparam reg_offset_t QSTATUS_ERROR = 12'h000;
   localparam reg_offset_t QSTATUS_LANE = 12'h004;
+  localparam reg_offset_t QSTATUS_TRACK = 12'h008;
+
+  // Tracking snapshot block
+  localparam reg_offset_t TRACK_SNAP = 12'h000;
+  localparam reg_offset_t SNAP_STATUS = 12'h004;
+  localparam reg_offset_t SNAP_TIME = 12'h008;
+  localparam reg_offset_t SNAP_GROUND_I = 12'h010;
+  localparam reg_offset_t SNAP_GROUND_Q = 12'h014;
+  localparam reg_offset_t SNAP_EXCITED_I = 12'h018;
+  localparam reg_offset_t SNAP_EXCITED_Q = 12'h01C;
+  localparam reg_offset_t SNAP_LEAKAGE_I = 12'h020;
+  localparam reg_offset_t SNAP_LEAKAGE_Q = 12'h024;
+  localparam reg_offset_t SNAP_B0_AB = 12'h028;
+  localparam reg_offset_t SNAP_B0_C = 12'h02C;
+  localparam reg_offset_t SNAP_B1_AB = 12'h030;
+  localparam reg_offset_t SNAP_B1_C = 12'h034;
+  localparam reg_offset_t SNAP_B2_AB = 12'h038;
+  localparam reg_offset_t SNAP_B2_C = 12'h03C;
 
   // Per-table feedforward block
   localparam reg_offset_t FF_CTRL = 12'h000;
@@ -104,7 +134,7 @@ package aq_reg_pkg;
 
   // Constant registers
   localparam reg_data_t ID_VALUE = 32'h4151_4355;
-  localparam reg_data_t VERSION_VALUE = 32'h0001_0002;
+  localparam reg_data_t VERSION_VALUE = 32'h0001_0003;
 
   // Fields
   localparam int unsigned CMD_COUNTER_CLEAR = 0;
@@ -137,10 +167,22 @@ package aq_reg_pkg;
   localparam int unsigned LANE_IDLE_BIT = 2;
   localparam int unsigned FF_ENABLE_BIT = 0;
   localparam int unsigned FF_OPEN_BIT = 0;
+  localparam int unsigned TRACK_ENABLE_BIT = 0;
+  localparam int unsigned TRACK_SHIFT_LSB = 4;
+  localparam int unsigned TRACK_LENGTH_LSB = 16;
+  localparam int unsigned MARGIN_ODD_LSB = 16;
+  localparam int unsigned TRACK_RUNNING_BIT = 0;
+  localparam int unsigned TRACK_ALARM_BIT = 1;
+  localparam int unsigned TRACK_DRIFT_I_BIT = 2;
+  localparam int unsigned TRACK_DRIFT_Q_BIT = 3;
+  localparam int unsigned TRACK_SATURATE_BIT = 4;
+  localparam int unsigned TRACK_EPOCH_LSB = 8;
+  localparam int unsigned TRACK_GENERATION_LSB = 16;
 
-  // Error causes are cause_t with the overflow bit on top
-  localparam int unsigned ERROR_WIDTH = CAUSE_WIDTH + 1;
+  // Error causes are cause_t with the overflow and tracking alarm bits on top
+  localparam int unsigned ERROR_WIDTH = CAUSE_WIDTH + 2;
   localparam int unsigned ERROR_OVERFLOW_BIT = CAUSE_WIDTH;
+  localparam int unsigned ERROR_TRACK_BIT = CAUSE_WIDTH + 1;
 
   // Interrupt sources
   localparam int unsigned INT_ERROR = 0;
@@ -181,6 +223,20 @@ package aq_reg_pkg;
     return (&nibble_full) ? value : result;
   endfunction
 
+  // TRACK_STATUS and SNAP_STATUS
+  function automatic reg_data_t track_status_word(track_status_t status);
+    reg_data_t value;
+    value = '0;
+    value[TRACK_RUNNING_BIT] = status.running;
+    value[TRACK_ALARM_BIT] = status.alarm;
+    value[TRACK_DRIFT_I_BIT] = status.kind.drift_i;
+    value[TRACK_DRIFT_Q_BIT] = status.kind.drift_q;
+    value[TRACK_SATURATE_BIT] = status.kind.saturate;
+    value[TRACK_EPOCH_LSB+:TRACK_EPOCH_WIDTH] = status.epoch;
+    value[TRACK_GENERATION_LSB+:TRACK_GEN_WIDTH] = status.generation;
+    return value;
+  endfunction
+
   function automatic reg_data_t counter_next(reg_data_t count, reg_data_t count_plus_one,
                                              logic count_event, logic clear, logic load,
                                              reg_data_t load_value, reg_data_t load_value_plus_one);
@@ -205,6 +261,7 @@ package aq_reg_pkg;
     REGION_KERNEL = 4'd6,
     REGION_FF = 4'd7,
     REGION_FF_ENTRY = 4'd8,
+    REGION_TRACK = 4'd9,
     REGION_NONE = 4'd15
   } region_e;
 
@@ -235,6 +292,11 @@ package aq_reg_pkg;
       return 1'b1;
       default: return 1'b0;
     endcase
+  endfunction
+
+  // The snapshot block leaves a gap at 0x00C
+  function automatic logic track_mapped(reg_offset_t offset);
+    return (offset <= SNAP_B2_C) && (offset != 12'h00C);
   endfunction
 
   // Index of a qubit or group block: the address bits above the block stride
@@ -271,7 +333,7 @@ package aq_reg_pkg;
       access.region = REGION_QCFG;
       number = block_number(addr[11:0], QCFG_STRIDE);
       access.offset = block_offset(addr[11:0], QCFG_STRIDE);
-      mapped = access.offset <= QCFG_FF_PULSE;
+      mapped = access.offset <= QCFG_REF_LEAKAGE_Q;
     end else if (addr[17:12] == GROUP_BASE[17:12]) begin
       access.region = REGION_GROUP;
       number = block_number(addr[11:0], GROUP_STRIDE);
@@ -286,13 +348,17 @@ package aq_reg_pkg;
       access.region = REGION_QSTATUS;
       number = block_number(addr[11:0], QSTATUS_STRIDE);
       access.offset = block_offset(addr[11:0], QSTATUS_STRIDE);
-      mapped = access.offset <= QSTATUS_LANE;
+      mapped = access.offset <= QSTATUS_TRACK;
     end else if (addr[17:12] == FF_BASE[17:12]) begin
       access.region = REGION_FF;
       number = block_number(addr[11:0], FF_STRIDE);
       access.offset = block_offset(addr[11:0], FF_STRIDE);
       instances = FF_TABLES;
       mapped = 1'b1;
+    end else if (addr[17:12] == TRACK_BASE[17:12]) begin
+      access.region = REGION_TRACK;
+      access.offset = {addr[11:2], 2'b00};
+      mapped = track_mapped(access.offset);
     end else if (addr[17:16] == INSTR_BASE[17:16]) begin
       access.region = REGION_INSTR;
       number = 12'(addr[15:12]);

@@ -43,6 +43,7 @@ module aq_regs
     output logic                                                      irq_o,
     // active configuration
     output qubit_cfg_t     [       NumQubits-1:0]                     qubit_cfg_o,
+    output logic           [       NumQubits-1:0]                     reload_o,
     output logic           [   NUM_FEEDLINES-1:0][ROTATION_WIDTH-1:0] rotation_o,
     output timebase_cfg_t                                             timebase_cfg_o,
     output timebase_cmd_t                                             timebase_cmd_o,
@@ -96,7 +97,13 @@ module aq_regs
     input  time_t                                                     now_i,
     input  shot_t                                                     shot_number_i,
     input  logic                                                      timebase_running_i,
-    input  logic                                                      timebase_done_i
+    input  logic                                                      timebase_done_i,
+    // centroid tracking
+    input  logic           [       NumQubits-1:0]                     track_alarm_i,
+    input  track_status_t  [       NumQubits-1:0]                     track_status_i,
+    output logic                                                      track_snap_o,
+    output qubit_id_t                                                 track_snap_qubit_o,
+    input  track_snap_t                                               track_snap_i
 );
 
   localparam int unsigned IndexWidth = (NumQubits > 1) ? $clog2(NumQubits) : 1;
@@ -170,6 +177,7 @@ module aq_regs
   // where the lane drives it.
   counter_event_t [NumQubits-1:0] counter_event_q;
   cause_t [NumQubits-1:0] cause_event_q;
+  logic [NumQubits-1:0] track_alarm_q;
   logic drop_q;
   qubit_id_t drop_qubit_q;
   logic [NumQubits-1:0] shot_start_q;
@@ -186,6 +194,7 @@ module aq_regs
     if (!rst_ni) begin
       counter_event_q <= '0;
       cause_event_q <= '0;
+      track_alarm_q <= '0;
       drop_q <= 1'b0;
       drop_qubit_q <= '0;
       shot_start_q <= '0;
@@ -200,6 +209,7 @@ module aq_regs
     end else begin
       counter_event_q <= counter_event_i;
       cause_event_q <= cause_event_i;
+      track_alarm_q <= track_alarm_i;
       drop_q <= drop_i;
       drop_qubit_q <= drop_qubit_i;
       shot_start_q <= shot_start_i;
@@ -246,6 +256,7 @@ module aq_regs
       .stream_cfg_o      (stream_cfg_o),
       .cause_event_i     (cause_event_q),
       .drop_i            (drop_q),
+      .track_alarm_i     (track_alarm_q),
       .error_qubit_i     (error_qubit),
       .stream_head_i     (stream_head_i),
       .stream_error_i    (stream_error_q),
@@ -257,7 +268,10 @@ module aq_regs
       .shot_number_i     (shot_number_i),
       .timebase_running_i(timebase_running_q),
       .timebase_done_i   (timebase_done_q),
-      .irq_o             (irq_o)
+      .irq_o             (irq_o),
+      .track_snap_o      (track_snap_o),
+      .track_snap_qubit_o(track_snap_qubit_o),
+      .track_snap_i      (track_snap_i)
   );
 
   // Per-qubit blocks
@@ -285,12 +299,15 @@ module aq_regs
         .rd_sample_access_i(rd_sample_access),
         .rd_word_o         (qubit_word[q]),
         .cfg_o             (qubit_cfg_o[q]),
+        .reload_o          (reload_o[q]),
         .idle_i            (idle_q[q]),
         .shot_start_i      (shot_start_q[q]),
         .shot_i            (shot_q[q]),
         .counter_event_i   (counter_event_q[q]),
         .cause_event_i     (cause_event_q[q]),
         .drop_i            (drop_hit),
+        .track_alarm_i     (track_alarm_q[q]),
+        .track_status_i    (track_status_i[q]),
         .lane_running_i    (lane_running_i[q]),
         .lane_halted_i     (lane_halted_i[q]),
         .lane_pc_i         (lane_pc_i[q]),
@@ -404,7 +421,7 @@ module aq_regs
   always_ff @(posedge clk_i) begin
     if (rd_select) begin
       unique case (rd_select_access.region)
-        REGION_GLOBAL: select_word_q <= global_word;
+        REGION_GLOBAL, REGION_TRACK: select_word_q <= global_word;
         REGION_QCFG, REGION_COUNTER, REGION_QSTATUS: select_word_q <= qubit_word[select_index];
         REGION_GROUP: select_word_q <= group_word;
         REGION_FF: select_word_q <= ff_word;

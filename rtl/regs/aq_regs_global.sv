@@ -1,9 +1,11 @@
-// Global registers: identification, timebase, stream, error summary and the interrupt.
+// Global registers: identification, timebase, stream, error summary, the interrupt and the
+// tracking snapshot.
 //
 // Writes arrive on the execute bus and take effect at the end of that cycle, together with any
 // hardware update of the same register. Where both touch one bit, hardware sets win over a
 // software clear, and a counter event is added on top of a software load or clear. Reads sample
-// the registers one cycle after issue into a single output word.
+// the registers one cycle after issue into a single output word. The snapshot itself is kept by
+// the tracker, and we only issue its request and read it back.
 
 `include "aq_assert.svh"
 
@@ -38,6 +40,7 @@ module aq_regs_global
     // status
     input  cause_t        [    NumQubits-1:0]                     cause_event_i,
     input  logic                                                  drop_i,
+    input  logic          [    NumQubits-1:0]                     track_alarm_i,
     input  logic          [    NumQubits-1:0]                     error_qubit_i,
     input  logic          [             31:0]                     stream_head_i,
     input  logic                                                  stream_error_i,
@@ -49,7 +52,11 @@ module aq_regs_global
     input  shot_t                                                 shot_number_i,
     input  logic                                                  timebase_running_i,
     input  logic                                                  timebase_done_i,
-    output logic                                                  irq_o
+    output logic                                                  irq_o,
+    // tracking snapshot
+    output logic                                                  track_snap_o,
+    output qubit_id_t                                             track_snap_qubit_o,
+    input  track_snap_t                                           track_snap_i
 );
 
   localparam int unsigned RotationBits = NUM_FEEDLINES * ROTATION_WIDTH;
@@ -83,6 +90,7 @@ module aq_regs_global
     logic error_cause;
     logic int_status;
     logic int_enable;
+    logic track_snap;
   } global_write_t;
 
   global_write_t select_d;
@@ -112,6 +120,9 @@ module aq_regs_global
         default: select_d = '0;
       endcase
     end
+    if (wr_decode_access_i.region == REGION_TRACK && wr_decode_access_i.offset == TRACK_SNAP) begin
+      select_d.track_snap = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -132,6 +143,7 @@ module aq_regs_global
   logic refuse_tb_cmd;
   logic refuse_stream_ctrl;
   logic refuse_ring;
+  logic refuse_track_snap;
   logic ring_size_legal;
 
   assign ring_size_legal = (wr_data_i[RING_SIZE_WIDTH-1:0] >= RING_SIZE_WIDTH'(RING_SIZE_MIN)) &&
@@ -146,7 +158,10 @@ module aq_regs_global
   assign refuse_ring = (write.ring_base_lo || write.ring_base_hi || write.ring_size) &&
                        (stream_enable_q || (write.ring_size && !ring_size_legal));
 
-  assign wr_refuse_o = refuse_tb_source || refuse_tb_cmd || refuse_stream_ctrl || refuse_ring;
+  assign refuse_track_snap = write.track_snap && (32'(wr_data_i[QUBIT_ID_WIDTH-1:0]) >= NumQubits);
+
+  assign wr_refuse_o = refuse_tb_source || refuse_tb_cmd || refuse_stream_ctrl || refuse_ring ||
+                       refuse_track_snap;
 
   // Scratch, timebase and rotation
   reg_data_t scratch_q;
@@ -290,6 +305,7 @@ module aq_regs_global
       error_cause_set[CAUSE_WIDTH-1:0] |= cause_event_i[q];
     end
     error_cause_set[ERROR_OVERFLOW_BIT] = drop_i;
+    error_cause_set[ERROR_TRACK_BIT] = |track_alarm_i;
   end
 
   always_comb begin
@@ -363,6 +379,35 @@ module aq_regs_global
     end
   end
 
+  // Tracking snapshot. The request leaves in the execute cycle, and the top registers it once
+  // before the tracker takes the snapshot.
+  assign track_snap_o = write.track_snap && !refuse_track_snap;
+  assign track_snap_qubit_o = wr_data_i[QUBIT_ID_WIDTH-1:0];
+
+  reg_data_t snap_value;
+
+  always_comb begin
+    snap_value = '0;
+    unique case (rd_sample_access_i.offset)
+      TRACK_SNAP: snap_value[QUBIT_ID_WIDTH-1:0] = track_snap_i.qubit;
+      SNAP_STATUS: snap_value = track_status_word(track_snap_i.status);
+      SNAP_TIME: snap_value = track_snap_i.time_low;
+      SNAP_GROUND_I: snap_value = track_snap_i.centroid[STATE_GROUND].i;
+      SNAP_GROUND_Q: snap_value = track_snap_i.centroid[STATE_GROUND].q;
+      SNAP_EXCITED_I: snap_value = track_snap_i.centroid[STATE_EXCITED].i;
+      SNAP_EXCITED_Q: snap_value = track_snap_i.centroid[STATE_EXCITED].q;
+      SNAP_LEAKAGE_I: snap_value = track_snap_i.centroid[STATE_LEAKAGE].i;
+      SNAP_LEAKAGE_Q: snap_value = track_snap_i.centroid[STATE_LEAKAGE].q;
+      SNAP_B0_AB: snap_value = {track_snap_i.boundaries.b[0], track_snap_i.boundaries.a[0]};
+      SNAP_B0_C: snap_value[COEF_WIDTH-1:0] = track_snap_i.boundaries.c[0];
+      SNAP_B1_AB: snap_value = {track_snap_i.boundaries.b[1], track_snap_i.boundaries.a[1]};
+      SNAP_B1_C: snap_value[COEF_WIDTH-1:0] = track_snap_i.boundaries.c[1];
+      SNAP_B2_AB: snap_value = {track_snap_i.boundaries.b[2], track_snap_i.boundaries.a[2]};
+      SNAP_B2_C: snap_value[COEF_WIDTH-1:0] = track_snap_i.boundaries.c[2];
+      default: snap_value = '0;
+    endcase
+  end
+
   // Read sample
   reg_data_t read_value;
   reg_data_t rd_word_q;
@@ -407,6 +452,8 @@ module aq_regs_global
   always_ff @(posedge clk_i) begin
     if (rd_sample_i && (rd_sample_access_i.region == REGION_GLOBAL)) begin
       rd_word_q <= read_value;
+    end else if (rd_sample_i && (rd_sample_access_i.region == REGION_TRACK)) begin
+      rd_word_q <= snap_value;
     end
   end
 
@@ -418,6 +465,8 @@ module aq_regs_global
   `AQ_ASSERT_ONEHOT0(a_one_select, select_q, clk_i, rst_ni)
   `AQ_ASSERT_ONEHOT0(a_tb_cmd_onehot, tb_cmd_q, clk_i, rst_ni)
   `AQ_ASSERT(a_tb_cmd_pulse, |tb_cmd_q |=> !(|tb_cmd_q), clk_i, rst_ni)
+  `AQ_ASSERT(a_snap_in_build, track_snap_o |-> 32'(track_snap_qubit_o) < NumQubits, clk_i, rst_ni)
+  `AQ_ASSERT_KNOWN(a_snap_known, track_snap_o, clk_i, rst_ni)
 
 `ifdef AQ_ASSERTIONS_ON
   logic [RING_SIZE_WIDTH+AXI_ADDR_WIDTH-RING_BASE_LO_LSB:0] stream_setup;

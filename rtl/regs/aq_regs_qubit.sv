@@ -3,7 +3,8 @@
 // Software writes the shadow set and then sets APPLY. We copy the whole set to the active copy at
 // the qubit's next shot start, or in the first cycle the qubit is idle, then clear APPLY and latch
 // the shot number. While APPLY is pending the shadows refuse writes, so the copy is exactly the
-// set software had when it asked for it.
+// set software had when it asked for it. Every copy also reloads the qubit's tracking in the
+// cycle after it, when the new active set first shows.
 
 `include "aq_assert.svh"
 
@@ -28,6 +29,7 @@ module aq_regs_qubit
     output reg_data_t      rd_word_o,
     // active configuration and apply
     output qubit_cfg_t     cfg_o,
+    output logic           reload_o,
     input  logic           idle_i,
     input  logic           shot_start_i,
     input  shot_t          shot_i,
@@ -35,6 +37,8 @@ module aq_regs_qubit
     input  counter_event_t counter_event_i,
     input  cause_t         cause_event_i,
     input  logic           drop_i,
+    input  logic           track_alarm_i,
+    input  track_status_t  track_status_i,
     input  logic           lane_running_i,
     input  logic           lane_halted_i,
     input  pc_t            lane_pc_i,
@@ -68,21 +72,28 @@ module aq_regs_qubit
       herald_length: '0,
       retry_limit: '0,
       herald_enable: 1'b0,
-      group: group_id_t'(INDEX)
+      group: group_id_t'(INDEX),
+      track_enable: 1'b0,
+      track_shift: '0,
+      track_length: '0,
+      track_limit_i: '0,
+      track_limit_q: '0,
+      track_margin: '0,
+      track_ref: '0
   };
 
   // Write decode, registered in the decode cycle so that the execute cycle only gates it. The
   // global clear commands are decoded here as well, one select per counter, to keep the clear off
   // a single net that would reach every counter bit of the block. Any shadow write is decoded into
   // a bit of its own as well, so the refusal and the shadow enables need no OR over the selects.
-  localparam int unsigned ShadowWords = int'(QCFG_FF_PULSE) / 4 + 1;
+  localparam int unsigned ShadowWords = int'(QCFG_REF_LEAKAGE_Q) / 4 + 1;
 
   function automatic int unsigned word(reg_offset_t offset);
     return int'(offset) / 4;
   endfunction
 
   function automatic logic is_shadow(reg_offset_t offset);
-    return (offset <= QCFG_GROUP) || (offset == QCFG_FF_PULSE);
+    return (offset <= QCFG_GROUP) || (offset >= QCFG_FF_PULSE && offset <= QCFG_REF_LEAKAGE_Q);
   endfunction
 
   logic cfg_hit;
@@ -205,6 +216,32 @@ module aq_regs_qubit
       if (shadow_select_q[word(QCFG_FF_PULSE)]) begin
         shadow_q.ff_pulse <= wr_data_i[FF_PULSES*PULSE_ID_WIDTH-1:0];
       end
+      if (shadow_select_q[word(QCFG_TRACK_CTRL)]) begin
+        shadow_q.track_enable <= wr_data_i[TRACK_ENABLE_BIT];
+        shadow_q.track_shift  <= wr_data_i[TRACK_SHIFT_LSB+:TRACK_SHIFT_WIDTH];
+        shadow_q.track_length <= wr_data_i[TRACK_LENGTH_LSB+:WINDOW_LEN_WIDTH];
+      end
+      if (shadow_select_q[word(QCFG_TRACK_LIMIT_I)]) begin
+        shadow_q.track_limit_i <= wr_data_i;
+      end
+      if (shadow_select_q[word(QCFG_TRACK_LIMIT_Q)]) begin
+        shadow_q.track_limit_q <= wr_data_i;
+      end
+      if (shadow_select_q[word(QCFG_TRACK_MARGIN01)]) begin
+        shadow_q.track_margin[0] <= wr_data_i[COEF_WIDTH-1:0];
+        shadow_q.track_margin[1] <= wr_data_i[MARGIN_ODD_LSB+:COEF_WIDTH];
+      end
+      if (shadow_select_q[word(QCFG_TRACK_MARGIN2)]) begin
+        shadow_q.track_margin[2] <= wr_data_i[COEF_WIDTH-1:0];
+      end
+      for (int unsigned j = 0; j < NUM_CENTROIDS; j++) begin
+        if (shadow_select_q[word(QCFG_REF_GROUND_I)+2*j]) begin
+          shadow_q.track_ref[j].i <= wr_data_i;
+        end
+        if (shadow_select_q[word(QCFG_REF_GROUND_Q)+2*j]) begin
+          shadow_q.track_ref[j].q <= wr_data_i;
+        end
+      end
     end
   end
 
@@ -233,6 +270,19 @@ module aq_regs_qubit
   end
 
   assign cfg_o = active_q;
+
+  // Tracking reload, in the first cycle of the new active set
+  logic reload_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reload_q <= 1'b0;
+    end else begin
+      reload_q <= apply_now;
+    end
+  end
+
+  assign reload_o = reload_q;
 
   // Counters
   reg_data_t [NumCounters-1:0] count_q;
@@ -291,7 +341,7 @@ module aq_regs_qubit
   logic [ERROR_WIDTH-1:0] error_set;
   logic [ERROR_WIDTH-1:0] error_clear;
 
-  assign error_set = {drop_i, cause_event_i};
+  assign error_set = {track_alarm_i, drop_i, cause_event_i};
 
   always_comb begin
     error_clear = '0;
@@ -347,6 +397,21 @@ module aq_regs_qubit
       QCFG_APPLY: cfg_value[0] = apply_pending_q;
       QCFG_APPLIED_SHOT: cfg_value = applied_shot_q;
       QCFG_FF_PULSE: cfg_value[FF_PULSES*PULSE_ID_WIDTH-1:0] = shadow_q.ff_pulse;
+      QCFG_TRACK_CTRL: begin
+        cfg_value[TRACK_ENABLE_BIT] = shadow_q.track_enable;
+        cfg_value[TRACK_SHIFT_LSB+:TRACK_SHIFT_WIDTH] = shadow_q.track_shift;
+        cfg_value[TRACK_LENGTH_LSB+:WINDOW_LEN_WIDTH] = shadow_q.track_length;
+      end
+      QCFG_TRACK_LIMIT_I: cfg_value = shadow_q.track_limit_i;
+      QCFG_TRACK_LIMIT_Q: cfg_value = shadow_q.track_limit_q;
+      QCFG_TRACK_MARGIN01: cfg_value = {shadow_q.track_margin[1], shadow_q.track_margin[0]};
+      QCFG_TRACK_MARGIN2: cfg_value[COEF_WIDTH-1:0] = shadow_q.track_margin[2];
+      QCFG_REF_GROUND_I: cfg_value = shadow_q.track_ref[STATE_GROUND].i;
+      QCFG_REF_GROUND_Q: cfg_value = shadow_q.track_ref[STATE_GROUND].q;
+      QCFG_REF_EXCITED_I: cfg_value = shadow_q.track_ref[STATE_EXCITED].i;
+      QCFG_REF_EXCITED_Q: cfg_value = shadow_q.track_ref[STATE_EXCITED].q;
+      QCFG_REF_LEAKAGE_I: cfg_value = shadow_q.track_ref[STATE_LEAKAGE].i;
+      QCFG_REF_LEAKAGE_Q: cfg_value = shadow_q.track_ref[STATE_LEAKAGE].q;
       default: cfg_value = '0;
     endcase
   end
@@ -368,6 +433,8 @@ module aq_regs_qubit
           read_value[LANE_HALTED_BIT] = lane_halted_i;
           read_value[LANE_IDLE_BIT] = idle_i;
           read_value[STATUS_PC_LSB+:PC_WIDTH] = lane_pc_i;
+        end else if (rd_sample_access_i.offset == QSTATUS_TRACK) begin
+          read_value = track_status_word(track_status_i);
         end else begin
           read_value = reg_data_t'(error_q);
         end
@@ -390,9 +457,13 @@ module aq_regs_qubit
                     int'(COUNTER_LRU) < COUNTER_STRIDE && MAX_QUBITS * COUNTER_STRIDE <= 'h1000)
   `AQ_STATIC_ASSERT(s_own_group, INDEX < NUM_GROUPS)
   `AQ_STATIC_ASSERT(s_ff_pulses_fit, FF_PULSES * PULSE_ID_WIDTH <= REG_DATA_WIDTH)
+  `AQ_STATIC_ASSERT(s_track_ctrl_fits, TRACK_LENGTH_LSB + WINDOW_LEN_WIDTH <= REG_DATA_WIDTH)
+  `AQ_STATIC_ASSERT(s_ref_order,
+                    int'(QCFG_REF_LEAKAGE_Q) == int'(QCFG_REF_GROUND_I) + 8 * NUM_CENTROIDS - 4)
   `AQ_ASSERT(a_shadow_hit, shadow_hit_q == (|shadow_select_q), clk_i, rst_ni)
   `AQ_ASSERT(a_active_only_on_apply, !apply_now |=> $stable(active_q), clk_i, rst_ni)
   `AQ_ASSERT(a_apply_clears, apply_now |=> !apply_pending_q, clk_i, rst_ni)
+  `AQ_ASSERT(a_reload_with_copy, reload_o == $past(apply_now), clk_i, rst_ni)
   `AQ_ASSERT(a_shadow_frozen, apply_pending_q |=> $stable(shadow_q), clk_i, rst_ni)
   `AQ_ASSERT(a_idle_no_pending, idle_i |=> !apply_pending_q, clk_i, rst_ni)
   `AQ_ASSERT(a_group_legal, 32'(active_q.group) < NUM_GROUPS, clk_i, rst_ni)
@@ -401,5 +472,6 @@ module aq_regs_qubit
   `AQ_ASSERT_KNOWN(a_cfg_known, cfg_o, clk_i, rst_ni)
   `AQ_COVER(c_apply_at_shot, apply_pending_q && shot_start_i, clk_i, rst_ni)
   `AQ_COVER(c_apply_while_idle, write_apply && idle_i, clk_i, rst_ni)
+  `AQ_COVER(c_track_alarm_cleared, track_alarm_i && error_clear[ERROR_TRACK_BIT], clk_i, rst_ni)
 
 endmodule

@@ -57,12 +57,22 @@ static const char *const boundary_ab_names[3] = {"QCFG_BOUNDARY0_AB", "QCFG_BOUN
 static const char *const boundary_c_names[3] = {"QCFG_BOUNDARY0_C", "QCFG_BOUNDARY1_C",
                                                 "QCFG_BOUNDARY2_C"};
 
+static const char *const ref_i_names[3] = {"QCFG_REF_GROUND_I", "QCFG_REF_EXCITED_I",
+                                           "QCFG_REF_LEAKAGE_I"};
+static const char *const ref_q_names[3] = {"QCFG_REF_GROUND_Q", "QCFG_REF_EXCITED_Q",
+                                           "QCFG_REF_LEAKAGE_Q"};
+static const char *const snap_i_names[3] = {"SNAP_GROUND_I", "SNAP_EXCITED_I", "SNAP_LEAKAGE_I"};
+static const char *const snap_q_names[3] = {"SNAP_GROUND_Q", "SNAP_EXCITED_Q", "SNAP_LEAKAGE_Q"};
+static const char *const snap_ab_names[3] = {"SNAP_B0_AB", "SNAP_B1_AB", "SNAP_B2_AB"};
+static const char *const snap_c_names[3] = {"SNAP_B0_C", "SNAP_B1_C", "SNAP_B2_C"};
+
 /* Eight sources each, the most a mask may name */
 static const uint32_t ff_mask_values[AQ_FF_TABLES] = {0xFFFF5A5Au, 0xFFFFA5A5u, 0xFFFF0FF0u,
                                                       0xFFFFFF00u};
 
 /* Status inputs are held at zero while the reset values are read, except that the testbench's
-   feedforward tables report open while they are disabled */
+   feedforward tables report open while they are disabled. The snapshot registers show the
+   testbench's tracker, which holds zeros until the first snapshot and after every reset. */
 int aq_reg_build(int feedlines, int per_feedline) {
   int qubits = feedlines * per_feedline;
   uint32_t rotation_mask = (feedlines >= 16) ? 0xFFFFFFFFu : ((1u << (2 * feedlines)) - 1u);
@@ -143,6 +153,23 @@ int aq_reg_build(int feedlines, int per_feedline) {
     add("QCFG_APPLIED_SHOT", q, AQ_QCFG(q, AQ_QCFG_APPLIED_SHOT), AQ_QCFG_RESET, ACCESS_RO, 0, 0);
     add("QCFG_FF_PULSE", q, AQ_QCFG(q, AQ_QCFG_FF_PULSE), AQ_QCFG_RESET, ACCESS_RW,
         AQ_FF_PULSE_FF1_MASK | AQ_FF_PULSE_FF2_MASK | AQ_FF_PULSE_FF3_MASK, 0xFF3CC3A5u ^ (uint32_t)q);
+    add("QCFG_TRACK_CTRL", q, AQ_QCFG(q, AQ_QCFG_TRACK_CTRL), AQ_QCFG_RESET, ACCESS_RW,
+        AQ_TRACK_CTRL_ENABLE_MASK | AQ_TRACK_CTRL_SHIFT_MASK | AQ_TRACK_CTRL_LENGTH_MASK,
+        0xFD5A5A5Bu ^ ((uint32_t)q << 4));
+    add("QCFG_TRACK_LIMIT_I", q, AQ_QCFG(q, AQ_QCFG_TRACK_LIMIT_I), AQ_QCFG_RESET, ACCESS_RW,
+        0xFFFFFFFFu, 0x89ABCDEFu + (uint32_t)q);
+    add("QCFG_TRACK_LIMIT_Q", q, AQ_QCFG(q, AQ_QCFG_TRACK_LIMIT_Q), AQ_QCFG_RESET, ACCESS_RW,
+        0xFFFFFFFFu, 0x76543210u ^ (uint32_t)q);
+    add("QCFG_TRACK_MARGIN01", q, AQ_QCFG(q, AQ_QCFG_TRACK_MARGIN01), AQ_QCFG_RESET, ACCESS_RW,
+        AQ_TRACK_MARGIN_EVEN_MASK | AQ_TRACK_MARGIN_ODD_MASK, 0x8001FFFEu - (uint32_t)q);
+    add("QCFG_TRACK_MARGIN2", q, AQ_QCFG(q, AQ_QCFG_TRACK_MARGIN2), AQ_QCFG_RESET, ACCESS_RW,
+        AQ_TRACK_MARGIN_EVEN_MASK, 0xFFFF8001u + (uint32_t)q);
+    for (int j = 0; j < 3; j++) {
+      add(ref_i_names[j], q, AQ_QCFG(q, AQ_QCFG_REF_I(j)), AQ_QCFG_RESET, ACCESS_RW, 0xFFFFFFFFu,
+          0xC0000001u + 0x01010101u * (uint32_t)j + ((uint32_t)q << 8));
+      add(ref_q_names[j], q, AQ_QCFG(q, AQ_QCFG_REF_Q(j)), AQ_QCFG_RESET, ACCESS_RW, 0xFFFFFFFFu,
+          0x3FFFFFFEu - 0x01010101u * (uint32_t)j - ((uint32_t)q << 16));
+    }
 
     add("COUNTER_ATTEMPTS", q, AQ_COUNTER(q, AQ_COUNTER_ATTEMPTS), AQ_COUNTER_RESET, ACCESS_RW,
         0xFFFFFFFFu, 0x00000100u + (uint32_t)q);
@@ -158,6 +185,7 @@ int aq_reg_build(int feedlines, int per_feedline) {
     add("QSTATUS_ERROR", q, AQ_QSTATUS(q, AQ_QSTATUS_ERROR), AQ_QSTATUS_ERROR_RESET, ACCESS_W1C,
         AQ_CAUSE_ALL_MASK, 0);
     add("QSTATUS_LANE", q, AQ_QSTATUS(q, AQ_QSTATUS_LANE), 0, ACCESS_RO, 0, 0);
+    add("QSTATUS_TRACK", q, AQ_QSTATUS(q, AQ_QSTATUS_TRACK), 0, ACCESS_RO, 0, 0);
 
     add("GROUP_CMD", q, AQ_GROUP(q, AQ_GROUP_CMD), 0, ACCESS_WO,
         AQ_GROUP_CMD_RUN_MASK | AQ_GROUP_CMD_STOP_MASK | AQ_GROUP_CMD_RESTART_MASK, 0);
@@ -175,6 +203,20 @@ int aq_reg_build(int feedlines, int per_feedline) {
     add("FF_STATES", t, AQ_FF(t, AQ_FF_STATES), AQ_FF_STATES_RESET, ACCESS_RW,
         AQ_FF_STATES_SET_MASK, 0xFFFFFFF0u | (uint32_t)(0x5u << (t % 2)));
     add("FF_STATUS", t, AQ_FF(t, AQ_FF_STATUS), AQ_FF_STATUS_OPEN_MASK, ACCESS_RO, 0, 0);
+  }
+
+  /* The snapshot's qubit reads back as written, through the testbench's tracker */
+  add("TRACK_SNAP", 0, AQ_TRACK(AQ_TRACK_SNAP), AQ_TRACK_SNAP_RESET, ACCESS_RW,
+      AQ_TRACK_SNAP_QUBIT_MASK, 0xFFFFFFF0u | (uint32_t)(qubits - 1));
+  add("SNAP_STATUS", 0, AQ_TRACK(AQ_SNAP_STATUS), AQ_SNAP_RESET, ACCESS_RO, 0, 0);
+  add("SNAP_TIME", 0, AQ_TRACK(AQ_SNAP_TIME), AQ_SNAP_RESET, ACCESS_RO, 0, 0);
+  for (int j = 0; j < 3; j++) {
+    add(snap_i_names[j], 0, AQ_TRACK(AQ_SNAP_CENTROID_I(j)), AQ_SNAP_RESET, ACCESS_RO, 0, 0);
+    add(snap_q_names[j], 0, AQ_TRACK(AQ_SNAP_CENTROID_Q(j)), AQ_SNAP_RESET, ACCESS_RO, 0, 0);
+  }
+  for (int k = 0; k < 3; k++) {
+    add(snap_ab_names[k], 0, AQ_TRACK(AQ_SNAP_BOUNDARY_AB(k)), AQ_SNAP_RESET, ACCESS_RO, 0, 0);
+    add(snap_c_names[k], 0, AQ_TRACK(AQ_SNAP_BOUNDARY_C(k)), AQ_SNAP_RESET, ACCESS_RO, 0, 0);
   }
   return table_size;
 }
@@ -235,6 +277,7 @@ static const struct named_const constants[] = {
     {"CAUSE_HALT", AQ_CAUSE_HALT_MASK},
     {"CAUSE_EXHAUSTED", AQ_CAUSE_EXHAUSTED_MASK},
     {"CAUSE_OVERFLOW", AQ_CAUSE_OVERFLOW_MASK},
+    {"CAUSE_TRACK", AQ_CAUSE_TRACK_MASK},
     {"INT_ERROR", AQ_INT_ERROR_MASK},
     {"INT_GROUP_HALT", AQ_INT_GROUP_HALT_MASK},
     {"INT_STREAM_ERROR", AQ_INT_STREAM_ERROR_MASK},
@@ -281,6 +324,20 @@ static const struct named_const constants[] = {
     {"FF_STATUS_OPEN", AQ_FF_STATUS_OPEN_MASK},
     {"FF_ENTRY_DEPTH", AQ_FF_ENTRY_DEPTH},
     {"STATE_EXCITED", AQ_STATE_EXCITED},
+    {"STATE_GROUND", AQ_STATE_GROUND},
+    {"TRACK_CTRL_ENABLE_SHIFT", AQ_TRACK_CTRL_ENABLE_SHIFT},
+    {"TRACK_CTRL_SHIFT_SHIFT", AQ_TRACK_CTRL_SHIFT_SHIFT},
+    {"TRACK_CTRL_LENGTH_SHIFT", AQ_TRACK_CTRL_LENGTH_SHIFT},
+    {"TRACK_MARGIN_EVEN_SHIFT", AQ_TRACK_MARGIN_EVEN_SHIFT},
+    {"TRACK_MARGIN_ODD_SHIFT", AQ_TRACK_MARGIN_ODD_SHIFT},
+    {"TRACK_RUNNING_SHIFT", AQ_TRACK_RUNNING_SHIFT},
+    {"TRACK_ALARM_SHIFT", AQ_TRACK_ALARM_SHIFT},
+    {"TRACK_DRIFT_I_SHIFT", AQ_TRACK_DRIFT_I_SHIFT},
+    {"TRACK_DRIFT_Q_SHIFT", AQ_TRACK_DRIFT_Q_SHIFT},
+    {"TRACK_SATURATE_SHIFT", AQ_TRACK_SATURATE_SHIFT},
+    {"TRACK_EPOCH_SHIFT", AQ_TRACK_EPOCH_SHIFT},
+    {"TRACK_GENERATION_SHIFT", AQ_TRACK_GENERATION_SHIFT},
+    {"TRACK_SNAP_QUBIT_MASK", AQ_TRACK_SNAP_QUBIT_MASK},
     {"STATE_LEAKAGE", AQ_STATE_LEAKAGE},
 };
 

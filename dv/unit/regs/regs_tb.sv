@@ -118,9 +118,13 @@ module regs_tb;
   logic [FF_TABLES-1:0] ff_busy = '0;
   logic [FF_TABLES-1:0] ff_open;
   ff_entry_t [FF_TABLES-1:0] ff_rdata;
+  logic [NumQubits-1:0] track_alarm = '0;
+  track_status_t [NumQubits-1:0] track_status = '0;
+  track_snap_t track_snap_in;
 
   // Block outputs
   qubit_cfg_t [NumQubits-1:0] qubit_cfg;
+  logic [NumQubits-1:0] reload;
   logic [NUM_FEEDLINES-1:0][ROTATION_WIDTH-1:0] rotation;
   timebase_cfg_t timebase_cfg;
   timebase_cmd_t timebase_cmd;
@@ -142,6 +146,8 @@ module regs_tb;
   logic ff_we;
   ff_syndrome_t ff_addr;
   ff_entry_t ff_wdata;
+  logic track_snap;
+  qubit_id_t track_snap_qubit;
 
   initial begin
     for (int g = 0; g < NumGroups; g++) begin
@@ -182,6 +188,7 @@ module regs_tb;
       .s_axil_rresp_o    (rresp),
       .irq_o             (irq),
       .qubit_cfg_o       (qubit_cfg),
+      .reload_o          (reload),
       .rotation_o        (rotation),
       .timebase_cfg_o    (timebase_cfg),
       .timebase_cmd_o    (timebase_cmd),
@@ -229,7 +236,12 @@ module regs_tb;
       .now_i             (now),
       .shot_number_i     (shot_number),
       .timebase_running_i(timebase_running),
-      .timebase_done_i   (timebase_done)
+      .timebase_done_i   (timebase_done),
+      .track_alarm_i     (track_alarm),
+      .track_status_i    (track_status),
+      .track_snap_o      (track_snap),
+      .track_snap_qubit_o(track_snap_qubit),
+      .track_snap_i      (track_snap_in)
   );
 
   // Checks
@@ -340,6 +352,64 @@ module regs_tb;
       end else begin
         ff_rdata[t] <= $urandom;
       end
+    end
+  end
+
+  // Tracker stand-in. Like the top, the model registers the snapshot request once, and like the
+  // tracker it copies the qubit's state of that cycle, with NOW, and holds it until the next
+  // request or a reset. The state is whatever the test puts into track_coef and track_centroid.
+  boundary_set_t [NumQubits-1:0] track_coef = '0;
+  centroid_t [NumQubits-1:0][NUM_CENTROIDS-1:0] track_centroid = '0;
+  logic snap_request_q;
+  qubit_id_t snap_qubit_q;
+  int unsigned snap_requests = 0;
+  longint unsigned snap_cycle = 0;
+  longint unsigned handshake_cycle = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_request_q <= 1'b0;
+      snap_qubit_q   <= '0;
+      track_snap_in  <= '0;
+    end else begin
+      snap_request_q <= track_snap;
+      if (track_snap) snap_qubit_q <= track_snap_qubit;
+      if (snap_request_q) begin
+        track_snap_in <= '{
+            boundaries: track_coef[snap_qubit_q],
+            centroid: track_centroid[snap_qubit_q],
+            time_low: now[31:0],
+            status: track_status[snap_qubit_q],
+            qubit: snap_qubit_q
+        };
+      end
+    end
+  end
+
+  // The cycle of each snapshot request and of the last write handshake, in the same count
+  always @(posedge clk) begin
+    if (awvalid && awready && wvalid && wready) handshake_cycle <= cycle;
+    if (rst_n && track_snap) begin
+      snap_requests++;
+      snap_cycle <= cycle;
+    end
+  end
+
+  // A qubit's reload is high in exactly the cycles in which its active set first shows a copy,
+  // so the active set changes only with a reload
+  qubit_cfg_t [NumQubits-1:0] cfg_before;
+  int unsigned reloads[NumQubits];
+  int unsigned cfg_without_reload = 0;
+
+  initial begin
+    for (int q = 0; q < NumQubits; q++) reloads[q] = 0;
+  end
+
+  always @(posedge clk) begin
+    cfg_before <= qubit_cfg;
+    for (int q = 0; q < NumQubits; q++) begin
+      if (rst_n && reload[q]) reloads[q]++;
+      if (rst_n && qubit_cfg[q] != cfg_before[q] && !reload[q]) cfg_without_reload++;
     end
   end
 
@@ -538,6 +608,34 @@ module regs_tb;
       )) | (data_t'(cfg.ff_pulse[2]) << aq_const(
           "FF_PULSE_FF3_SHIFT"
       ));
+      "QCFG_TRACK_CTRL":
+      return (data_t'(cfg.track_enable) << aq_const(
+          "TRACK_CTRL_ENABLE_SHIFT"
+      )) | (data_t'(cfg.track_shift) << aq_const(
+          "TRACK_CTRL_SHIFT_SHIFT"
+      )) | (data_t'(cfg.track_length) << aq_const(
+          "TRACK_CTRL_LENGTH_SHIFT"
+      ));
+      "QCFG_TRACK_LIMIT_I": return cfg.track_limit_i;
+      "QCFG_TRACK_LIMIT_Q": return cfg.track_limit_q;
+      "QCFG_TRACK_MARGIN01":
+      return (data_t'($unsigned(
+          cfg.track_margin[0]
+      )) << aq_const(
+          "TRACK_MARGIN_EVEN_SHIFT"
+      )) | (data_t'($unsigned(
+          cfg.track_margin[1]
+      )) << aq_const(
+          "TRACK_MARGIN_ODD_SHIFT"
+      ));
+      "QCFG_TRACK_MARGIN2":
+      return data_t'($unsigned(cfg.track_margin[2])) << aq_const("TRACK_MARGIN_EVEN_SHIFT");
+      "QCFG_REF_GROUND_I": return cfg.track_ref[aq_const("STATE_GROUND")].i;
+      "QCFG_REF_GROUND_Q": return cfg.track_ref[aq_const("STATE_GROUND")].q;
+      "QCFG_REF_EXCITED_I": return cfg.track_ref[aq_const("STATE_EXCITED")].i;
+      "QCFG_REF_EXCITED_Q": return cfg.track_ref[aq_const("STATE_EXCITED")].q;
+      "QCFG_REF_LEAKAGE_I": return cfg.track_ref[aq_const("STATE_LEAKAGE")].i;
+      "QCFG_REF_LEAKAGE_Q": return cfg.track_ref[aq_const("STATE_LEAKAGE")].q;
       default: begin
         check(0, {"no configuration word ", name});
         return '0;
@@ -545,7 +643,7 @@ module regs_tb;
     endcase
   endfunction
 
-  localparam int CfgWords = 15;
+  localparam int CfgWords = 26;
 
   string cfg_names[CfgWords] = '{
       "QCFG_NCO_FREQ",
@@ -562,7 +660,18 @@ module regs_tb;
       "QCFG_HERALD",
       "QCFG_RETRY",
       "QCFG_GROUP",
-      "QCFG_FF_PULSE"
+      "QCFG_FF_PULSE",
+      "QCFG_TRACK_CTRL",
+      "QCFG_TRACK_LIMIT_I",
+      "QCFG_TRACK_LIMIT_Q",
+      "QCFG_TRACK_MARGIN01",
+      "QCFG_TRACK_MARGIN2",
+      "QCFG_REF_GROUND_I",
+      "QCFG_REF_GROUND_Q",
+      "QCFG_REF_EXCITED_I",
+      "QCFG_REF_EXCITED_Q",
+      "QCFG_REF_LEAKAGE_I",
+      "QCFG_REF_LEAKAGE_Q"
   };
 
   function automatic qubit_cfg_t reset_cfg(int q);
@@ -594,6 +703,18 @@ module regs_tb;
     cfg.retry_limit = RETRY_WIDTH'($urandom);
     cfg.herald_enable = 1'($urandom);
     cfg.group = group_id_t'($urandom_range(0, NumGroups - 1));
+    cfg.track_enable = 1'($urandom);
+    cfg.track_shift = TRACK_SHIFT_WIDTH'($urandom);
+    cfg.track_length = window_len_t'($urandom);
+    cfg.track_limit_i = $urandom;
+    cfg.track_limit_q = $urandom;
+    for (int k = 0; k < NUM_BOUNDARIES; k++) begin
+      cfg.track_margin[k] = coef_t'($urandom);
+    end
+    for (int j = 0; j < NUM_CENTROIDS; j++) begin
+      cfg.track_ref[j].i = $urandom;
+      cfg.track_ref[j].q = $urandom;
+    end
     return cfg;
   endfunction
 
@@ -828,16 +949,21 @@ module regs_tb;
     read_expect(18'h000E0, '0, decerr);
     write_expect(18'h000E0, '1, decerr);
     read_expect(18'h02000, '0, decerr);
-    read_expect(reg_addr("QCFG_FF_PULSE", 0) + 4, '0, decerr);
-    write_expect(reg_addr("QCFG_FF_PULSE", NumQubits - 1) + 4, '1, decerr);
+    read_expect(reg_addr("QCFG_REF_LEAKAGE_Q", 0) + 4, '0, decerr);
+    write_expect(reg_addr("QCFG_REF_LEAKAGE_Q", NumQubits - 1) + 4, '1, decerr);
     read_expect(reg_addr("GROUP_WATCHDOG", 0) + 4, '0, decerr);
-    read_expect(reg_addr("QSTATUS_LANE", 0) + 4, '0, decerr);
+    read_expect(reg_addr("QSTATUS_TRACK", 0) + 4, '0, decerr);
     read_expect(reg_addr("COUNTER_LRU", 0) + 4, '0, decerr);
     write_expect(reg_addr("COUNTER_LRU", NumQubits - 1) + 'hC, '1, decerr);
     read_expect(18'h06040, '0, decerr);
     write_expect(18'h060FC, '1, decerr);
     read_expect(18'h06FFC, '0, decerr);
-    read_expect(18'h07000, '0, decerr);
+    read_expect(18'h0700C, '0, decerr);
+    write_expect(18'h0700C, '1, decerr);
+    read_expect(reg_addr("SNAP_B2_C") + 4, '0, decerr);
+    read_expect(18'h07FFC, '0, decerr);
+    read_expect(18'h08000, '0, decerr);
+    write_expect(reg_addr("TRACK_SNAP") + 2, '0, slverr);
     read_expect(18'h31000, '0, decerr);
     write_expect(18'h31000, '1, decerr);
     write_expect(18'h3FFFC, '1, decerr);
@@ -1362,6 +1488,348 @@ module regs_tb;
     read_ok(status, '0);
     read_ok(reg_addr("ERROR_CAUSE"), '0);
     finish_test($sformatf("sticky q%0d", q), errors_at_start);
+  endtask
+
+  // Tracking settings against the numbers of the register map, written to the shadows and applied
+  // with a reload in the first cycle of the new set. A copy reloads even when it changes nothing.
+  task automatic test_track_config(input int q);
+    int unsigned errors_at_start = errors;
+    addr_t base = addr_t'('h01000 + 'h100 * q);
+    string names[11] = '{
+        "QCFG_TRACK_CTRL",
+        "QCFG_TRACK_LIMIT_I",
+        "QCFG_TRACK_LIMIT_Q",
+        "QCFG_TRACK_MARGIN01",
+        "QCFG_TRACK_MARGIN2",
+        "QCFG_REF_GROUND_I",
+        "QCFG_REF_GROUND_Q",
+        "QCFG_REF_EXCITED_I",
+        "QCFG_REF_EXCITED_Q",
+        "QCFG_REF_LEAKAGE_I",
+        "QCFG_REF_LEAKAGE_Q"
+    };
+    qubit_cfg_t old_cfg = qubit_cfg[q];
+    qubit_cfg_t new_cfg = old_cfg;
+    int unsigned reloads_before[NumQubits];
+    int unsigned other_reloads;
+
+    foreach (names[n]) begin
+      check(reg_addr(names[n], q) == base + addr_t'('h44 + 4 * n), $sformatf(
+            "%s[%0d] at %05h, map says %05h",
+            names[n],
+            q,
+            reg_addr(
+                names[n], q
+            ),
+            base + addr_t'('h44 + 4 * n)
+            ));
+    end
+    check(aq_const("TRACK_CTRL_SHIFT_SHIFT") == 4 && aq_const("TRACK_CTRL_LENGTH_SHIFT"
+          ) == 16 && aq_const("TRACK_MARGIN_ODD_SHIFT") == 16, "header tracking fields");
+
+    // The literal words of the map land in the named fields
+    new_cfg.track_enable = 1'b1;
+    new_cfg.track_shift = 4'hF;
+    new_cfg.track_length = 11'h400;
+    new_cfg.track_limit_i = 32'h8000_0001;
+    new_cfg.track_limit_q = 32'h0000_7FFF;
+    new_cfg.track_margin[0] = -16'sd3;
+    new_cfg.track_margin[1] = 16'sd5;
+    new_cfg.track_margin[2] = -16'sd32768;
+    for (int j = 0; j < NUM_CENTROIDS; j++) begin
+      new_cfg.track_ref[j].i = $urandom;
+      new_cfg.track_ref[j].q = $urandom;
+    end
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+    write_cfg(q, old_cfg);
+    write_ok(base + 'h44, 32'hFC00_FFF1);
+    write_ok(base + 'h48, 32'h8000_0001);
+    write_ok(base + 'h4C, 32'h0000_7FFF);
+    write_ok(base + 'h50, 32'h0005_FFFD);
+    write_ok(base + 'h54, 32'hFFFF_8000);
+    for (int j = 0; j < NUM_CENTROIDS; j++) begin
+      write_ok(base + addr_t'('h58 + 8 * j), new_cfg.track_ref[j].i);
+      write_ok(base + addr_t'('h5C + 8 * j), new_cfg.track_ref[j].q);
+    end
+    read_ok(base + 'h44, 32'h0400_00F1);
+    read_ok(base + 'h54, 32'h0000_8000);
+    foreach (names[n]) read_ok(reg_addr(names[n], q), cfg_word(names[n], new_cfg));
+    check(qubit_cfg[q] == old_cfg, "tracking settings reached the active copy without APPLY");
+
+    // Copy at a shot start: the set shows two cycles after the strobe, with the reload
+    for (int n = 0; n < NumQubits; n++) reloads_before[n] = reloads[n];
+    write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    write_expect(base + 'h44, '0, resp_code("RESP_SLVERR"));
+    wait_cycles(3);
+    check(reloads[q] == reloads_before[q], "reload before the copy");
+    shot[q] <= $urandom;
+    shot_start[q] <= 1'b1;
+    @(posedge clk);
+    shot_start[q] <= 1'b0;
+    check(!reload[q], "reload in the shot start cycle");
+    @(posedge clk);
+    check(!reload[q] && qubit_cfg[q] == old_cfg,
+          "reload or copy in the cycle after the shot start");
+    @(posedge clk);
+    check(reload[q] && qubit_cfg[q] == new_cfg, $sformatf(
+          "new set %0b, reload %0b two cycles after the shot start",
+          qubit_cfg[q] == new_cfg,
+          reload[q]
+          ));
+    @(posedge clk);
+    check(!reload[q], "reload longer than one cycle");
+    check(reloads[q] == reloads_before[q] + 1, "not exactly one reload for one copy");
+
+    // An idle copy of the same set reloads too, by the time the write has its response
+    qubit_idle[q] <= 1'b1;
+    @(posedge clk);
+    write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    check(reload[q], "no reload in the response cycle of an idle copy");
+    @(posedge clk);
+    check(reloads[q] == reloads_before[q] + 2, "an idle copy of an unchanged set did not reload");
+    check(qubit_cfg[q] == new_cfg, "idle copy changed the set");
+    other_reloads = 0;
+    for (int n = 0; n < NumQubits; n++) begin
+      if (n != q) other_reloads += reloads[n] - reloads_before[n];
+    end
+    check(other_reloads == 0, $sformatf("%0d reloads of other qubits", other_reloads));
+    check(cfg_without_reload == 0, $sformatf(
+          "%0d active set changes without a reload", cfg_without_reload));
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+    finish_test($sformatf("track_config q%0d", q), errors_at_start);
+  endtask
+
+  function automatic data_t track_status_word(track_status_t status);
+    return (data_t'(status.running) << aq_const("TRACK_RUNNING_SHIFT")) |
+        (data_t'(status.alarm) << aq_const("TRACK_ALARM_SHIFT")) |
+        (data_t'(status.kind.drift_i) << aq_const("TRACK_DRIFT_I_SHIFT")) |
+        (data_t'(status.kind.drift_q) << aq_const("TRACK_DRIFT_Q_SHIFT")) |
+        (data_t'(status.kind.saturate) << aq_const("TRACK_SATURATE_SHIFT")) |
+        (data_t'(status.epoch) << aq_const("TRACK_EPOCH_SHIFT")) |
+        (data_t'(status.generation) << aq_const("TRACK_GENERATION_SHIFT"));
+  endfunction
+
+  // TRACK_STATUS shows the tracker's status of its own qubit as it is in the read's cycle 2
+  task automatic test_track_status(input int q);
+    int unsigned errors_at_start = errors;
+    addr_t status = reg_addr("QSTATUS_TRACK", q);
+    track_status_t first;
+    track_status_t second;
+
+    check(status == addr_t'('h05008 + 'h10 * q), $sformatf("TRACK_STATUS[%0d] at %05h", q, status));
+    check(track_status_word(
+          '{generation: 8'hA5, epoch: 8'h3C, kind: 3'b101, alarm: 1'b1, running: 1'b0}
+          ) == 32'h00A5_3C16, "header tracking status fields");
+    for (int n = 0; n < 4; n++) begin
+      first = track_status_t'($urandom);
+      track_status[q] <= first;
+      @(posedge clk);
+      read_ok(status, track_status_word(first));
+      for (int other = 0; other < NumQubits; other++) begin
+        if (other != q) read_ok(reg_addr("QSTATUS_TRACK", other), '0);
+      end
+    end
+
+    for (int at = 1; at <= 3; at++) begin
+      data_t data;
+      logic [1:0] resp;
+      first  = track_status_t'($urandom);
+      second = ~first;
+      track_status[q] <= first;
+      @(posedge clk);
+      fork
+        axi_read(status, data, resp);
+        begin
+          at_read_cycle(at);
+          track_status[q] <= second;
+        end
+      join
+      check(data == track_status_word((at <= 2) ? second : first), $sformatf(
+            "status changed in read cycle %0d: %08h", at, data));
+    end
+    track_status[q] <= '0;
+    @(posedge clk);
+    finish_test($sformatf("track_status q%0d", q), errors_at_start);
+  endtask
+
+  task automatic pulse_track_alarm(input int q);
+    track_alarm[q] <= 1'b1;
+    @(posedge clk);
+    track_alarm[q] <= 1'b0;
+  endtask
+
+  // An applied alarm sets the qubit's sticky TRACK bit, ERROR_CAUSE and the ERROR interrupt, and a
+  // clear that meets it leaves it set
+  task automatic test_track_alarm(input int q);
+    int unsigned errors_at_start = errors;
+    data_t track = aq_const("CAUSE_TRACK");
+    addr_t status = reg_addr("QSTATUS_ERROR", q);
+
+    check(track == 32'h100, "header TRACK error bit");
+    write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR"));
+    write_ok(reg_addr("INT_STATUS"), '1);
+    write_ok(reg_addr("INT_ENABLE"), aq_const("INT_ERROR"));
+    expect_irq(0, "before a tracking alarm");
+
+    pulse_track_alarm(q);
+    expect_irq(1, "after a tracking alarm");
+    read_ok(status, track);
+    read_ok(reg_addr("ERROR_CAUSE"), track);
+    read_ok(reg_addr("ERROR_QUBIT"), data_t'(1) << q);
+    read_ok(reg_addr("INT_STATUS"), aq_const("INT_ERROR"));
+    for (int n = 0; n < NumQubits; n++) begin
+      if (n != q) read_ok(reg_addr("QSTATUS_ERROR", n), '0);
+    end
+
+    fork
+      write_ok(status, track);
+      begin
+        at_write_cycle(1);
+        pulse_track_alarm(q);
+      end
+    join
+    read_ok(status, track);
+    write_ok(status, aq_const("CAUSE_OVERFLOW"));
+    read_ok(status, track);
+    write_ok(status, track);
+    read_ok(status, '0);
+    read_ok(reg_addr("ERROR_QUBIT"), '0);
+
+    // With a cause of another qubit in the same cycle, and cleared by the command
+    cause_event[(q+1)%NumQubits] <= cause_bits("CAUSE_STATE");
+    pulse_track_alarm(q);
+    cause_event[(q+1)%NumQubits] <= '0;
+    @(posedge clk);
+    read_ok(reg_addr("ERROR_CAUSE"), track | aq_const("CAUSE_STATE"));
+    read_ok(status, track);
+    fork
+      write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR"));
+      begin
+        at_write_cycle(1);
+        pulse_track_alarm(q);
+      end
+    join
+    read_ok(status, track);
+    read_ok(reg_addr("ERROR_CAUSE"), track);
+    write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR"));
+    write_ok(reg_addr("INT_STATUS"), '1);
+    write_ok(reg_addr("INT_ENABLE"), '0);
+    read_ok(status, '0);
+    read_ok(reg_addr("ERROR_CAUSE"), '0);
+    finish_test($sformatf("track_alarm q%0d", q), errors_at_start);
+  endtask
+
+  // Snapshot request in the write's execute cycle, readback of every snapshot register through
+  // the header, and the refusal of a qubit the build does not have
+  task automatic snapshot_expect(input int q, input data_t time_low);
+    track_status_t status = track_status[q];
+    read_ok(reg_addr("TRACK_SNAP"), data_t'(q));
+    read_ok(reg_addr("SNAP_STATUS"), track_status_word(status));
+    read_ok(reg_addr("SNAP_TIME"), time_low);
+    for (int j = 0; j < NUM_CENTROIDS; j++) begin
+      string names_i[3] = '{"SNAP_GROUND_I", "SNAP_EXCITED_I", "SNAP_LEAKAGE_I"};
+      string names_q[3] = '{"SNAP_GROUND_Q", "SNAP_EXCITED_Q", "SNAP_LEAKAGE_Q"};
+      read_ok(reg_addr(names_i[j]), track_centroid[q][j].i);
+      read_ok(reg_addr(names_q[j]), track_centroid[q][j].q);
+    end
+    for (int k = 0; k < NUM_BOUNDARIES; k++) begin
+      string names_ab[3] = '{"SNAP_B0_AB", "SNAP_B1_AB", "SNAP_B2_AB"};
+      string names_c [3] = '{"SNAP_B0_C", "SNAP_B1_C", "SNAP_B2_C"};
+      read_ok(reg_addr(names_ab[k]), {track_coef[q].b[k], track_coef[q].a[k]});
+      read_ok(reg_addr(names_c[k]), data_t'($unsigned(track_coef[q].c[k])));
+    end
+  endtask
+
+  task automatic test_track_snapshot();
+    int unsigned errors_at_start = errors;
+    int unsigned requests;
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    addr_t snap = reg_addr("TRACK_SNAP");
+    int q;
+    data_t now_at_handshake;
+
+    check(snap == 'h07000 && reg_addr("SNAP_TIME") == 'h07008 && reg_addr("SNAP_GROUND_I"
+          ) == 'h07010 && reg_addr("SNAP_LEAKAGE_Q") == 'h07024 && reg_addr("SNAP_B0_AB"
+          ) == 'h07028 && reg_addr("SNAP_B2_C") == 'h0703C, "snapshot registers off the map");
+    for (int n = 0; n < NumQubits; n++) begin
+      track_status[n] <= track_status_t'($urandom);
+      for (int j = 0; j < NUM_CENTROIDS; j++) track_centroid[n][j] <= {$urandom, $urandom};
+      track_coef[n] <= {$urandom, $urandom, $urandom, $urandom, $urandom};
+    end
+    now_start <= 48'h0000_FFFF_FF00;
+    now_load  <= 1'b1;
+    @(posedge clk);
+    now_load <= 1'b0;
+    now_run  <= 1'b1;
+    @(posedge clk);
+
+    // One request per write, in cycle 2, and NOW of cycle 3 in the snapshot
+    for (int n = 0; n < 4; n++) begin
+      q = (n == 0) ? NumQubits - 1 : (n == 1) ? 0 : $urandom_range(0, NumQubits - 1);
+      requests = snap_requests;
+      write_ok(snap, (data_t'($urandom) << 4) | data_t'(q));
+      check(snap_requests == requests + 1, $sformatf(
+            "%0d snapshot requests for one write", snap_requests - requests));
+      check(snap_cycle == handshake_cycle + 2, $sformatf(
+            "snapshot request in write cycle %0d", snap_cycle - handshake_cycle));
+      now_at_handshake = data_t'(now - time_t'(cycle - handshake_cycle));
+      snapshot_expect(q, now_at_handshake + 3);
+    end
+
+    // The snapshot holds while the tracker moves on, and a read right after the response sees
+    // the next one
+    q = $urandom_range(0, NumQubits - 1);
+    write_ok(snap, data_t'(q));
+    now_at_handshake = data_t'(now - time_t'(cycle - handshake_cycle));
+    begin
+      track_status_t old_status = track_status[q];
+      iq_t old_excited_q = track_centroid[q][1].q;
+      coef_t old_c2 = track_coef[q].c[2];
+
+      track_status[q] <= ~old_status;
+      track_centroid[q][1].q <= ~old_excited_q;
+      track_coef[q].c[2] <= ~old_c2;
+      @(posedge clk);
+      read_ok(reg_addr("SNAP_STATUS"), track_status_word(old_status));
+      read_ok(reg_addr("SNAP_EXCITED_Q"), old_excited_q);
+      read_ok(reg_addr("SNAP_B2_C"), data_t'($unsigned(old_c2)));
+      read_ok(reg_addr("SNAP_TIME"), now_at_handshake + 3);
+    end
+    write_ok(snap, data_t'(q));
+    now_at_handshake = data_t'(now - time_t'(cycle - handshake_cycle));
+    snapshot_expect(q, now_at_handshake + 3);
+
+    // A qubit beyond the build is refused and takes no snapshot
+    requests = snap_requests;
+    for (int bad = NumQubits; bad < MAX_QUBITS; bad++) begin
+      write_expect(snap, data_t'(bad), slverr);
+      read_ok(snap, data_t'(q));
+    end
+    write_expect(snap + 1, data_t'(0), slverr);
+    check(snap_requests == requests, $sformatf(
+          "%0d snapshot requests from refused writes", snap_requests - requests));
+    snapshot_expect(q, now_at_handshake + 3);
+
+    // The snapshot registers ignore writes
+    write_ok(reg_addr("SNAP_STATUS"), '1);
+    write_ok(reg_addr("SNAP_B0_AB"), '1);
+    check(snap_requests == requests, "write of a snapshot register took a snapshot");
+
+    // Leave a zero snapshot, as after reset
+    now_run <= 1'b0;
+    now_start <= '0;
+    now_load <= 1'b1;
+    track_status <= '0;
+    track_centroid <= '0;
+    track_coef <= '0;
+    @(posedge clk);
+    now_load <= 1'b0;
+    @(posedge clk);
+    write_ok(snap, '0);
+    snapshot_expect(0, '0);
+    finish_test("track_snapshot", errors_at_start);
   endtask
 
   // Interrupt level from the enabled status bits. An event on the port in cycle c sets its status
@@ -2298,6 +2766,13 @@ module regs_tb;
     test_counter_preload(NumQubits / 2 + 1);
     test_drop_counter();
     test_sticky(NumQubits - 1);
+    test_track_config(NumQubits - 1);
+    test_track_config(0);
+    test_track_status(NumQubits - 1);
+    test_track_status(0);
+    test_track_alarm(NumQubits - 1);
+    test_track_alarm(0);
+    test_track_snapshot();
     test_interrupts();
     test_commands();
     test_stream();

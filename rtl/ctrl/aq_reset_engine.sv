@@ -217,6 +217,11 @@ module aq_reset_engine
   assign result_excited = own_result_i.state == STATE_EXCITED;
   assign result_state = result_ok ? own_result_i.state : STATE_GROUND;
 
+  // The window length of a result serves the tracker only
+  logic unused_result_length;
+
+  assign unused_result_length = ^own_result_i.length;
+
   logic plain_done;
   logic first_done;
   logic herald_done;

@@ -227,6 +227,7 @@ module aq_discriminator_channel
       result_q.i         <= vote_result_q.i;
       result_q.q         <= vote_result_q.q;
       result_q.adc_fault <= vote_result_q.adc_fault;
+      result_q.length    <= vote_result_q.length;
       result_q.tag       <= vote_result_q.tag;
     end
   end
@@ -250,6 +251,9 @@ module aq_discriminator_channel
   `AQ_ASSERT(a_result_carried, result_valid_o |-> result_o.i == $past(result_i.i, DISC_DEPTH)
                                && result_o.q == $past(result_i.q, DISC_DEPTH)
                                && result_o.tag == $past(result_i.tag, DISC_DEPTH), clk_i, rst_ni)
+  `AQ_ASSERT(a_length_carried,
+             result_valid_o |-> result_o.length == $past(result_i.length, DISC_DEPTH)
+             && result_o.adc_fault == $past(result_i.adc_fault, DISC_DEPTH), clk_i, rst_ni)
 
 `ifdef AQ_ASSERTIONS_ON
   // Votes against the direct wide formula

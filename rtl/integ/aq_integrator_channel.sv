@@ -135,6 +135,7 @@ module aq_integrator_channel
   logic                                 in_first_q;
   logic                                 in_last_q;
   logic                                 in_fault_q;
+  window_len_t                          in_length_q;
   meas_tag_t                            in_tag_q;
   logic         [INTEG_SHIFT_WIDTH-1:0] in_shift_q;
 
@@ -163,6 +164,7 @@ module aq_integrator_channel
       in_first_q <= tag_i.first;
       in_last_q <= tag_i.last;
       in_fault_q <= tag_i.fault;
+      in_length_q <= window_len_t'(tag_i.index) + 1'b1;
       in_tag_q <= tag_i.tag;
       in_shift_q <= (shift_i > ShiftLimit) ? ShiftLimit : shift_i;
       in_sample_q <= sample_i;
@@ -187,16 +189,17 @@ module aq_integrator_channel
 
   assign round_constant = (in_shift_q == '0) ? '0 : acc_t'(1) <<< (in_shift_q - 1'b1);
 
-  logic                              prod_valid_q;
-  logic                              prod_first_q;
-  logic                              prod_last_q;
-  logic                              prod_fault_q;
-  meas_tag_t                         prod_tag_q;
-  logic      [INTEG_SHIFT_WIDTH-1:0] prod_shift_q;
-  product_t                          prod_ii_q;
-  product_t                          prod_qq_q;
-  product_t                          prod_iq_q;
-  product_t                          prod_qi_q;
+  logic                                prod_valid_q;
+  logic                                prod_first_q;
+  logic                                prod_last_q;
+  logic                                prod_fault_q;
+  window_len_t                         prod_length_q;
+  meas_tag_t                           prod_tag_q;
+  logic        [INTEG_SHIFT_WIDTH-1:0] prod_shift_q;
+  product_t                            prod_ii_q;
+  product_t                            prod_qq_q;
+  product_t                            prod_iq_q;
+  product_t                            prod_qi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,6 +214,7 @@ module aq_integrator_channel
       prod_first_q <= in_first_q;
       prod_last_q  <= in_last_q;
       prod_fault_q <= in_fault_q;
+      prod_length_q <= in_length_q;
       prod_tag_q   <= in_tag_q;
       prod_shift_q <= in_shift_q;
       prod_ii_q    <= product_ii;
@@ -224,22 +228,23 @@ module aq_integrator_channel
 
   // The complex sum and the accumulation are one three-operand add, so synthesis builds a
   // carry-save row and a single 48-bit carry chain instead of two adders in a row.
-  logic      acc_take;
-  logic      acc_restart;
-  acc_t      acc_base_i_q;
-  acc_t      acc_base_q_q;
-  acc_t      acc_i_d;
-  acc_t      acc_q_d;
+  logic        acc_take;
+  logic        acc_restart;
+  acc_t        acc_base_i_q;
+  acc_t        acc_base_q_q;
+  acc_t        acc_i_d;
+  acc_t        acc_q_d;
 
-  logic      acc_open_q;
-  logic      acc_done_q;
-  logic      acc_fault_q;
-  meas_tag_t acc_tag_q;
-  coarse_t   acc_coarse_q;
-  fine_t     acc_fine_q;
-  limit_t    acc_limit_q;
-  acc_t      acc_i_q;
-  acc_t      acc_q_q;
+  logic        acc_open_q;
+  logic        acc_done_q;
+  logic        acc_fault_q;
+  window_len_t acc_length_q;
+  meas_tag_t   acc_tag_q;
+  coarse_t     acc_coarse_q;
+  fine_t       acc_fine_q;
+  limit_t      acc_limit_q;
+  acc_t        acc_i_q;
+  acc_t        acc_q_q;
 
   assign acc_take    = prod_valid_q && (prod_first_q || acc_open_q);
   assign acc_restart = in_valid_q && in_first_q;
@@ -276,9 +281,10 @@ module aq_integrator_channel
 
   always_ff @(posedge clk_i) begin
     if (acc_take) begin
-      acc_i_q     <= acc_i_d;
-      acc_q_q     <= acc_q_d;
-      acc_fault_q <= prod_fault_q || (acc_fault_q && !prod_first_q);
+      acc_i_q      <= acc_i_d;
+      acc_q_q      <= acc_q_d;
+      acc_fault_q  <= prod_fault_q || (acc_fault_q && !prod_first_q);
+      acc_length_q <= prod_length_q;
       if (prod_first_q) begin
         acc_tag_q <= prod_tag_q;
         acc_coarse_q <= coarse_t'(1) << prod_shift_q[INTEG_SHIFT_WIDTH-1:FineWidth];
@@ -318,14 +324,15 @@ module aq_integrator_channel
     return |(differ & mask);
   endfunction
 
-  logic      shifted_valid_q;
-  logic      shifted_fault_q;
-  meas_tag_t shifted_tag_q;
-  fine_t     shifted_fine_q;
-  logic      shifted_over_i_q;
-  logic      shifted_over_q_q;
-  acc_t      shifted_i_q;
-  acc_t      shifted_q_q;
+  logic        shifted_valid_q;
+  logic        shifted_fault_q;
+  window_len_t shifted_length_q;
+  meas_tag_t   shifted_tag_q;
+  fine_t       shifted_fine_q;
+  logic        shifted_over_i_q;
+  logic        shifted_over_q_q;
+  acc_t        shifted_i_q;
+  acc_t        shifted_q_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,6 +345,7 @@ module aq_integrator_channel
   always_ff @(posedge clk_i) begin
     if (acc_done_q) begin
       shifted_fault_q  <= acc_fault_q;
+      shifted_length_q <= acc_length_q;
       shifted_tag_q    <= acc_tag_q;
       shifted_fine_q   <= acc_fine_q;
       shifted_over_i_q <= overflow(acc_i_q, acc_limit_q);
@@ -372,6 +380,7 @@ module aq_integrator_channel
       result_q.i         <= saturate(shifted_i_q, shifted_fine_q, shifted_over_i_q);
       result_q.q         <= saturate(shifted_q_q, shifted_fine_q, shifted_over_q_q);
       result_q.adc_fault <= shifted_fault_q;
+      result_q.length    <= shifted_length_q;
       result_q.tag       <= shifted_tag_q;
     end
   end
@@ -421,6 +430,14 @@ module aq_integrator_channel
              window_end && !flush_i ##1 !flush_i [* INTEG_DEPTH - 1] |=> result_valid_o, clk_i,
              rst_ni)
   `AQ_ASSERT(a_result_source, result_valid_o |-> $past(window_end, INTEG_DEPTH), clk_i, rst_ni)
+
+  // The result's length counts the window's samples
+  window_len_t end_length;
+
+  assign end_length = window_len_t'(tag_i.index) + 1'b1;
+
+  `AQ_ASSERT(a_result_length, result_valid_o |-> result_o.length == $past(end_length, INTEG_DEPTH),
+             clk_i, rst_ni)
 
   // Early and late tags of a sample carry the same index, and indices follow each other
   kernel_addr_t [DDC_DEPTH-1:0] kernel_index_q;

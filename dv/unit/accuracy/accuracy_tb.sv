@@ -14,6 +14,7 @@ module accuracy_tb;
     logic fault;
     logic [$bits(meas_tag_t)-1:0] tag;
     logic [1:0] state;
+    window_len_t length;
   } expect_t;
 
   typedef struct {
@@ -127,9 +128,9 @@ module accuracy_tb;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot read %s", path);
     while (!$feof(fd)) begin
-      count = $fscanf(fd, "%d %d %d %h %h %d %h %d\n", unit, qubit, entry.cycle, entry.i, entry.q,
-                      entry.fault, entry.tag, entry.state);
-      if (count != 8) break;
+      count = $fscanf(fd, "%d %d %d %h %h %d %h %d %d\n", unit, qubit, entry.cycle, entry.i,
+                      entry.q, entry.fault, entry.tag, entry.state, entry.length);
+      if (count != 9) break;
       if (qubit < 0 || qubit >= NumQubits) $fatal(1, "qubit %0d out of range in %s", qubit, path);
       if (unit == 0) expected_integ[qubit].push_back(entry);
       else expected_disc[qubit].push_back(entry);
@@ -141,7 +142,7 @@ module accuracy_tb;
   task automatic check_result(input int unit, input int qubit, input logic valid,
                               input logic [IQ_WIDTH-1:0] i_value, input logic [IQ_WIDTH-1:0] q_value,
                               input logic fault, input logic [$bits(meas_tag_t)-1:0] meas,
-                              input logic [1:0] state);
+                              input logic [1:0] state, input window_len_t length);
     expect_t head;
     string name;
     name = unit == 0 ? "integrator" : "discriminator";
@@ -179,14 +180,20 @@ module accuracy_tb;
                      name, qubit, head.tag, $signed(head.i), $signed(head.q), head.fault, head.state,
                      $signed(i_value), $signed(q_value), fault, meas, state));
     end
+    if (length !== head.length) begin
+      fail($sformatf("%s qubit %0d tag %0h: length %0d, expected %0d", name, qubit, head.tag,
+                     length, head.length));
+    end
   endtask
 
   task automatic check_outputs();
     for (int qubit = 0; qubit < NumQubits; qubit++) begin
       check_result(0, qubit, integ_valid[qubit], integ_result[qubit].i, integ_result[qubit].q,
-                   integ_result[qubit].adc_fault, integ_result[qubit].tag, 2'd0);
+                   integ_result[qubit].adc_fault, integ_result[qubit].tag, 2'd0,
+                   integ_result[qubit].length);
       check_result(1, qubit, disc_valid[qubit], disc_result[qubit].i, disc_result[qubit].q,
-                   disc_result[qubit].adc_fault, disc_result[qubit].tag, disc_result[qubit].state);
+                   disc_result[qubit].adc_fault, disc_result[qubit].tag, disc_result[qubit].state,
+                   disc_result[qubit].length);
     end
 
     // Host reads may answer in any of the three cycles after the request

@@ -230,9 +230,11 @@ class Bench:
                 integ_out = flush_cycle is None or base + flush_cycle >= integ_cycle
                 disc_out = flush_cycle is None or base + flush_cycle >= disc_cycle
                 if integ_out:
-                    self.expected.append((0, qubit, integ_cycle, i_value, q_value, fault, meas, 0))
+                    self.expected.append((0, qubit, integ_cycle, i_value, q_value, fault, meas, 0,
+                                          count))
                 if disc_out:
-                    self.expected.append((1, qubit, disc_cycle, i_value, q_value, fault, meas, state))
+                    self.expected.append((1, qubit, disc_cycle, i_value, q_value, fault, meas, state,
+                                          count))
 
                 shift = min(config.shift, model.MAX_SHIFT)
                 self.windows.append({
@@ -659,9 +661,9 @@ def main():
     (out / "stimulus.txt").write_text("\n".join(bench.lines) + "\n")
     bench.expected.sort(key=lambda row: (row[2], row[0], row[1]))
     with (out / "expected.txt").open("w") as handle:
-        for unit, qubit, cycle, i_value, q_value, fault, meas, state in bench.expected:
+        for unit, qubit, cycle, i_value, q_value, fault, meas, state, length in bench.expected:
             handle.write(f"{unit} {qubit} {cycle} {to_unsigned(i_value, 32):x} {to_unsigned(q_value, 32):x} "
-                         f"{int(fault)} {meas:x} {state}\n")
+                         f"{int(fault)} {meas:x} {state} {length}\n")
     (out / "windows.json").write_text(json.dumps({"num_qubits": NUM_QUBITS, "cycles": bench.cycle,
                                                   "windows": bench.windows}, default=float))
     print(f"{len(bench.windows)} windows in {phase} phases, {bench.cycle} cycles, "

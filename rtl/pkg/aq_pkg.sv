@@ -104,6 +104,8 @@ package aq_pkg;
   localparam int unsigned AXI_ID_WIDTH = 4;
   localparam int unsigned RECORD_WIDTH = 256;
   localparam int unsigned RECORD_FIFO_DEPTH = 128;
+  // Beat 1 of a full record up to its last field, the tracking alarm in word 2 bit 16
+  localparam int unsigned RECORD_SECOND_WIDTH = 2 * IQ_WIDTH + 17;
   localparam int unsigned STREAM_MAX_BURSTS = 16;
   localparam int unsigned SEQ_WIDTH = 24;
   localparam int unsigned COUNTER_WIDTH = 32;

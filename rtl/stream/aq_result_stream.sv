@@ -49,7 +49,7 @@ module aq_result_stream
 
   localparam int unsigned DropCountWidth = $clog2(NUM_QUBITS + 1);
   localparam int unsigned PointerWidth = $clog2(RECORD_FIFO_DEPTH) + 1;
-  localparam int unsigned SecondWidth = 2 * IQ_WIDTH + LRU_COUNT_WIDTH;
+  localparam int unsigned SecondWidth = RECORD_SECOND_WIDTH;
 
   logic                              grant;
   logic                              space;

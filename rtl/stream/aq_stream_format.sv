@@ -8,7 +8,8 @@ module aq_stream_format
     input  record_desc_t                                  record_i,
     input  logic         [                 SEQ_WIDTH-1:0] sequence_i,
     output logic         [            AXI_DATA_WIDTH-1:0] beat_o,
-    output logic         [2*IQ_WIDTH+LRU_COUNT_WIDTH-1:0] second_o
+    output logic         [2*IQ_WIDTH+LRU_COUNT_WIDTH-1:0] second_o,
+    output logic         [           TRACK_EPOCH_WIDTH:0] track_o
 );
 
   logic [31:0] word0;
@@ -32,13 +33,17 @@ module aq_stream_format
 
   assign beat_o = {word3, word2, word1, word0};
 
-  // Beat 1 is this vector widened with zeros, so the LRU count lands in word 2 [3:0] and every
-  // reserved bit of words 2 and 3 is 0
+  // Beat 1 is these two vectors with zeros in between and above, so the LRU count lands in word 2
+  // [3:0], the epoch and alarm in word 2 [16:8] and every reserved bit of words 2 and 3 is 0. The
+  // record FIFO stores them apart and puts beat 1 together on its way out.
   assign second_o = {record_i.lru_count, record_i.q, record_i.i};
+  assign track_o = {record_i.track_alarm, record_i.epoch};
 
   `AQ_STATIC_ASSERT(s_word0_fits, SEQ_WIDTH + CAUSE_WIDTH + 1 == 32)
   `AQ_STATIC_ASSERT(s_word3_fits, TIME_WIDTH == 48 && QUBIT_ID_WIDTH == 4 && ATTEMPT_WIDTH == 4)
   `AQ_STATIC_ASSERT(s_beat_width, AXI_DATA_WIDTH == 128 && IQ_WIDTH == 32)
   `AQ_STATIC_ASSERT(s_lru_field, LRU_COUNT_WIDTH == 4)
+  `AQ_STATIC_ASSERT(s_track_field,
+                    TRACK_EPOCH_WIDTH == 8 && RECORD_SECOND_WIDTH == 2 * IQ_WIDTH + 17)
 
 endmodule

@@ -15,7 +15,7 @@ module aq_stream_writer
   import aq_pkg::*;
 #(
     localparam int unsigned PointerWidth = $clog2(RECORD_FIFO_DEPTH) + 1,
-    localparam int unsigned SecondWidth  = 2 * IQ_WIDTH + LRU_COUNT_WIDTH
+    localparam int unsigned SecondWidth  = RECORD_SECOND_WIDTH
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,

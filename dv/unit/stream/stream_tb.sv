@@ -166,9 +166,12 @@ module stream_tb;
     r.discard      = 1'(stimulus_random.below(2));
     r.i            = iq_t'(stimulus_random.next());
     r.q            = iq_t'(stimulus_random.next());
-    // The LRU count comes from bits that the timestamp leaves unused, so the draws and with them
-    // the traffic of every phase stay as they were before the field existed
+    // The LRU count, the epoch and the tracking alarm come from bits that the timestamp leaves
+    // unused, so the draws and with them the traffic of every phase stay as they were before
+    // these fields existed
     r.lru_count    = lru_count_of(r.kind, high[31:16]);
+    r.epoch        = track_epoch_t'(high[31:24]);
+    r.track_alarm  = high[17];
     if (lru_forced >= 0) begin
       r.kind      = REC_RESET;
       r.lru_count = LRU_COUNT_WIDTH'(lru_forced);
@@ -286,7 +289,8 @@ module stream_tb;
         && a.timestamp == b.timestamp && a.state == b.state && a.herald_state == b.herald_state
         && a.attempts == b.attempts && a.leakage_seen == b.leakage_seen
         && a.heralded == b.heralded && a.causes == b.causes && a.discard == b.discard
-        && (!full || (a.i == b.i && a.q == b.q && a.lru_count == b.lru_count));
+        && (!full || (a.i == b.i && a.q == b.q && a.lru_count == b.lru_count
+                      && a.epoch == b.epoch && a.track_alarm == b.track_alarm));
   endfunction
 
   function automatic void check_record(beat_t first, beat_t second, bit full);
@@ -301,8 +305,9 @@ module stream_tb;
       word[w] = first[32*w+:32];
     end
     sequence_number = word[0][23:0];
-    // Beat 1 word 2 holds the LRU count in [3:0], and its other bits and word 3 are reserved
-    if (full && (second[127:96] != '0 || second[95:64+LRU_COUNT_WIDTH] != '0)) begin
+    // Beat 1 word 2 holds the LRU count in [3:0], the epoch in [15:8] and the tracking alarm in
+    // [16], and its other bits and word 3 are reserved
+    if (full && (second[127:96] != '0 || second[95:81] != '0 || second[71:68] != '0)) begin
       fail($sformatf("reserved bits of beat 1 words 2 and 3 set: %08h %08h", second[127:96],
                      second[95:64]));
     end
@@ -321,6 +326,8 @@ module stream_tb;
     r.i            = full ? iq_t'(second[31:0]) : '0;
     r.q            = full ? iq_t'(second[63:32]) : '0;
     r.lru_count    = full ? second[64+:LRU_COUNT_WIDTH] : '0;
+    r.epoch        = full ? second[72+:TRACK_EPOCH_WIDTH] : '0;
+    r.track_alarm  = full ? second[80] : 1'b0;
 
     // Sequence numbers step by one plus the drops in between
     gap            = sequence_number - next_sequence;

@@ -125,14 +125,16 @@ window each is rounded by the qubit's shift s (0 to 47, larger values act as 47)
 
    I = sat32(floor((acc_I + h) / 2**s))      h = 2**(s-1) for s > 0, else 0
 
-sat32 clamps to -2**31 to 2**31 - 1. The result carries I, Q, the window's ADC fault and the window's
-measurement tag.
+sat32 clamps to -2**31 to 2**31 - 1. The result carries I, Q, the window's ADC fault, the window's length
+(the index of its last sample plus one) and the window's measurement tag.
 
 Discriminator
 ~~~~~~~~~~~~~
 
 Each qubit has three boundaries with signed 16-bit coefficients a_k, b_k, c_k and one threshold shift t
-(0 to 31). Boundary k votes
+(0 to 31). The threshold shift comes from the qubit's active set. The coefficients come from the centroid
+tracker, which holds the host's coefficients of the active set from the cycle after each copy and the
+qubit's tracked set once one is applied (see Centroid tracking). Boundary k votes
 
 .. code-block:: text
 

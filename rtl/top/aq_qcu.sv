@@ -4,7 +4,8 @@
 // down-converters, integrators and discriminators, and reach the feedback network at a fixed
 // latency. Each qubit's lane and reset engine act on those results and drive its channel, and every
 // record goes through the result stream to the host ring. A group halt is fed back as a flush to
-// every stage of its qubits, so nothing of the group is left in flight.
+// every stage of its qubits, so nothing of the group is left in flight. The centroid tracker
+// follows each qubit's results and hands the discriminator the boundaries it uses.
 
 module aq_qcu
   import aq_pkg::*;
@@ -82,6 +83,7 @@ module aq_qcu
 
   // Register block outputs
   qubit_cfg_t [NumQubits-1:0] qubit_cfg;
+  logic [NumQubits-1:0] reload;
   logic [NUM_FEEDLINES-1:0][ROTATION_WIDTH-1:0] rotation;
   timebase_cfg_t timebase_cfg;
   timebase_cmd_t timebase_cmd;
@@ -209,6 +211,17 @@ module aq_qcu
   qubit_id_t [NumQubits-1:0] group_halt_lane;
   pc_t [NumQubits-1:0] group_halt_pc;
 
+  // Centroid tracking
+  boundary_set_t [NumQubits-1:0] track_coef;
+  track_epoch_t [NumQubits-1:0] track_epoch;
+  logic [NumQubits-1:0] track_alarm;
+  logic [NumQubits-1:0] track_alarm_event;
+  track_status_t [NumQubits-1:0] track_status;
+  logic track_snap_request;
+  qubit_id_t track_snap_request_qubit;
+  track_snap_t track_snap;
+  record_desc_t [NumQubits-1:0] stream_record;
+
   // Result stream
   logic drop;
   qubit_id_t drop_qubit;
@@ -249,6 +262,7 @@ module aq_qcu
       .s_axil_rresp_o    (s_axil_rresp_o),
       .irq_o             (irq_o),
       .qubit_cfg_o       (qubit_cfg),
+      .reload_o          (reload),
       .rotation_o        (rotation),
       .timebase_cfg_o    (timebase_cfg),
       .timebase_cmd_o    (timebase_cmd),
@@ -296,16 +310,21 @@ module aq_qcu
       .now_i             (now),
       .shot_number_i     (shot_number),
       .timebase_running_i(timebase_running),
-      .timebase_done_i   (timebase_done)
+      .timebase_done_i   (timebase_done),
+      .track_alarm_i     (track_alarm_event),
+      .track_status_i    (track_status),
+      .track_snap_o      (track_snap_request),
+      .track_snap_qubit_o(track_snap_request_qubit),
+      .track_snap_i      (track_snap)
   );
 
   for (genvar q = 0; q < NumQubits; q++) begin : g_cfg
     assign nco_freq[q] = qubit_cfg[q].nco_freq;
     assign nco_phase[q] = qubit_cfg[q].nco_phase;
     assign integ_shift[q] = qubit_cfg[q].integ_shift;
-    assign disc_a[q] = qubit_cfg[q].disc_a;
-    assign disc_b[q] = qubit_cfg[q].disc_b;
-    assign disc_c[q] = qubit_cfg[q].disc_c;
+    assign disc_a[q] = track_coef[q].a;
+    assign disc_b[q] = track_coef[q].b;
+    assign disc_c[q] = track_coef[q].c;
     assign disc_shift[q] = qubit_cfg[q].disc_shift;
     assign group[q] = qubit_cfg[q].group;
     assign identity_pulse[q] = qubit_cfg[q].identity_pulse;
@@ -427,6 +446,44 @@ module aq_qcu
       .capture_rsp_o      (capture_rsp),
       .entry_valid_o      (entry_valid),
       .entry_o            (entry)
+  );
+
+  // Centroid tracking. The tracker takes each qubit's own results where the reset engine takes
+  // them, and the snapshot request is registered once on its way from the register block.
+  logic track_snap_q;
+  qubit_id_t track_snap_qubit_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      track_snap_q <= 1'b0;
+      track_snap_qubit_q <= '0;
+    end else begin
+      track_snap_q <= track_snap_request;
+      if (track_snap_request) begin
+        track_snap_qubit_q <= track_snap_request_qubit;
+      end
+    end
+  end
+
+  aq_tracker #(
+      .NUM_QUBITS(NumQubits)
+  ) u_tracker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .now_i         (now),
+      .cfg_i         (qubit_cfg),
+      .reload_i      (reload),
+      .shot_start_i  (shot_start),
+      .result_valid_i(own_valid),
+      .result_i      (own_result),
+      .coef_o        (track_coef),
+      .epoch_o       (track_epoch),
+      .alarm_o       (track_alarm),
+      .alarm_event_o (track_alarm_event),
+      .status_o      (track_status),
+      .snap_valid_i  (track_snap_q),
+      .snap_qubit_i  (track_snap_qubit_q),
+      .snap_o        (track_snap)
   );
 
   // Feedforward tables. Each table's host request is registered once more here, next to its RAM,
@@ -604,6 +661,16 @@ module aq_qcu
 
   end
 
+  // Every record takes its qubit's epoch and alarm here, in the cycle the engine hands it over.
+  // Both change only at a shot start or a reload, when the qubit has nothing in flight.
+  for (genvar q = 0; q < NumQubits; q++) begin : g_record_track
+    always_comb begin
+      stream_record[q] = record[q];
+      stream_record[q].epoch = track_epoch[q];
+      stream_record[q].track_alarm = track_alarm[q];
+    end
+  end
+
   // Groups and barriers
   aq_group_ctrl #(
       .NUM_QUBITS(NumQubits)
@@ -665,7 +732,7 @@ module aq_qcu
       .rst_ni         (rst_n),
       .cfg_i          (stream_cfg),
       .record_valid_i (record_valid),
-      .record_i       (record),
+      .record_i       (stream_record),
       .drop_o         (drop),
       .drop_qubit_o   (drop_qubit),
       .head_o         (stream_head),

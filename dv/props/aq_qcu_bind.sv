@@ -54,6 +54,24 @@ bind aq_qcu aq_qcu_props #(
     .drive_fault        (drive_fault)
 );
 
+// The read strobe is the boundary unit's own read input, which the tracker drives in the slot of
+// a running qubit
+bind aq_qcu aq_track_props #(
+    .NUM_QUBITS(NumQubits)
+) u_track_props (
+    .clk_i       (clk_i),
+    .rst_n       (rst_n),
+    .now         (now),
+    .shot_start  (shot_start),
+    .reload      (reload),
+    .disc_a      (disc_a),
+    .disc_b      (disc_b),
+    .disc_c      (disc_c),
+    .track_status(track_status),
+    .read        (u_tracker.u_boundary.read_i),
+    .read_qubit  (u_tracker.u_boundary.read_qubit_i)
+);
+
 bind aq_seq_lane aq_lane_play_props u_play_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

@@ -9,4 +9,5 @@ dv/tb/tb_cover.sv
 dv/tb/tb_qcu.sv
 dv/props/aq_qcu_props.sv
 dv/props/aq_lane_play_props.sv
+dv/props/aq_track_props.sv
 dv/props/aq_qcu_bind.sv

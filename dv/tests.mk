@@ -63,7 +63,14 @@ TEST_feedforward_GEN =
 TEST_feedforward_ARGS =
 TEST_feedforward_CHECK =
 
-UNIT_TESTS := nco accuracy feedback lane stream regs engine feedforward
+# Centroid tracking: updates, the shared boundary unit, pending sets, alarms and snapshots
+TEST_tracker_TOP := tracker_tb
+TEST_tracker_FILES := -f dv/unit/tracker/tracker_tb.f
+TEST_tracker_GEN =
+TEST_tracker_ARGS =
+TEST_tracker_CHECK =
+
+UNIT_TESTS := nco accuracy feedback lane stream regs engine feedforward tracker
 
 # test_rules(name): generate, then run and check in both simulators
 define test_rules

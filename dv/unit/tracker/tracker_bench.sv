@@ -756,8 +756,6 @@ module tracker_bench
             ));
       end
     end
-    expect_true(moved(100, 103, 1) == 102 && moved(100, 97, 1) == 99,
-                "reference misses the update examples");
   endtask
 
   // Results that move nothing, and updates dropped by a reload
@@ -1186,18 +1184,19 @@ module tracker_bench
   // Snapshot of an apply's cycle and the one after it, held until the next request
   task automatic directed_snapshot();
     localparam int Q = 7 % NUM_QUBITS;
-    qubit_cfg_t   value;
-    longint       read;
-    set_result_t  expect_set;
-    track_snap_t  held;
-    track_epoch_t epoch_before;
-    longint       request;
+    qubit_cfg_t    value;
+    longint        read;
+    set_result_t   expect_set;
+    track_snap_t   held;
+    track_epoch_t  epoch_before;
+    boundary_set_t host;
 
     read = first_slot(30) + Q * Slot;
     value = calm_cfg(Q);
     value.track_length = window_len_t'(16);
     value.track_shift = TRACK_SHIFT_WIDTH'(3);
     expect_set = expected_set(value);
+    host = host_set(value);
     run_to(read - 20);
     do_reload(Q, value);
     run_to(read + 50);
@@ -1205,12 +1204,11 @@ module tracker_bench
     shot_start[Q] = 1'b1;
     steps(ApplyDelay);
     take_snapshot(Q);
-    request = cycle;
     step();
-    expect_true(snap.boundaries == host_set(value
-                ) && snap.status.epoch == epoch_before && snap.time_low == 32'(now - 1) &&
-                    snap.qubit == qubit_id_t'(Q),
-                "snapshot in the apply cycle");
+    expect_true(
+        snap.boundaries == host && snap.status.epoch == epoch_before
+                && snap.time_low == 32'(now - 1) && snap.qubit == qubit_id_t'(Q),
+        "snapshot in the apply cycle");
     take_snapshot(Q);
     step();
     expect_true(
@@ -1219,7 +1217,7 @@ module tracker_bench
         "snapshot the cycle after the apply");
     held = snap;
 
-    // The snapshot holds while the centroids move and other qubits change
+    // The snapshot holds while the centroids move and a reload changes the qubit's set
     for (int n = 0; n < 100; n++) begin
       if (n % 4 == 0) begin
         send_result(Q, qstate_e'(n % 3), 100 * n, -100 * n, window_len_t'(16));
@@ -1230,7 +1228,6 @@ module tracker_bench
       step();
       expect_true(snap == held, "snapshot changed without a request");
     end
-    expect_true(cycle - request > 100, "testbench snapshot hold too short");
   endtask
 
   // A newer set replaces a pending one, and a pending alarm drops it

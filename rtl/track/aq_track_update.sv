@@ -1,9 +1,9 @@
 // Centroids of one qubit and their update pipeline
 //
 // A result taken in cycle t moves the centroid of its class by d / 2^k rounded half up, with
-// d = x - c. The three stages form d, shift and round it, and add it to the centroid, which shows
-// the new value from t + TRACK_UPDATE_DEPTH. A reload loads the references and drops every update
-// in flight.
+// d = x - c. The three stages form d, shift it, and add it with its rounding bit to the centroid,
+// which shows the new value from t + TRACK_UPDATE_DEPTH. A reload loads the references and drops
+// every update in flight.
 
 `include "aq_assert.svh"
 
@@ -39,16 +39,16 @@ module aq_track_update
   // Stage 1: d = x - c
 
   logic                          take;
-  centroid_t                     current;
+  centroid_t                     subtracted;
 
   assign take = result_valid_i && running_i && result_i.length == length_i
       && result_i.state != STATE_AMBIGUOUS && !result_i.adc_fault;
 
   always_comb begin
-    current = '0;
+    subtracted = '0;
     for (int j = 0; j < NUM_CENTROIDS; j++) begin
       if (result_i.state == qstate_e'(j)) begin
-        current = centroid_q[j];
+        subtracted = centroid_q[j];
       end
     end
   end
@@ -68,57 +68,79 @@ module aq_track_update
   end
 
   always_ff @(posedge clk_i) begin
-    if (take) begin
+    if (result_valid_i) begin
       diff_state_q <= result_i.state;
       diff_gain_q  <= gain_i;
-      diff_i_q     <= diff_t'(result_i.i) - diff_t'(current.i);
-      diff_q_q     <= diff_t'(result_i.q) - diff_t'(current.q);
+      diff_i_q     <= diff_t'(result_i.i) - diff_t'(subtracted.i);
+      diff_q_q     <= diff_t'(result_i.q) - diff_t'(subtracted.q);
     end
   end
 
-  // Stage 2: delta = (d >>> k) + d[k-1], the second term only for k >= 1
+  // Stage 2: d >>> k, and d[k-1] for k >= 1, which stage 3 adds as its carry. The centroid to move
+  // is taken here, so the sum in stage 3 has no select in front of it.
 
-  function automatic diff_t round_shift(diff_t diff, gain_t gain);
+  function automatic logic round_bit(diff_t diff, gain_t gain);
     logic [DiffWidth:0] below;
     below = {diff, 1'b0};
-    return (diff >>> gain) + diff_t'(below[BelowIndexWidth'(gain)]);
+    return below[BelowIndexWidth'(gain)];
   endfunction
 
-  logic    delta_valid_q;
-  qstate_e delta_state_q;
-  iq_t     delta_i_q;
-  iq_t     delta_q_q;
+  centroid_t current;
+
+  always_comb begin
+    current = '0;
+    for (int j = 0; j < NUM_CENTROIDS; j++) begin
+      if (diff_state_q == qstate_e'(j)) begin
+        current = centroid_q[j];
+      end
+    end
+  end
+
+  logic      [NUM_CENTROIDS-1:0] write_q;
+  centroid_t                     base_q;
+  iq_t                           delta_i_q;
+  iq_t                           delta_q_q;
+  logic                          round_i_q;
+  logic                          round_q_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delta_valid_q <= 1'b0;
+      write_q <= '0;
     end else begin
-      delta_valid_q <= diff_valid_q && !reload_i;
+      for (int j = 0; j < NUM_CENTROIDS; j++) begin
+        write_q[j] <= diff_valid_q && !reload_i && diff_state_q == qstate_e'(j);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (diff_valid_q) begin
-      delta_state_q <= diff_state_q;
-      delta_i_q     <= iq_t'(round_shift(diff_i_q, diff_gain_q));
-      delta_q_q     <= iq_t'(round_shift(diff_q_q, diff_gain_q));
+      base_q    <= current;
+      delta_i_q <= iq_t'(diff_i_q >>> diff_gain_q);
+      delta_q_q <= iq_t'(diff_q_q >>> diff_gain_q);
+      round_i_q <= round_bit(diff_i_q, diff_gain_q);
+      round_q_q <= round_bit(diff_q_q, diff_gain_q);
     end
   end
 
   // Stage 3: c + delta. The new value lies between c and x, so the low 32 bits are exact. The
-  // centroid still holds the value that stage 1 read, because the takes of a qubit are at least
+  // centroid is still the one that stage 1 subtracted, because the takes of a qubit are at least
   // TRACK_UPDATE_DEPTH cycles apart.
+
+  centroid_t moved_value;
+
+  assign moved_value.i = base_q.i + delta_i_q + iq_t'(round_i_q);
+  assign moved_value.q = base_q.q + delta_q_q + iq_t'(round_q_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       centroid_q <= '0;
     end else if (reload_i) begin
       centroid_q <= reference_i;
-    end else if (delta_valid_q) begin
+    end else begin
       for (int j = 0; j < NUM_CENTROIDS; j++) begin
-        if (delta_state_q == qstate_e'(j)) begin
-          centroid_q[j].i <= centroid_q[j].i + delta_i_q;
-          centroid_q[j].q <= centroid_q[j].q + delta_q_q;
+        if (write_q[j]) begin
+          centroid_q[j] <= moved_value;
         end
       end
     end
@@ -127,7 +149,7 @@ module aq_track_update
   assign centroid_o = centroid_q;
 
   // Assertions
-  `AQ_ASSERT_KNOWN(a_control_known, {reload_i, result_valid_i, diff_valid_q, delta_valid_q}, clk_i,
+  `AQ_ASSERT_KNOWN(a_control_known, {reload_i, result_valid_i, diff_valid_q, write_q}, clk_i,
                    rst_ni)
   `AQ_ASSERT(a_take_known, result_valid_i |-> !$isunknown({take, result_i.state}), clk_i, rst_ni)
   `AQ_ASSERT(a_takes_apart, take |=> !take [* TRACK_UPDATE_DEPTH - 1], clk_i, rst_ni)
@@ -146,8 +168,8 @@ module aq_track_update
     return 64'(centroid) + ((diff + (64'sd1 <<< (gain - 1))) >>> gain);
   endfunction
 
-  assign expect_i = moved(current.i, result_i.i, gain_i);
-  assign expect_q = moved(current.q, result_i.q, gain_i);
+  assign expect_i = moved(subtracted.i, result_i.i, gain_i);
+  assign expect_q = moved(subtracted.q, result_i.q, gain_i);
 
   for (genvar j = 0; j < NUM_CENTROIDS; j++) begin : g_assert_class
     `AQ_ASSERT(a_update_visible,
@@ -164,6 +186,6 @@ module aq_track_update
 
   `AQ_COVER(c_gain_zero, take && gain_i == '0, clk_i, rst_ni)
   `AQ_COVER(c_gain_max, take && gain_i == '1, clk_i, rst_ni)
-  `AQ_COVER(c_reload_drops, (diff_valid_q || delta_valid_q) && reload_i, clk_i, rst_ni)
+  `AQ_COVER(c_reload_drops, (diff_valid_q || |write_q) && reload_i, clk_i, rst_ni)
 
 endmodule

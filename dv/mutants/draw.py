@@ -80,6 +80,9 @@ CONTROL_FILES = {
     "rtl/regs/aq_regs_global.sv",
     "rtl/regs/aq_regs_qubit.sv",
     "rtl/regs/aq_regs_ram.sv",
+    "rtl/track/aq_tracker.sv",
+    "rtl/track/aq_track_boundary.sv",
+    "rtl/track/aq_track_qubit.sv",
 }
 
 # Test meant to catch a fault in each file: the unit test that holds the module, else a top case
@@ -113,6 +116,7 @@ TESTS = {
 TEST_BY_FOLDER = {
     "rtl/regs/": "test-regs-sim",
     "rtl/stream/": "test-stream-sim",
+    "rtl/track/": "test-tracker-sim",
 }
 
 FAULT_OPERATORS = ["invert_condition", "swap_operator", "off_by_one", "dropped_term", "stuck_value"]

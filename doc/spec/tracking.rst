@@ -70,7 +70,7 @@ in 32 bits and nothing saturates. With k = 0 the centroid jumps to the result. F
 x = 103 and k = 1 give d = 3 and delta = floor(4 / 2) = 2, so c_new = 102, and c = 100, x = 97 give
 d = -3 and delta = floor(-2 / 2) = -1, so c_new = 99.
 
-The new value shows from cycle t + TRACK_UPDATE_DEPTH (3). A qubit's results are at least MIN_WINDOW (4)
+The new value shows from cycle t + TRACK_UPDATE_DEPTH (4). A qubit's results are at least MIN_WINDOW (4)
 cycles apart, so each update sees the one before it. Every qubit has its own update pipeline, so sixteen
 results in one cycle all move their centroids.
 
@@ -164,7 +164,7 @@ word.
 Unit structure
 ~~~~~~~~~~~~~~
 
-The update pipeline of a qubit has three stages with one 32-bit add each: the difference d, the rounding
-shift, and the sum. The boundary unit is one pipeline with 16 x 16 multipliers, each in a stage of its own
+The update pipeline of a qubit registers the result and then has three stages with one 32-bit add each:
+the difference d, the rounding shift, and the sum. The boundary unit is one pipeline with 16 x 16 multipliers, each in a stage of its own
 with a register on both sides. It builds the 16 x 33 products from 16 x 16 partial products over several
 stages, which its 64-cycle slot leaves ample time for, and pads its result to exactly TRACK_SET_LATENCY.

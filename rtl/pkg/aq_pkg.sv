@@ -84,7 +84,7 @@ package aq_pkg;
   localparam int unsigned TRACK_PERIOD = 1024;
   localparam int unsigned TRACK_SLOT = TRACK_PERIOD / MAX_QUBITS;
   localparam int unsigned TRACK_SET_LATENCY = 40;
-  localparam int unsigned TRACK_UPDATE_DEPTH = 3;
+  localparam int unsigned TRACK_UPDATE_DEPTH = 4;
   localparam int unsigned TRACK_APPLY_DELAY = 2;
   localparam int unsigned TRACK_SNAP_DELAY = 1;
   localparam int unsigned TRACK_GEN_WIDTH = 8;
@@ -491,7 +491,7 @@ package aq_pkg;
         && (PLAY_LATENCY <= PLAY_LATENCY_LIMIT)
         && (TRACK_SLOT * MAX_QUBITS <= TRACK_PERIOD)
         && (TRACK_SET_LATENCY < TRACK_SLOT)
-        && (TRACK_UPDATE_DEPTH < MIN_WINDOW);
+        && (TRACK_UPDATE_DEPTH <= MIN_WINDOW);
   endfunction
 
 endpackage

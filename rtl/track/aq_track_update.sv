@@ -1,9 +1,10 @@
 // Centroids of one qubit and their update pipeline
 //
 // A result taken in cycle t moves the centroid of its class by d / 2^k rounded half up, with
-// d = x - c. The three stages form d, shift it, and add it with its rounding bit to the centroid,
-// which shows the new value from t + TRACK_UPDATE_DEPTH. A reload loads the references and drops
-// every update in flight.
+// d = x - c. The result is registered first, because it arrives straight from the feedback
+// network's last stage. Three stages then form d, shift it, and add it with its rounding bit to
+// the centroid, which shows the new value from t + TRACK_UPDATE_DEPTH. A reload loads the
+// references and drops every update in flight.
 
 `include "aq_assert.svh"
 
@@ -32,24 +33,52 @@ module aq_track_update
   typedef logic signed [DiffWidth-1:0] diff_t;
   typedef logic [TRACK_SHIFT_WIDTH-1:0] gain_t;
 
-  `AQ_STATIC_ASSERT(g_depth, TRACK_UPDATE_DEPTH == 3)
+  `AQ_STATIC_ASSERT(g_depth, TRACK_UPDATE_DEPTH == 4)
 
   centroid_t [NUM_CENTROIDS-1:0] centroid_q;
 
-  // Stage 1: d = x - c
+  // Input stage. The class is kept one-hot, so the centroid select of stage 1 hangs directly
+  // off registers.
 
-  logic                          take;
-  centroid_t                     subtracted;
+  logic                     take;
+  logic                     in_take_q;
+  logic [NUM_CENTROIDS-1:0] in_class_q;
+  qstate_e                  in_state_q;
+  gain_t                    in_gain_q;
+  iq_t                      in_i_q;
+  iq_t                      in_q_q;
 
   assign take = result_valid_i && running_i && result_i.length == length_i
       && result_i.state != STATE_AMBIGUOUS && !result_i.adc_fault;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_take_q <= 1'b0;
+    end else begin
+      in_take_q <= take && !reload_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      for (int j = 0; j < NUM_CENTROIDS; j++) begin
+        in_class_q[j] <= result_i.state == qstate_e'(j);
+      end
+      in_state_q <= result_i.state;
+      in_gain_q  <= gain_i;
+      in_i_q     <= result_i.i;
+      in_q_q     <= result_i.q;
+    end
+  end
+
+  // Stage 1: d = x - c
+
+  centroid_t subtracted;
+
   always_comb begin
     subtracted = '0;
     for (int j = 0; j < NUM_CENTROIDS; j++) begin
-      if (result_i.state == qstate_e'(j)) begin
-        subtracted = centroid_q[j];
-      end
+      subtracted |= in_class_q[j] ? centroid_q[j] : '0;
     end
   end
 
@@ -63,16 +92,16 @@ module aq_track_update
     if (!rst_ni) begin
       diff_valid_q <= 1'b0;
     end else begin
-      diff_valid_q <= take && !reload_i;
+      diff_valid_q <= in_take_q && !reload_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (result_valid_i) begin
-      diff_state_q <= result_i.state;
-      diff_gain_q  <= gain_i;
-      diff_i_q     <= diff_t'(result_i.i) - diff_t'(subtracted.i);
-      diff_q_q     <= diff_t'(result_i.q) - diff_t'(subtracted.q);
+    if (in_take_q) begin
+      diff_state_q <= in_state_q;
+      diff_gain_q  <= in_gain_q;
+      diff_i_q     <= diff_t'(in_i_q) - diff_t'(subtracted.i);
+      diff_q_q     <= diff_t'(in_q_q) - diff_t'(subtracted.q);
     end
   end
 
@@ -125,7 +154,7 @@ module aq_track_update
 
   // Stage 3: c + delta. The new value lies between c and x, so the low 32 bits are exact. The
   // centroid is still the one that stage 1 subtracted, because the takes of a qubit are at least
-  // TRACK_UPDATE_DEPTH cycles apart.
+  // TRACK_UPDATE_DEPTH cycles apart and each has landed before the next is subtracted.
 
   centroid_t moved_value;
 
@@ -149,13 +178,16 @@ module aq_track_update
   assign centroid_o = centroid_q;
 
   // Assertions
-  `AQ_ASSERT_KNOWN(a_control_known, {reload_i, result_valid_i, diff_valid_q, write_q}, clk_i,
-                   rst_ni)
+  `AQ_ASSERT_KNOWN(a_control_known, {reload_i, result_valid_i, in_take_q, diff_valid_q, write_q},
+                   clk_i, rst_ni)
+  `AQ_ASSERT(a_class_one_hot, in_take_q |-> $onehot(in_class_q), clk_i, rst_ni)
   `AQ_ASSERT(a_take_known, result_valid_i |-> !$isunknown({take, result_i.state}), clk_i, rst_ni)
   `AQ_ASSERT(a_takes_apart, take |=> !take [* TRACK_UPDATE_DEPTH - 1], clk_i, rst_ni)
 
 `ifdef AQ_ASSERTIONS_ON
-  // The moved centroid TRACK_UPDATE_DEPTH cycles after the take, from the wide formula
+  // The moved centroid TRACK_UPDATE_DEPTH cycles after the take, from the wide formula and the
+  // centroid as it is in the take cycle
+  centroid_t          taken;
   logic signed [63:0] expect_i;
   logic signed [63:0] expect_q;
 
@@ -168,12 +200,21 @@ module aq_track_update
     return 64'(centroid) + ((diff + (64'sd1 <<< (gain - 1))) >>> gain);
   endfunction
 
-  assign expect_i = moved(subtracted.i, result_i.i, gain_i);
-  assign expect_q = moved(subtracted.q, result_i.q, gain_i);
+  always_comb begin
+    taken = '0;
+    for (int j = 0; j < NUM_CENTROIDS; j++) begin
+      if (result_i.state == qstate_e'(j)) begin
+        taken = centroid_q[j];
+      end
+    end
+  end
+
+  assign expect_i = moved(taken.i, result_i.i, gain_i);
+  assign expect_q = moved(taken.q, result_i.q, gain_i);
 
   for (genvar j = 0; j < NUM_CENTROIDS; j++) begin : g_assert_class
     `AQ_ASSERT(a_update_visible,
-               (take && result_i.state == qstate_e'(j) && !reload_i) ##1 !reload_i [* 2] |=>
+               (take && result_i.state == qstate_e'(j) && !reload_i) ##1 !reload_i [* 3] |=>
                    64'(centroid_q[j].i) == $past(
                    expect_i, TRACK_UPDATE_DEPTH
                ) && 64'(centroid_q[j].q) == $past(
@@ -186,6 +227,6 @@ module aq_track_update
 
   `AQ_COVER(c_gain_zero, take && gain_i == '0, clk_i, rst_ni)
   `AQ_COVER(c_gain_max, take && gain_i == '1, clk_i, rst_ni)
-  `AQ_COVER(c_reload_drops, (diff_valid_q || |write_q) && reload_i, clk_i, rst_ni)
+  `AQ_COVER(c_reload_drops, (in_take_q || diff_valid_q || |write_q) && reload_i, clk_i, rst_ni)
 
 endmodule

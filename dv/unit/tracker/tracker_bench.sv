@@ -82,7 +82,7 @@ module tracker_bench
   // ---------------------------------------------------------------------------------------------
   // Reference model, written from the specification. Its state is the state in the current cycle.
   //
-  // A result taken in cycle t moves the centroid of its class from t + 3 if, in t, tracking runs,
+  // A result taken in cycle t moves the centroid of its class from t + UpdateDepth if, in t, tracking runs,
   // the length matches and the state is a class without ADC fault. A reload in G sets the
   // centroids to the references, the coefficients to the host's, steps the generation and clears
   // what is pending and active, all from G + 1, and drops every update not yet visible in G + 1.
@@ -728,15 +728,15 @@ module tracker_bench
       end
       step();
 
-      // The new value shows from the third cycle after the take, not before
+      // The new value shows from t + UpdateDepth, not before
       watch = round % NUM_QUBITS;
-      step();
+      steps(UpdateDepth - 2);
       take_snapshot(watch);
       step();
       expect_true(
           snap.centroid[state[watch]].i == iq_t'(old_i[watch])
                   && snap.centroid[state[watch]].q == iq_t'(old_q[watch]),
-          $sformatf("qubit %0d centroid moved epoch_before t + 3", watch));
+          $sformatf("qubit %0d centroid moved before t + %0d", watch, UpdateDepth));
       for (int q = 0; q < NUM_QUBITS; q++) begin
         take_snapshot(q);
         step();
@@ -789,7 +789,7 @@ module tracker_bench
                   "result of kind %0d moved the centroid", kind));
     end
 
-    // A reload in t to t + 2 drops the update of a take in t, one in t + 3 follows it
+    // A reload in t to t + UpdateDepth - 1 drops the update of a take in t, a later one follows it
     for (int offset = 0; offset <= UpdateDepth; offset++) begin
       longint taken;
       value = calm_cfg(Q);
@@ -806,7 +806,7 @@ module tracker_bench
       end
       step();
       if (offset == UpdateDepth) begin
-        expect_true(snap.centroid[1].i == iq_t'(77777), "update of t not shown in t + 3");
+        expect_true(snap.centroid[1].i == iq_t'(77777), $sformatf("update of t not shown in t + %0d", UpdateDepth));
       end
       steps(4);
       take_snapshot(Q);
@@ -829,7 +829,7 @@ module tracker_bench
   // The read takes the centroids of its own cycle, and the set is pending from r + 41
   task automatic directed_read_timing();
     localparam int Q = 5 % NUM_QUBITS;
-    for (int lag = 3; lag >= 1; lag--) begin
+    for (int lag = UpdateDepth; lag >= 1; lag--) begin
       qubit_cfg_t    value;
       longint        read;
       set_result_t   expect_set;
@@ -843,10 +843,10 @@ module tracker_bench
       do_reload(Q, value);
       step();
 
-      // Taken in r - 3 it shows in r and is read, taken in r - 2 it is not
+      // Taken in r - UpdateDepth it shows in r and is read, taken later it is not
       run_to(read - lag);
       send_result(Q, STATE_EXCITED, 3900, -3700, window_len_t'(32));
-      if (lag == 3) begin
+      if (lag == UpdateDepth) begin
         expect_set = set_with(value, 1, 3900, -3700);
       end else begin
         expect_set = expected_set(value);
@@ -861,7 +861,7 @@ module tracker_bench
       epoch_before = epoch[Q];
       host = coef[Q];
       run_to(read + Latency + 1);
-      expect_true(epoch[Q] == epoch_before && coef[Q] == host, "set applied epoch_before r + 41");
+      expect_true(epoch[Q] == epoch_before && coef[Q] == host, "set applied before r + 41");
       step();
       expect_true(
           epoch[Q] == epoch_before + 1'b1 && coef[Q] == expect_set.set, $sformatf(
@@ -1111,7 +1111,7 @@ module tracker_bench
           send_result(q, qstate_e'(state[q]), move_i[q], move_q[q], window_len_t'(16));
         end
         if (rel == Latency) begin
-          expect_true(status[q].running, $sformatf("case %0d stopped epoch_before r + 41", q));
+          expect_true(status[q].running, $sformatf("case %0d stopped before r + 41", q));
         end
         if (rel == Latency + 1) begin
           expect_true(status[q].running == !raised, $sformatf(
@@ -1121,7 +1121,7 @@ module tracker_bench
           shot_start[q] = 1'b1;
         end
         if (rel == 47) begin
-          expect_true(!alarm[q], $sformatf("case %0d: alarm epoch_before c + 3", q));
+          expect_true(!alarm[q], $sformatf("case %0d: alarm before c + 3", q));
         end
         if (rel == 48) begin
           expect_true(
@@ -1169,7 +1169,7 @@ module tracker_bench
         // Nothing is read until the reload, which clears the alarm
         if (rel == Period + 50) begin
           expect_true(alarm[q] == raised && epoch[q] == epoch_after[q], $sformatf(
-                      "case %0d: alarm or epoch changed epoch_before the reload", q));
+                      "case %0d: alarm or epoch changed before the reload", q));
           do_reload(q, setup[q]);
         end
         if (rel == Period + 51) begin

@@ -26,6 +26,7 @@
 #define AQ_KERNEL_STRIDE 0x1000u
 #define AQ_FF_ENTRY_BASE 0x30000u
 #define AQ_FF_ENTRY_STRIDE 0x400u
+#define AQ_TRACK_BASE 0x07000u
 
 /* Identification */
 #define AQ_REG_ID 0x000u
@@ -141,6 +142,8 @@
 #define AQ_CAUSE_OVERFLOW_SHIFT 7
 #define AQ_CAUSE_OVERFLOW_MASK 0x80u
 #define AQ_CAUSE_ALL_MASK 0xFFu
+#define AQ_CAUSE_TRACK_SHIFT 8
+#define AQ_CAUSE_TRACK_MASK 0x100u
 
 /* Errors and interrupts */
 #define AQ_REG_ERROR_CAUSE 0x0C0u
@@ -214,6 +217,26 @@
 #define AQ_FF_PULSE_FF2_MASK 0x0000FF00u
 #define AQ_FF_PULSE_FF3_SHIFT 16
 #define AQ_FF_PULSE_FF3_MASK 0x00FF0000u
+#define AQ_QCFG_TRACK_CTRL 0x44u
+#define AQ_TRACK_CTRL_ENABLE_SHIFT 0
+#define AQ_TRACK_CTRL_ENABLE_MASK 0x00000001u
+#define AQ_TRACK_CTRL_GAIN_SHIFT 4
+#define AQ_TRACK_CTRL_GAIN_MASK 0x000000F0u
+#define AQ_TRACK_CTRL_LENGTH_SHIFT 16
+#define AQ_TRACK_CTRL_LENGTH_MASK 0x07FF0000u
+#define AQ_QCFG_TRACK_LIMIT_I 0x48u
+#define AQ_QCFG_TRACK_LIMIT_Q 0x4Cu
+#define AQ_QCFG_TRACK_MARGIN01 0x50u
+#define AQ_TRACK_MARGIN_M0_SHIFT 0
+#define AQ_TRACK_MARGIN_M0_MASK 0x0000FFFFu
+#define AQ_TRACK_MARGIN_M1_SHIFT 16
+#define AQ_TRACK_MARGIN_M1_MASK 0xFFFF0000u
+#define AQ_QCFG_TRACK_MARGIN2 0x54u
+#define AQ_TRACK_MARGIN_M2_SHIFT 0
+#define AQ_TRACK_MARGIN_M2_MASK 0x0000FFFFu
+/* Reference centroid of class j (0 ground, 1 excited, 2 leakage) */
+#define AQ_QCFG_REF_I(j) (0x58u + 8u * (unsigned)(j))
+#define AQ_QCFG_REF_Q(j) (0x5Cu + 8u * (unsigned)(j))
 
 /* Every configuration field resets to 0 except GROUP, which resets to the qubit's own index */
 #define AQ_QCFG_RESET 0x00000000u
@@ -273,6 +296,37 @@
 #define AQ_LANE_IDLE_MASK 0x00000004u
 #define AQ_LANE_PC_SHIFT 16
 #define AQ_LANE_PC_MASK 0x01FF0000u
+#define AQ_QSTATUS_TRACK 0x8u
+#define AQ_TRACK_STATUS_RUNNING_SHIFT 0
+#define AQ_TRACK_STATUS_RUNNING_MASK 0x00000001u
+#define AQ_TRACK_STATUS_ALARM_SHIFT 1
+#define AQ_TRACK_STATUS_ALARM_MASK 0x00000002u
+#define AQ_TRACK_STATUS_DRIFT_I_SHIFT 2
+#define AQ_TRACK_STATUS_DRIFT_I_MASK 0x00000004u
+#define AQ_TRACK_STATUS_DRIFT_Q_SHIFT 3
+#define AQ_TRACK_STATUS_DRIFT_Q_MASK 0x00000008u
+#define AQ_TRACK_STATUS_SATURATED_SHIFT 4
+#define AQ_TRACK_STATUS_SATURATED_MASK 0x00000010u
+#define AQ_TRACK_STATUS_EPOCH_SHIFT 8
+#define AQ_TRACK_STATUS_EPOCH_MASK 0x0000FF00u
+#define AQ_TRACK_STATUS_GENERATION_SHIFT 16
+#define AQ_TRACK_STATUS_GENERATION_MASK 0x00FF0000u
+
+/* Tracking snapshot of one qubit, taken by a write of TRACK_SNAP */
+#define AQ_TRACK(offset) (AQ_TRACK_BASE + (offset))
+#define AQ_TRACK_SNAP 0x00u
+#define AQ_TRACK_SNAP_RESET 0x00000000u
+#define AQ_TRACK_SNAP_QUBIT_SHIFT 0
+#define AQ_TRACK_SNAP_QUBIT_MASK 0x0000000Fu
+#define AQ_SNAP_STATUS 0x04u
+#define AQ_SNAP_TIME 0x08u
+/* Centroid of class j, and the coefficients of boundary k in the fields of BOUNDARY_AB and
+   BOUNDARY_C */
+#define AQ_SNAP_CENTROID_I(j) (0x10u + 8u * (unsigned)(j))
+#define AQ_SNAP_CENTROID_Q(j) (0x14u + 8u * (unsigned)(j))
+#define AQ_SNAP_BOUNDARY_AB(k) (0x28u + 8u * (unsigned)(k))
+#define AQ_SNAP_BOUNDARY_C(k) (0x2Cu + 8u * (unsigned)(k))
+#define AQ_SNAP_RESET 0x00000000u
 
 /* Feedforward tables. The mask, the state set and the entries take accesses only while the
    table is open (FF_STATUS), and a mask with more than AQ_FF_MAX_SOURCES bits set is refused. */
@@ -357,6 +411,10 @@
 #define AQ_REC_W6_LRU_COUNT_SHIFT 0
 #define AQ_REC_W6_LRU_COUNT_MASK 0x0000000Fu
 #define AQ_REC_LRU_COUNT_MAX 8u
+#define AQ_REC_W6_EPOCH_SHIFT 8
+#define AQ_REC_W6_EPOCH_MASK 0x0000FF00u
+#define AQ_REC_W6_TRACK_ALARM_SHIFT 16
+#define AQ_REC_W6_TRACK_ALARM_MASK 0x00010000u
 #define AQ_REC_MEASURE 0u
 #define AQ_REC_RESET 1u
 #define AQ_REC_SHOT_ERROR 2u

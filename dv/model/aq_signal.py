@@ -394,11 +394,13 @@ class ReadoutTone:
 
 @dataclass
 class Measurement:
-    """One readout window: qubit index, first aligned word, length in words and prepared state."""
+    """One readout window: qubit index, first aligned word, length in words and prepared state.
+    offsets moves the tone's point of each state for this window, as a drifting response does."""
     qubit: int
     first: int
     length: int
     state: int
+    offsets: tuple = ()
 
 
 @dataclass
@@ -466,14 +468,18 @@ def make_feedline_trace(nwords: int, tones: Sequence[ReadoutTone], measurements:
         if start < 0 or start + count > total:
             raise ValueError("measurement runs outside the trace")
 
-        steps = [(0, complex(tone.points[meas.state]))]
+        def point(state):
+            moved = meas.offsets[state] if state < len(meas.offsets) else 0j
+            return complex(tone.points[state]) + moved
+
+        steps = [(0, point(meas.state))]
         decay_at = None
         state = meas.state
         if meas.state == EXCITED and t1 is not None:
             when = int(rng.exponential(t1))
             if when < count:
                 decay_at = when
-                steps.append((when, complex(tone.points[GROUND])))
+                steps.append((when, point(GROUND)))
                 state = GROUND
         decay.append(decay_at)
         final_state.append(state)

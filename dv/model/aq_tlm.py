@@ -15,10 +15,11 @@ import yaml
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import aq_signal as sig  # noqa: E402
+import aq_track as track  # noqa: E402
+from aq_track import package_constants  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HEADER_PATH = ROOT / "sw" / "aq_regs.h"
-PACKAGE_PATH = ROOT / "rtl" / "pkg" / "aq_pkg.sv"
 
 STATES = {"ground": 0, "excited": 1, "leakage": 2, "ambiguous": 3}
 CAUSE_BITS = ("adc", "timeout", "state", "drive", "late", "halt", "exhausted")
@@ -29,17 +30,6 @@ class ModelError(Exception):
 
 
 # Shared definitions
-
-def package_constants(path=PACKAGE_PATH):
-    text = path.read_text()
-    constants = {}
-    for match in re.finditer(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);", text):
-        expression = match.group(2)
-        if "$" in expression:
-            continue
-        constants[match.group(1)] = eval(expression.replace("/", "//"), {}, constants)
-    return constants
-
 
 class Header:
     """Values of the register header's macros, function-like ones as callables."""
@@ -106,6 +96,8 @@ class Window:
     q_double: float = 0.0
     margin: float = math.inf
     double_state: int = 0
+    shot: int = 0
+    tracked_move: bool = False
 
     @property
     def last(self):
@@ -137,6 +129,21 @@ class QubitSetup:
     retry_limit: int
     herald_enable: bool
     group: int
+    track: track.TrackSettings = track.TrackSettings()
+    track_written: bool = False
+    drift: tuple = ()
+    drift_from: int = 0
+
+    def active_set(self):
+        return track.ActiveSet(track=self.track,
+                               coefficients=(tuple(self.coef_a), tuple(self.coef_b),
+                                             tuple(self.coef_c)),
+                               threshold_shift=self.threshold_shift)
+
+    def offsets(self, shot):
+        """Where the drift has moved each point of the tone by `shot`."""
+        steps = max(0, shot - self.drift_from)
+        return tuple(rate * steps for rate in self.drift)
 
     def signal_config(self):
         return sig.QubitConfig(freq=self.freq, phase=self.phase, kernel_i=self.kernel_i,
@@ -154,7 +161,8 @@ def synthesize_traces(case, qubits, windows, length, rng, faults):
         members = [w for w in windows if qubits[w.qubit].feedline == feedline]
         tones = [w.setup.tone for w in members]
         rotation = int(trace_cfg.get("rotation", [0] * feedlines)[feedline])
-        measurements = [sig.Measurement(qubit=n, first=w.first, length=w.length, state=w.drawn)
+        measurements = [sig.Measurement(qubit=n, first=w.first, length=w.length, state=w.drawn,
+                                        offsets=w.setup.offsets(w.shot))
                         for n, w in enumerate(members)]
         invalid = [c for f, c in faults["invalid"] if f == feedline]
         trace = sig.make_feedline_trace(length, tones, measurements, rotation=rotation,
@@ -179,11 +187,14 @@ def synthesize_traces(case, qubits, windows, length, rng, faults):
 
 
 def decision_margin(i, q, setup):
+    return coefficient_margin(i, q, setup.coef_a, setup.coef_b, setup.coef_c, setup.threshold_shift)
+
+
+def coefficient_margin(i, q, coef_a, coef_b, coef_c, threshold_shift):
     """Distance in LSB to the nearest boundary whose vote would change the decision."""
-    votes = sig.votes(i, q, setup.coef_a, setup.coef_b, setup.coef_c, setup.threshold_shift)
+    votes = sig.votes(i, q, coef_a, coef_b, coef_c, threshold_shift)
     state = sig.decide(*votes)
-    distance = sig.boundary_distance(i, q, setup.coef_a, setup.coef_b, setup.coef_c,
-                                     setup.threshold_shift)
+    distance = sig.boundary_distance(i, q, coef_a, coef_b, coef_c, threshold_shift)
     margin = math.inf
     for k in range(3):
         flipped = list(votes)
@@ -588,6 +599,8 @@ class Record:
     delivered: bool = True
     must_drop: bool = False
     cut: bool = False
+    epoch: int = 0
+    alarm: int = 0
 
     @property
     def i(self):
@@ -742,7 +755,7 @@ class Engine:
         window = Window(qubit=self.qubit, first=first, length=length, drawn=drawn, herald=herald,
                         reset_first=reset_first, lru=bool(lru),
                         decided=self.model.overrides.get((self.qubit, ordinal), drawn),
-                        setup=self.model.setup_for(self.qubit, shot))
+                        setup=self.model.setup_for(self.qubit, shot), shot=shot)
         window.adc_fault = self.model.predicted_fault(self.qubit, first, length)
         self.model.windows.append(window)
         self.model.note_leakage(window)
@@ -1072,6 +1085,7 @@ class Lane:
     def take(self, cycle, arrival, number):
         # Empty from k + 1, so a lookup acting in the take cycle k already misses it
         self.model.clear_entry(self.qubit, "cleared")
+        self.model.shot_started(self.qubit, cycle, number)
         self.state = RUNNING
         self.t0 = arrival
         self.earliest = cycle + PKG["STROBE_GAP"]
@@ -1396,6 +1410,9 @@ def qubit_setups(case):
                 coef_a, coef_b, coef_c = (tuple(int(fitted) if given is None else int(given)
                                                 for given, fitted in zip(row, fit[k]))
                                           for k, row in enumerate(rows))
+        tracking = tracking_settings(cfg.get("track"), q, freq, phase, tone_phase, points,
+                                     kernel_i, kernel_q, shift, kernel_words)
+        drift = drift_rates(cfg.get("drift"), cfg.get("probes", []), len(points))
         setups.append(QubitSetup(
             index=q, feedline=q // per_feedline, freq=freq, phase=phase, shift=shift,
             coef_a=tuple(coef_a), coef_b=tuple(coef_b), coef_c=tuple(coef_c),
@@ -1409,8 +1426,54 @@ def qubit_setups(case):
             pulse_slot=int(cfg.get("pulse_slot", 8)), settle=int(cfg.get("settle", 4)),
             herald_length=int(cfg.get("herald_length", 16)),
             retry_limit=int(cfg.get("retry_limit", 0)),
-            herald_enable=bool(cfg.get("herald", False)), group=int(cfg.get("group", q))))
+            herald_enable=bool(cfg.get("herald", False)), group=int(cfg.get("group", q)),
+            track=tracking or track.TrackSettings(), track_written=tracking is not None,
+            drift=drift, drift_from=int((cfg.get("drift") or {}).get("from", 0))))
     return setups
+
+
+def tracking_settings(spec, qubit, freq, phase, tone_phase, points, kernel_i, kernel_q, shift,
+                      kernel_words):
+    """Tracking fields of a qubit's configuration, or None where the case leaves them at reset."""
+    if spec is None:
+        return None
+    spec = dict(spec)
+    unknown = set(spec) - {"enable", "k", "length", "limit", "margins", "references"}
+    if unknown:
+        raise ModelError(f"qubit {qubit}: unknown tracking settings {sorted(unknown)}")
+    length = int(spec.get("length", kernel_words))
+    references = spec.get("references", "calibrated")
+    if references == "calibrated":
+        centres = calibrate(freq, phase, tone_phase, points[:3], kernel_i, kernel_q, shift, length)
+        references = [(int(c.real), int(c.imag)) for c in centres]
+    limit = spec.get("limit", [0xFFFFFFFF, 0xFFFFFFFF])
+    if not isinstance(limit, list):
+        limit = [limit, limit]
+    settings = track.TrackSettings(
+        enable=bool(spec.get("enable", True)), shift=int(spec.get("k", 0)), length=length,
+        limit_i=int(limit[0]), limit_q=int(limit[1]),
+        margins=tuple(int(m) for m in spec.get("margins", [0, 0, 0])),
+        references=tuple((int(i), int(q)) for i, q in references))
+    try:
+        settings.check()
+    except track.TrackError as error:
+        raise ModelError(f"qubit {qubit}: {error}") from error
+    return settings
+
+
+def drift_rates(spec, probes, count):
+    """Move of every point of the tone per shot. A probe moves with the middle of its pair, and
+    without probes the ambiguous point sits between ground and excited."""
+    if not spec:
+        return ()
+    unknown = set(spec) - {"ground", "excited", "leakage", "from"}
+    if unknown:
+        raise ModelError(f"unknown drift settings {sorted(unknown)}")
+    rates = [complex(*(float(v) for v in spec.get(name, [0.0, 0.0])))
+             for name in ("ground", "excited", "leakage")]
+    pairs = [(STATES[low], STATES[high]) for low, high in probes] or [(0, 1)]
+    rates += [(rates[low] + rates[high]) / 2 for low, high in pairs]
+    return tuple(rates[:count])
 
 
 def calibrate(freq, phase, tone_phase, points, kernel_i, kernel_q, shift, length):
@@ -1426,6 +1489,30 @@ def calibrate(freq, phase, tone_phase, points, kernel_i, kernel_q, shift, length
         result = sig.measure(aligned, fault, 1, length, config)
         centres.append(complex(result.i, result.q))
     return centres
+
+
+def altered_setup(case, qubit, fields):
+    """The qubit's configuration with some fields changed. A mapping such as track is merged
+    with the one it changes."""
+    altered = dict(case)
+    tables = dict(case.get("qubits", {}))
+    merged = dict(tables.get("default", {}))
+    merged.update(tables.get(qubit, {}))
+    for name, value in fields.items():
+        if isinstance(value, dict) and isinstance(merged.get(name), dict):
+            value = {**merged[name], **value}
+        merged[name] = value
+    tables[qubit] = merged
+    altered["qubits"] = tables
+    return qubit_setups(altered)[qubit]
+
+
+def uses_tracking(case):
+    """Cases with tracking settings, drifting responses or copies during the run."""
+    qubits = case.get("qubits") or {}
+    host = {str(entry[2]).rstrip("@") for entry in case.get("host", [])}
+    return bool(case.get("apply")) or bool(host & {"snap", "track_status"}) or any(
+        "track" in (cfg or {}) or "drift" in (cfg or {}) for cfg in qubits.values())
 
 
 def per_qubit(table, qubit, fallback=None):
@@ -1445,17 +1532,23 @@ class Model:
         self.rng = rng
         self.qubits = qubit_setups(case)
         self.count = len(self.qubits)
-        self.changes = {}
+        # Configurations copied during the run, by the shot whose start takes them
+        self.changes = {q: [] for q in range(self.count)}
+        self.copy_at_shot = {q: {} for q in range(self.count)}
         change = case.get("reconfigure")
         if change:
-            altered = dict(case)
-            tables = dict(case.get("qubits", {}))
-            fields = dict(tables.get(int(change["qubit"]), {}))
-            fields.update(change["fields"])
-            tables[int(change["qubit"])] = fields
-            altered["qubits"] = tables
-            setup = qubit_setups(altered)[int(change["qubit"])]
-            self.changes[int(change["qubit"])] = (int(change["takes_effect"]), setup)
+            qubit = int(change["qubit"])
+            setup = altered_setup(case, qubit, change["fields"])
+            self.changes[qubit].append((int(change["takes_effect"]), setup))
+            self.copy_at_shot[qubit][int(change["takes_effect"])] = setup
+        self.tracking = uses_tracking(case)
+        self.shot_starts = []
+        self.reloads = {q: [] for q in range(self.count)}
+        self.exact_applies = []
+        self.setup_applies = {}
+        self.trackers = {}
+        self.snap_requests = []
+        self.status_reads = []
         self.now_offset = 0
         self.events = []
         self.serial = 0
@@ -1517,10 +1610,43 @@ class Model:
         self.groups = {g: Group(self, m, int(watchdogs.get(g, 0))) for g, m in members.items()}
 
     def setup_for(self, qubit, shot):
-        change = self.changes.get(qubit)
-        if change and shot >= change[0]:
-            return change[1]
-        return self.qubits[qubit]
+        setup = self.qubits[qubit]
+        for takes_effect, changed in self.changes[qubit]:
+            if shot >= takes_effect:
+                setup = changed
+        return setup
+
+    # Copies of the shadows. A copy made at the end of cycle a reloads the tracking in a + 1
+
+    def copy(self, qubit, made, setup):
+        self.reloads[qubit].append((made + 1, setup.active_set()))
+
+    def shot_started(self, qubit, cycle, number):
+        """The lane takes a strobe in `cycle`. A copy that waits for it is made at the end of the
+        next cycle."""
+        self.shot_starts.append((qubit, cycle))
+        setup = self.copy_at_shot[qubit].pop(number, None)
+        if setup is not None:
+            self.copy(qubit, cycle + 1, setup)
+        for entry in list(self.exact_applies):
+            apply_qubit, execute, setup, _ = entry
+            if apply_qubit == qubit and execute <= cycle + 1:
+                self.exact_applies.remove(entry)
+                self.changes[qubit].append((number, setup))
+                self.copy(qubit, cycle + 1, setup)
+
+    def idle_copies(self, now):
+        """Copies of APPLY writes that an idle qubit takes, decided on its idle flag of `now`."""
+        for entry in list(self.exact_applies):
+            qubit, execute, setup, _ = entry
+            lane = self.lanes[qubit]
+            if now + 1 < execute or lane.running_in(now):
+                continue
+            if self.engines[qubit].busy(now) or self.drive_busy(qubit, now):
+                continue
+            self.exact_applies.remove(entry)
+            self.changes[qubit].append((lane.shot + 1, setup))
+            self.copy(qubit, now + 1, setup)
 
     def group_of(self, qubit):
         return self.groups[self.qubits[qubit].group]
@@ -1760,6 +1886,8 @@ class Model:
                 lane.step(now)
             for group in self.groups.values():
                 group.evaluate(now)
+            if self.exact_applies:
+                self.idle_copies(now)
 
 
 # Host script
@@ -1857,6 +1985,28 @@ def qubit_config_writes(script, setup, feedforward):
                                                f"AQ_FF_PULSE_FF{n + 1}_SHIFT")
                                           for n, pulse in enumerate(setup.ff_pulses)), q)
     script.write("QCFG_GROUP", pack(setup.group, "AQ_GROUP_ID_MASK", "AQ_GROUP_ID_SHIFT"), q)
+    if setup.track_written:
+        tracking_writes(script, setup)
+
+
+def tracking_writes(script, setup):
+    q = setup.index
+    settings = setup.track
+    script.write("QCFG_TRACK_CTRL", pack(int(settings.enable), "AQ_TRACK_CTRL_ENABLE_MASK",
+                                         "AQ_TRACK_CTRL_ENABLE_SHIFT")
+                 | pack(settings.shift, "AQ_TRACK_CTRL_GAIN_MASK", "AQ_TRACK_CTRL_GAIN_SHIFT")
+                 | pack(settings.length, "AQ_TRACK_CTRL_LENGTH_MASK", "AQ_TRACK_CTRL_LENGTH_SHIFT"), q)
+    script.write("QCFG_TRACK_LIMIT_I", settings.limit_i, q)
+    script.write("QCFG_TRACK_LIMIT_Q", settings.limit_q, q)
+    margins = [m & 0xFFFF for m in settings.margins]
+    script.write("QCFG_TRACK_MARGIN01", pack(margins[0], "AQ_TRACK_MARGIN_M0_MASK",
+                                             "AQ_TRACK_MARGIN_M0_SHIFT")
+                 | pack(margins[1], "AQ_TRACK_MARGIN_M1_MASK", "AQ_TRACK_MARGIN_M1_SHIFT"), q)
+    script.write("QCFG_TRACK_MARGIN2", pack(margins[2], "AQ_TRACK_MARGIN_M2_MASK",
+                                            "AQ_TRACK_MARGIN_M2_SHIFT"), q)
+    for j, (i, q_value) in enumerate(settings.references):
+        script.write("QCFG_REF_I", i, q, j)
+        script.write("QCFG_REF_Q", q_value, q, j)
 
 
 def kernel_writes(script, setup):
@@ -1941,6 +2091,9 @@ def setup_script(model, case, script):
     for setup in model.qubits:
         qubit_config_writes(script, setup, uses_feedforward(case))
         script.write("QCFG_APPLY", HDR.APPLY_MASK, setup.index)
+        # The write is out by the cost so far, executes two cycles later and an idle qubit takes
+        # the copy at the end of that cycle
+        model.setup_applies[setup.index] = script.cost + 2
         kernel_writes(script, setup)
         program_writes(script, setup.index, model.programs[setup.index])
     for table in table_setups(case):
@@ -2049,6 +2202,32 @@ def host_actions(model, case, script, strobe_cycles):
     for shot, offset, op, *args in case.get("host", []):
         timed = op.endswith("@")
         op = op.rstrip("@")
+        if op == "snap":
+            # The snapshot is taken in the cycle after the write executes, so the write is timed,
+            # and the reads follow it as soon as the bus lets them
+            if not timed:
+                raise ModelError("a snapshot holds the state of its own cycle, so it needs snap@")
+            qubit = int(args[0])
+            cycle = strobe_cycles[int(shot)] + int(offset)
+            request = {"qubit": qubit, "execute": cycle + 2, "taken": 0 <= qubit < model.count}
+            model.snap_requests.append(request)
+            resp = 0 if request["taken"] else HDR.RESP_SLVERR
+            exact(cycle, f"wr TRACK_SNAP 0 0 {qubit & 0xFFFFFFFF:08x} {resp}")
+            place(shot, int(offset) + 1, snapshot_reads(model, request))
+            continue
+        if op == "track_status":
+            qubit = int(args[0])
+            cycle = strobe_cycles[int(shot)] + int(offset)
+            # A read offered in p samples in p + 2, or later when the bus is shared
+            read = {"qubit": qubit, "first": cycle + 2,
+                    "last": cycle + 2 if timed else cycle + 2 + LOOSE_SPAN}
+            model.status_reads.append(read)
+            line = Deferred(lambda read=read: status_line(model, read))
+            if timed:
+                exact(cycle, line)
+            else:
+                place(shot, offset, [line])
+            continue
         if op in ("wr", "rd") and args[0] in FF_REGISTERS:
             # The model answers these itself. A response or read value that the case gives is
             # checked against the model's
@@ -2121,12 +2300,37 @@ def host_actions(model, case, script, strobe_cycles):
             program[pc] = instruction
         model.at(strobe_cycles[int(shot)] + int(offset), 0, patch)
 
+    # Copies during the run. A busy qubit takes one at its next shot start, and an APPLY write
+    # offered in an exact cycle is taken as the register rule gives
+    for entry in case.get("apply", []):
+        qubit = int(entry["qubit"])
+        setup = altered_setup(case, qubit, entry.get("fields", {}))
+        staged = HostScript()
+        qubit_config_writes(staged, setup, uses_feedforward(case))
+        if not setup.track_written and model.qubits[qubit].track_written:
+            tracking_writes(staged, setup)
+        shot, offset = (int(v) for v in entry["at"])
+        cycle = strobe_cycles[shot] + offset
+        span = len(staged.lines) * 2 * HostScript.WRITE_COST
+        apply_line = f"wr QCFG_APPLY {qubit} 0 {HDR.APPLY_MASK:08x} 0"
+        if entry.get("exact"):
+            place(shot, offset - span - TIMED_MARGIN - 120, staged.lines)
+            exact(cycle, apply_line)
+            model.exact_applies.append((qubit, cycle + 2, setup, entry))
+            continue
+        place(shot, offset, staged.lines + [apply_line])
+        following = [n for n, strobe in enumerate(strobe_cycles) if strobe > cycle]
+        if not following or strobe_cycles[following[0]] <= cycle + span + LOOSE_SPAN:
+            raise ModelError(f"the copy for qubit {qubit} written at {cycle} may miss the next shot")
+        model.changes[qubit].append((following[0], setup))
+        model.copy_at_shot[qubit][following[0]] = setup
+
     # A new configuration written around a strobe and applied while the qubit is busy
     change = case.get("reconfigure")
     if change:
         qubit = int(change["qubit"])
         staged = HostScript()
-        qubit_config_writes(staged, model.changes[qubit][1], uses_feedforward(case))
+        qubit_config_writes(staged, model.changes[qubit][0][1], uses_feedforward(case))
         split = int(change["split"])
         place(*change["before"], staged.lines[:split])
         place(*change["after"], staged.lines[split:])
@@ -2189,6 +2393,68 @@ def host_actions(model, case, script, strobe_cycles):
             loose_end = script.cost
 
 
+def status_word(status):
+    kinds = dict(zip(track.ALARM_KINDS, status.kinds))
+    return (pack(int(status.running), "AQ_TRACK_STATUS_RUNNING_MASK", "AQ_TRACK_STATUS_RUNNING_SHIFT")
+            | pack(int(status.alarm), "AQ_TRACK_STATUS_ALARM_MASK", "AQ_TRACK_STATUS_ALARM_SHIFT")
+            | pack(int(kinds["drift_i"]), "AQ_TRACK_STATUS_DRIFT_I_MASK",
+                   "AQ_TRACK_STATUS_DRIFT_I_SHIFT")
+            | pack(int(kinds["drift_q"]), "AQ_TRACK_STATUS_DRIFT_Q_MASK",
+                   "AQ_TRACK_STATUS_DRIFT_Q_SHIFT")
+            | pack(int(kinds["saturated"]), "AQ_TRACK_STATUS_SATURATED_MASK",
+                   "AQ_TRACK_STATUS_SATURATED_SHIFT")
+            | pack(status.epoch, "AQ_TRACK_STATUS_EPOCH_MASK", "AQ_TRACK_STATUS_EPOCH_SHIFT")
+            | pack(status.generation, "AQ_TRACK_STATUS_GENERATION_MASK",
+                   "AQ_TRACK_STATUS_GENERATION_SHIFT"))
+
+
+def status_line(model, read):
+    tracker = model.trackers[read["qubit"]]
+    if not tracker.stable(read["first"], read["last"]):
+        raise ModelError(f"the tracking status of qubit {read['qubit']} changes between"
+                         f" {read['first']} and {read['last']}, so its read must be timed")
+    value = status_word(tracker.status(read["first"]))
+    return f"rd QSTATUS_TRACK {read['qubit']} 0 {value:08x} ffffffff 0"
+
+
+def held_snapshot(model, request):
+    """The snapshot that the registers hold after `request`: its own, or the last one taken."""
+    taken = [r for r in model.snap_requests if r["taken"] and r["execute"] <= request["execute"]]
+    if not taken:
+        return None, None
+    latest = max(taken, key=lambda r: r["execute"])
+    tracker = model.trackers[latest["qubit"]]
+    cycle = latest["execute"] + track.SNAP_DELAY
+    return latest["qubit"], next(s for s in tracker.snapshots if s.cycle == cycle)
+
+
+def snapshot_reads(model, request):
+    """Reads of every snapshot register, with the values the model finds once it has run."""
+    def value(name, element):
+        qubit, snapshot = held_snapshot(model, request)
+        if snapshot is None:
+            return 0
+        a, b, c = snapshot.coefficients
+        return {"TRACK_SNAP": pack(qubit, "AQ_TRACK_SNAP_QUBIT_MASK", "AQ_TRACK_SNAP_QUBIT_SHIFT"),
+                "SNAP_STATUS": status_word(snapshot.status),
+                "SNAP_TIME": snapshot.now,
+                "SNAP_CENTROID_I": snapshot.centroids[element][0] & 0xFFFFFFFF,
+                "SNAP_CENTROID_Q": snapshot.centroids[element][1] & 0xFFFFFFFF,
+                "SNAP_BOUNDARY_AB": pack(a[element] & 0xFFFF, "AQ_BOUNDARY_A_MASK", "AQ_BOUNDARY_A_SHIFT")
+                | pack(b[element] & 0xFFFF, "AQ_BOUNDARY_B_MASK", "AQ_BOUNDARY_B_SHIFT"),
+                "SNAP_BOUNDARY_C": pack(c[element] & 0xFFFF, "AQ_BOUNDARY_C_MASK",
+                                        "AQ_BOUNDARY_C_SHIFT")}[name]
+
+    registers = [("TRACK_SNAP", 0), ("SNAP_STATUS", 0), ("SNAP_TIME", 0)]
+    registers += [(name, j) for j in range(track.CLASSES)
+                  for name in ("SNAP_CENTROID_I", "SNAP_CENTROID_Q")]
+    registers += [(name, k) for k in range(track.BOUNDARIES)
+                  for name in ("SNAP_BOUNDARY_AB", "SNAP_BOUNDARY_C")]
+    return [Deferred(lambda name=name, element=element:
+                     f"rd {name} 0 {element} {value(name, element):08x} ffffffff 0")
+            for name, element in registers]
+
+
 def simulate(case, overrides, origin=0, script=None):
     """Control model of one run from cycle `origin` (NOW 0), with window decisions taken from
     `overrides` where given."""
@@ -2226,6 +2492,15 @@ def simulate(case, overrides, origin=0, script=None):
     # With the bus otherwise quiet, a write offered in cycle p is taken in p, its command pulses in
     # p + 3 and the next write is offered in p + 4. A group command reaches the lanes a cycle later.
     run_at = (script.cost // 100 + 2) * 100
+    # Set-up copies are made when the bus lets them out, so a tracked qubit gets a whole period
+    # and a set's latency after its copy, and the set pending at the first shot is the same
+    # whichever slot read it
+    tracked = [made for q, made in model.setup_applies.items() if model.qubits[q].track.enable]
+    if tracked:
+        ready = max(tracked) + 1 + track.PERIOD + track.SET_LATENCY + 1 + track.APPLY_DELAY
+        run_at = max(run_at, (ready - 200) // 100 * 100 + 100)
+    for q, made in model.setup_applies.items():
+        model.copy(q, made, model.qubits[q])
     script.at(run_at)
     for position, group in enumerate(sorted(model.groups)):
         script.write("GROUP_CMD", HDR.GROUP_CMD_RUN_MASK, group)
@@ -2278,12 +2553,55 @@ def simulate(case, overrides, origin=0, script=None):
         raise ModelError(f"case needs {model.length} cycles of trace")
     model.traces = synthesize_traces(case, model.qubits, model.windows, model.length, rng,
                                      {"overrange": model.overrange, "invalid": model.invalid})
+    if model.tracking:
+        run_trackers(model)
     return model
+
+
+# Active set of a qubit out of reset: tracking off, references and coefficients 0
+RESET_SET = track.ActiveSet(track.TrackSettings(), ((0,) * 3,) * 3, 0)
+
+
+def run_trackers(model):
+    """Tracking of every qubit over the run. Each result is decided with the coefficients in force
+    when it is taken, which gives the window its state, and records take the epoch and alarm."""
+    for q in range(model.count):
+        tracker = track.Tracker(q, RESET_SET, now_offset=model.now_offset)
+        for made, active in model.reloads[q]:
+            tracker.reload(made, active)
+        for w in model.windows:
+            if w.qubit == q and not w.abandoned:
+                tracker.result(track.Result(taken=w.last + PKG["RESULT_LATENCY"], i=w.i, q=w.q,
+                                            length=w.length, adc_fault=w.adc_fault, owner=w))
+        for qubit, cycle in model.shot_starts:
+            if qubit == q:
+                tracker.shot_start(cycle)
+        for request in model.snap_requests:
+            if request["qubit"] == q:
+                tracker.snap(request["execute"])
+        try:
+            tracker.run(model.length)
+        except track.TrackError as error:
+            raise ModelError(str(error)) from error
+        model.trackers[q] = tracker
+        for result in tracker.results:
+            w = result.owner
+            a, b, c = result.coefficients
+            shift = result.threshold_shift
+            w.state = result.state
+            w.tracked_move = result.moved
+            w.double_state = sig.discriminate(float(w.i_double), float(w.q_double), a, b, c, shift)
+            w.margin = coefficient_margin(w.i_double, w.q_double, a, b, c, shift)
+        for r in model.records:
+            if r.qubit == q:
+                r.epoch = tracker.epoch_at(r.cycle)
+                r.alarm = int(tracker.alarm_at(r.cycle))
 
 
 def simulate_checked(case, origin=0, script=None):
     model = simulate(case, {}, origin, HostScript.copy(script))
-    if case.get("decisions") == "free":
+    # Tracked coefficients and drifting responses decide as the signal path does
+    if case.get("decisions") == "free" or model.tracking:
         # Second pass with the decisions the signal path really makes
         overrides = {}
         for q in range(model.count):
@@ -2301,7 +2619,7 @@ def simulate_checked(case, origin=0, script=None):
         if w.adc_fault != predicted:
             problems.append(f"qubit {w.qubit} window at {w.first}: ADC fault {w.adc_fault},"
                             f" predicted {predicted}")
-    problems += check_expectations(case, model)
+    problems += check_expectations(case, model) + tracking_expectations(case, model)
     if problems:
         raise ModelError("case does not hold together:\n  " + "\n  ".join(problems))
     return model
@@ -2409,6 +2727,44 @@ def check_expectations(case, model):
     return problems
 
 
+def tracking_expectations(case, model):
+    """What a case says its tracking shows, as counts or [least, most] per qubit."""
+    problems = []
+    for want in case.get("expect_track", []):
+        qubit = int(want["qubit"])
+        tracker = model.trackers.get(qubit)
+        if tracker is None:
+            problems.append(f"qubit {qubit}: the case expects tracking but has none")
+            continue
+        own = [w for w in model.windows if w.qubit == qubit and not w.abandoned]
+        counts = {
+            "windows": len(own),
+            "spoiled": sum(1 for w in own if w.state != w.drawn),
+            "ambiguous": sum(1 for w in own if w.state == STATES["ambiguous"]),
+            "moved": sum(1 for w in own if w.tracked_move),
+            "sets": len(tracker.sets),
+            "applied": sum(1 for s in tracker.sets if s.outcome == "applied"),
+            "dropped": sum(1 for s in tracker.sets if s.outcome in ("dropped", "host wins")),
+        }
+        for name, value in counts.items():
+            if name not in want:
+                continue
+            bounds = want[name] if isinstance(want[name], list) else [want[name], want[name]]
+            if not int(bounds[0]) <= value <= int(bounds[1]):
+                problems.append(f"qubit {qubit}: {name} {value}, the case says {want[name]}")
+        if "states" in want:
+            states = sorted({w.state for w in own})
+            if states != sorted(STATES[s] for s in want["states"]):
+                problems.append(f"qubit {qubit}: decided states {states}, the case says"
+                                f" {want['states']}")
+        if "alarm" in want:
+            kinds = sorted({name for _, s in tracker.alarms
+                            for name, hit in zip(track.ALARM_KINDS, s.kinds) if hit})
+            if kinds != sorted(want["alarm"]):
+                problems.append(f"qubit {qubit}: alarms {kinds}, the case says {want['alarm']}")
+    return problems
+
+
 def generate(case_path, out_dir):
     case = load_case(case_path)
     out = pathlib.Path(out_dir)
@@ -2471,7 +2827,7 @@ def generate(case_path, out_dir):
     for phase in phases:
         for w in sorted(decided_windows(phase), key=lambda w: (w.last, w.qubit)):
             kind = 2 if not (w.reset_first or w.herald) else int(w.lru)
-            outcomes.append(f"{w.qubit} {w.drawn} {w.setup.pi_pulse} {w.setup.identity_pulse} "
+            outcomes.append(f"{w.qubit} {w.decided} {w.setup.pi_pulse} {w.setup.identity_pulse} "
                             f"{w.setup.lru_pulse} {kind}")
     (out / "outcomes.txt").write_text("".join(line + "\n" for line in outcomes))
 
@@ -2596,14 +2952,19 @@ def finish_script(model, case, script, length):
             script.read("COUNTER_" + name.upper(), engine.counter_value(name, model.counter_writes),
                         index=q)
 
-    # Sticky error bits, less the overflow bit where drops are allowed
-    mask = HDR.CAUSE_ALL_MASK & ~(HDR.CAUSE_OVERFLOW_MASK if stream.get("drops") else 0)
+    # Sticky error bits, less the overflow bit where drops are allowed. An applied alarm sets the
+    # TRACK bit
+    mask = (HDR.CAUSE_ALL_MASK | HDR.CAUSE_TRACK_MASK) \
+        & ~(HDR.CAUSE_OVERFLOW_MASK if stream.get("drops") else 0)
     seen = 0
     for q, engine in enumerate(model.engines):
         bits = 0
         for _, bit in engine.causes:
             bits |= bit
         bits = sticky_bits(bits)
+        tracker = model.trackers.get(q)
+        if tracker is not None and tracker.alarms:
+            bits |= HDR.CAUSE_TRACK_MASK
         seen |= bits
         script.read("QSTATUS_ERROR", bits, mask, index=q)
     script.read("REG_ERROR_CAUSE", seen, mask)
@@ -2711,7 +3072,8 @@ def write_records(path, records, full):
         lines.append(f"{r.qubit} {r.kind} {r.shot} {r.timestamp} {r.state} {r.herald_state} "
                      f"{r.attempts} {r.leakage_seen} {r.heralded} {r.causes} {r.discard} "
                      f"{i} {q} {i_double:.4f} {q_double:.4f} {2 if r.cut else 3 if r.must_drop else int(not r.delivered)} "
-                     f"{double_state} {margin:.3f} {last} {r.cycle} {r.lru_count if full else 0}")
+                     f"{double_state} {margin:.3f} {last} {r.cycle} {r.lru_count if full else 0} "
+                     f"{r.epoch if full else 0} {r.alarm if full else 0}")
     path.write_text("".join(line + "\n" for line in lines))
 
 

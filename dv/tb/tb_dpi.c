@@ -19,8 +19,9 @@ typedef struct {
   unsigned offset;
 } reg_entry_t;
 
-enum { GLOBAL, QCFG, QCFG_BOUNDARY_AB, QCFG_BOUNDARY_C, GROUP, COUNTER, QSTATUS, INSTR_LO, INSTR_HI,
-       KERNEL, FF, FF_ENTRY };
+enum { GLOBAL, QCFG, QCFG_BOUNDARY_AB, QCFG_BOUNDARY_C, QCFG_REF_I, QCFG_REF_Q, GROUP, COUNTER,
+       QSTATUS, INSTR_LO, INSTR_HI, KERNEL, FF, FF_ENTRY, TRACK, SNAP_CENTROID_I, SNAP_CENTROID_Q,
+       SNAP_BOUNDARY_AB, SNAP_BOUNDARY_C };
 
 static const reg_entry_t reg_table[] = {
     {"REG_ID", GLOBAL, AQ_REG_ID},
@@ -64,6 +65,13 @@ static const reg_entry_t reg_table[] = {
     {"QCFG_APPLY", QCFG, AQ_QCFG_APPLY},
     {"QCFG_APPLIED_SHOT", QCFG, AQ_QCFG_APPLIED_SHOT},
     {"QCFG_FF_PULSE", QCFG, AQ_QCFG_FF_PULSE},
+    {"QCFG_TRACK_CTRL", QCFG, AQ_QCFG_TRACK_CTRL},
+    {"QCFG_TRACK_LIMIT_I", QCFG, AQ_QCFG_TRACK_LIMIT_I},
+    {"QCFG_TRACK_LIMIT_Q", QCFG, AQ_QCFG_TRACK_LIMIT_Q},
+    {"QCFG_TRACK_MARGIN01", QCFG, AQ_QCFG_TRACK_MARGIN01},
+    {"QCFG_TRACK_MARGIN2", QCFG, AQ_QCFG_TRACK_MARGIN2},
+    {"QCFG_REF_I", QCFG_REF_I, 0},
+    {"QCFG_REF_Q", QCFG_REF_Q, 0},
     {"GROUP_CMD", GROUP, AQ_GROUP_CMD},
     {"GROUP_STATUS", GROUP, AQ_GROUP_STATUS},
     {"GROUP_WATCHDOG", GROUP, AQ_GROUP_WATCHDOG},
@@ -74,6 +82,14 @@ static const reg_entry_t reg_table[] = {
     {"COUNTER_LRU", COUNTER, AQ_COUNTER_LRU},
     {"QSTATUS_ERROR", QSTATUS, AQ_QSTATUS_ERROR},
     {"QSTATUS_LANE", QSTATUS, AQ_QSTATUS_LANE},
+    {"QSTATUS_TRACK", QSTATUS, AQ_QSTATUS_TRACK},
+    {"TRACK_SNAP", TRACK, AQ_TRACK_SNAP},
+    {"SNAP_STATUS", TRACK, AQ_SNAP_STATUS},
+    {"SNAP_TIME", TRACK, AQ_SNAP_TIME},
+    {"SNAP_CENTROID_I", SNAP_CENTROID_I, 0},
+    {"SNAP_CENTROID_Q", SNAP_CENTROID_Q, 0},
+    {"SNAP_BOUNDARY_AB", SNAP_BOUNDARY_AB, 0},
+    {"SNAP_BOUNDARY_C", SNAP_BOUNDARY_C, 0},
     {"INSTR_LO", INSTR_LO, 0},
     {"INSTR_HI", INSTR_HI, 0},
     {"KERNEL", KERNEL, 0},
@@ -94,6 +110,8 @@ long long tb_reg_addr(const char *name, int index, int element) {
       case QCFG: return AQ_QCFG(index, entry->offset);
       case QCFG_BOUNDARY_AB: return AQ_QCFG(index, AQ_QCFG_BOUNDARY_AB(element));
       case QCFG_BOUNDARY_C: return AQ_QCFG(index, AQ_QCFG_BOUNDARY_C(element));
+      case QCFG_REF_I: return AQ_QCFG(index, AQ_QCFG_REF_I(element));
+      case QCFG_REF_Q: return AQ_QCFG(index, AQ_QCFG_REF_Q(element));
       case GROUP: return AQ_GROUP(index, entry->offset);
       case COUNTER: return AQ_COUNTER(index, entry->offset);
       case QSTATUS: return AQ_QSTATUS(index, entry->offset);
@@ -102,6 +120,11 @@ long long tb_reg_addr(const char *name, int index, int element) {
       case KERNEL: return AQ_KERNEL(index, element);
       case FF: return AQ_FF(index, entry->offset);
       case FF_ENTRY: return AQ_FF_ENTRY(index, element);
+      case TRACK: return AQ_TRACK(entry->offset);
+      case SNAP_CENTROID_I: return AQ_TRACK(AQ_SNAP_CENTROID_I(element));
+      case SNAP_CENTROID_Q: return AQ_TRACK(AQ_SNAP_CENTROID_Q(element));
+      case SNAP_BOUNDARY_AB: return AQ_TRACK(AQ_SNAP_BOUNDARY_AB(element));
+      case SNAP_BOUNDARY_C: return AQ_TRACK(AQ_SNAP_BOUNDARY_C(element));
       default: return -1;
     }
   }

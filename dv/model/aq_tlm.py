@@ -1611,7 +1611,7 @@ class Model:
 
     def setup_for(self, qubit, shot):
         setup = self.qubits[qubit]
-        for takes_effect, changed in self.changes[qubit]:
+        for takes_effect, changed in sorted(self.changes[qubit], key=lambda c: c[0]):
             if shot >= takes_effect:
                 setup = changed
         return setup
@@ -2737,6 +2737,11 @@ def tracking_expectations(case, model):
             problems.append(f"qubit {qubit}: the case expects tracking but has none")
             continue
         own = [w for w in model.windows if w.qubit == qubit and not w.abandoned]
+        if "shots" in want:
+            first, last = (int(s) for s in want["shots"])
+            own = [w for w in own if first <= w.shot <= last]
+        if "drawn" in want:
+            own = [w for w in own if w.drawn == STATES[want["drawn"]]]
         counts = {
             "windows": len(own),
             "spoiled": sum(1 for w in own if w.state != w.drawn),

@@ -315,6 +315,9 @@ class Tracker:
                 showing = [None] * CLASSES
                 self.coefficients.set(cycle, payload.coefficients)
                 self.generation.set(cycle, (self.generation.last() + 1) & GEN_MASK)
+                for dropped in (pending_set, pending_alarm):
+                    if dropped is not None and dropped.outcome.startswith("pending"):
+                        dropped.outcome = "dropped by copy"
                 pending_set = None
                 pending_alarm = None
                 self.alarm.set(cycle, None)
@@ -328,6 +331,7 @@ class Tracker:
                 if kind == "alarm":
                     self.alarm.set(cycle, tracked.kinds)
                     self.alarms.append((cycle, tracked))
+                    pending_alarm = None
                 else:
                     self.coefficients.set(cycle, tracked.coefficients)
                     self.epoch.set(cycle, (self.epoch.last() + 1) & EPOCH_MASK)
@@ -349,12 +353,13 @@ class Tracker:
                         pending_set.outcome = "replaced"
                     pending_set = tracked
             elif order == ON_APPLY:
+                # A pending alarm still stops the tracking in the apply cycle and goes in the next,
+                # with the reload's or as the active alarm
                 if cycle in reload_set:
                     for dropped in (pending_set, pending_alarm):
                         if dropped is not None:
                             dropped.outcome = "host wins"
                     pending_set = None
-                    pending_alarm = None
                 elif pending_alarm is not None:
                     pending_alarm.outcome = "alarm applied"
                     pending_alarm.applied = cycle + 1
@@ -362,7 +367,6 @@ class Tracker:
                         pending_set.outcome = "dropped by alarm"
                     push(cycle + 1, ON_APPLIED, ("alarm", pending_alarm))
                     pending_set = None
-                    pending_alarm = None
                 elif pending_set is not None:
                     pending_set.outcome = "applied"
                     pending_set.applied = cycle + 1
@@ -516,6 +520,7 @@ def self_check():
     first_set = tracker.sets[0]
     assert first_set.read == SLOT and first_set.kinds == (False, False, True)
     assert not tracker.running.at(SLOT + SET_LATENCY + 1) and tracker.running.at(SLOT + SET_LATENCY)
+    assert not tracker.running.at(SLOT + SET_LATENCY + 1 + APPLY_DELAY)
     assert tracker.status(SLOT + SET_LATENCY + APPLY_DELAY + 2).alarm
     assert not tracker.status(SLOT + SET_LATENCY + APPLY_DELAY + 1).alarm
     assert len(tracker.sets) == 1

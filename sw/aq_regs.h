@@ -20,19 +20,19 @@
 #define AQ_QSTATUS_STRIDE 0x10u
 #define AQ_FF_BASE 0x06000u
 #define AQ_FF_STRIDE 0x10u
+#define AQ_TRACK_BASE 0x07000u
 #define AQ_INSTR_BASE 0x10000u
 #define AQ_INSTR_STRIDE 0x1000u
 #define AQ_KERNEL_BASE 0x20000u
 #define AQ_KERNEL_STRIDE 0x1000u
 #define AQ_FF_ENTRY_BASE 0x30000u
 #define AQ_FF_ENTRY_STRIDE 0x400u
-#define AQ_TRACK_BASE 0x07000u
 
 /* Identification */
 #define AQ_REG_ID 0x000u
 #define AQ_REG_ID_RESET 0x41514355u
 #define AQ_REG_VERSION 0x004u
-#define AQ_REG_VERSION_RESET 0x00010002u
+#define AQ_REG_VERSION_RESET 0x00010003u
 #define AQ_VERSION_MINOR_SHIFT 0
 #define AQ_VERSION_MINOR_MASK 0x0000FFFFu
 #define AQ_VERSION_MAJOR_SHIFT 16
@@ -141,9 +141,9 @@
 #define AQ_CAUSE_EXHAUSTED_MASK 0x40u
 #define AQ_CAUSE_OVERFLOW_SHIFT 7
 #define AQ_CAUSE_OVERFLOW_MASK 0x80u
-#define AQ_CAUSE_ALL_MASK 0xFFu
 #define AQ_CAUSE_TRACK_SHIFT 8
 #define AQ_CAUSE_TRACK_MASK 0x100u
+#define AQ_CAUSE_ALL_MASK 0x1FFu
 
 /* Errors and interrupts */
 #define AQ_REG_ERROR_CAUSE 0x0C0u
@@ -220,21 +220,19 @@
 #define AQ_QCFG_TRACK_CTRL 0x44u
 #define AQ_TRACK_CTRL_ENABLE_SHIFT 0
 #define AQ_TRACK_CTRL_ENABLE_MASK 0x00000001u
-#define AQ_TRACK_CTRL_GAIN_SHIFT 4
-#define AQ_TRACK_CTRL_GAIN_MASK 0x000000F0u
+#define AQ_TRACK_CTRL_SHIFT_SHIFT 4
+#define AQ_TRACK_CTRL_SHIFT_MASK 0x000000F0u
 #define AQ_TRACK_CTRL_LENGTH_SHIFT 16
 #define AQ_TRACK_CTRL_LENGTH_MASK 0x07FF0000u
 #define AQ_QCFG_TRACK_LIMIT_I 0x48u
 #define AQ_QCFG_TRACK_LIMIT_Q 0x4Cu
 #define AQ_QCFG_TRACK_MARGIN01 0x50u
-#define AQ_TRACK_MARGIN_M0_SHIFT 0
-#define AQ_TRACK_MARGIN_M0_MASK 0x0000FFFFu
-#define AQ_TRACK_MARGIN_M1_SHIFT 16
-#define AQ_TRACK_MARGIN_M1_MASK 0xFFFF0000u
 #define AQ_QCFG_TRACK_MARGIN2 0x54u
-#define AQ_TRACK_MARGIN_M2_SHIFT 0
-#define AQ_TRACK_MARGIN_M2_MASK 0x0000FFFFu
-/* Reference centroid of class j (0 ground, 1 excited, 2 leakage) */
+#define AQ_TRACK_MARGIN_EVEN_SHIFT 0
+#define AQ_TRACK_MARGIN_EVEN_MASK 0x0000FFFFu
+#define AQ_TRACK_MARGIN_ODD_SHIFT 16
+#define AQ_TRACK_MARGIN_ODD_MASK 0xFFFF0000u
+/* Reference centroids of the classes ground (0), excited (1) and leakage (2) */
 #define AQ_QCFG_REF_I(j) (0x58u + 8u * (unsigned)(j))
 #define AQ_QCFG_REF_Q(j) (0x5Cu + 8u * (unsigned)(j))
 
@@ -297,22 +295,25 @@
 #define AQ_LANE_PC_SHIFT 16
 #define AQ_LANE_PC_MASK 0x01FF0000u
 #define AQ_QSTATUS_TRACK 0x8u
-#define AQ_TRACK_STATUS_RUNNING_SHIFT 0
-#define AQ_TRACK_STATUS_RUNNING_MASK 0x00000001u
-#define AQ_TRACK_STATUS_ALARM_SHIFT 1
-#define AQ_TRACK_STATUS_ALARM_MASK 0x00000002u
-#define AQ_TRACK_STATUS_DRIFT_I_SHIFT 2
-#define AQ_TRACK_STATUS_DRIFT_I_MASK 0x00000004u
-#define AQ_TRACK_STATUS_DRIFT_Q_SHIFT 3
-#define AQ_TRACK_STATUS_DRIFT_Q_MASK 0x00000008u
-#define AQ_TRACK_STATUS_SATURATED_SHIFT 4
-#define AQ_TRACK_STATUS_SATURATED_MASK 0x00000010u
-#define AQ_TRACK_STATUS_EPOCH_SHIFT 8
-#define AQ_TRACK_STATUS_EPOCH_MASK 0x0000FF00u
-#define AQ_TRACK_STATUS_GENERATION_SHIFT 16
-#define AQ_TRACK_STATUS_GENERATION_MASK 0x00FF0000u
 
-/* Tracking snapshot of one qubit, taken by a write of TRACK_SNAP */
+/* Tracking status, shared by TRACK_STATUS and SNAP_STATUS */
+#define AQ_TRACK_RUNNING_SHIFT 0
+#define AQ_TRACK_RUNNING_MASK 0x00000001u
+#define AQ_TRACK_ALARM_SHIFT 1
+#define AQ_TRACK_ALARM_MASK 0x00000002u
+#define AQ_TRACK_DRIFT_I_SHIFT 2
+#define AQ_TRACK_DRIFT_I_MASK 0x00000004u
+#define AQ_TRACK_DRIFT_Q_SHIFT 3
+#define AQ_TRACK_DRIFT_Q_MASK 0x00000008u
+#define AQ_TRACK_SATURATE_SHIFT 4
+#define AQ_TRACK_SATURATE_MASK 0x00000010u
+#define AQ_TRACK_EPOCH_SHIFT 8
+#define AQ_TRACK_EPOCH_MASK 0x0000FF00u
+#define AQ_TRACK_GENERATION_SHIFT 16
+#define AQ_TRACK_GENERATION_MASK 0x00FF0000u
+
+/* Tracking snapshot. A TRACK_SNAP write of a qubit index copies that qubit's tracking state in
+   one cycle, and the snapshot is readable once the write has its response. */
 #define AQ_TRACK(offset) (AQ_TRACK_BASE + (offset))
 #define AQ_TRACK_SNAP 0x00u
 #define AQ_TRACK_SNAP_RESET 0x00000000u
@@ -320,8 +321,6 @@
 #define AQ_TRACK_SNAP_QUBIT_MASK 0x0000000Fu
 #define AQ_SNAP_STATUS 0x04u
 #define AQ_SNAP_TIME 0x08u
-/* Centroid of class j, and the coefficients of boundary k in the fields of BOUNDARY_AB and
-   BOUNDARY_C */
 #define AQ_SNAP_CENTROID_I(j) (0x10u + 8u * (unsigned)(j))
 #define AQ_SNAP_CENTROID_Q(j) (0x14u + 8u * (unsigned)(j))
 #define AQ_SNAP_BOUNDARY_AB(k) (0x28u + 8u * (unsigned)(k))
@@ -410,11 +409,11 @@
    words 6 and 7 is reserved and reads 0. */
 #define AQ_REC_W6_LRU_COUNT_SHIFT 0
 #define AQ_REC_W6_LRU_COUNT_MASK 0x0000000Fu
-#define AQ_REC_LRU_COUNT_MAX 8u
 #define AQ_REC_W6_EPOCH_SHIFT 8
 #define AQ_REC_W6_EPOCH_MASK 0x0000FF00u
 #define AQ_REC_W6_TRACK_ALARM_SHIFT 16
 #define AQ_REC_W6_TRACK_ALARM_MASK 0x00010000u
+#define AQ_REC_LRU_COUNT_MAX 8u
 #define AQ_REC_MEASURE 0u
 #define AQ_REC_RESET 1u
 #define AQ_REC_SHOT_ERROR 2u

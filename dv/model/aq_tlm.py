@@ -1994,16 +1994,16 @@ def tracking_writes(script, setup):
     settings = setup.track
     script.write("QCFG_TRACK_CTRL", pack(int(settings.enable), "AQ_TRACK_CTRL_ENABLE_MASK",
                                          "AQ_TRACK_CTRL_ENABLE_SHIFT")
-                 | pack(settings.shift, "AQ_TRACK_CTRL_GAIN_MASK", "AQ_TRACK_CTRL_GAIN_SHIFT")
+                 | pack(settings.shift, "AQ_TRACK_CTRL_SHIFT_MASK", "AQ_TRACK_CTRL_SHIFT_SHIFT")
                  | pack(settings.length, "AQ_TRACK_CTRL_LENGTH_MASK", "AQ_TRACK_CTRL_LENGTH_SHIFT"), q)
     script.write("QCFG_TRACK_LIMIT_I", settings.limit_i, q)
     script.write("QCFG_TRACK_LIMIT_Q", settings.limit_q, q)
     margins = [m & 0xFFFF for m in settings.margins]
-    script.write("QCFG_TRACK_MARGIN01", pack(margins[0], "AQ_TRACK_MARGIN_M0_MASK",
-                                             "AQ_TRACK_MARGIN_M0_SHIFT")
-                 | pack(margins[1], "AQ_TRACK_MARGIN_M1_MASK", "AQ_TRACK_MARGIN_M1_SHIFT"), q)
-    script.write("QCFG_TRACK_MARGIN2", pack(margins[2], "AQ_TRACK_MARGIN_M2_MASK",
-                                            "AQ_TRACK_MARGIN_M2_SHIFT"), q)
+    script.write("QCFG_TRACK_MARGIN01", pack(margins[0], "AQ_TRACK_MARGIN_EVEN_MASK",
+                                             "AQ_TRACK_MARGIN_EVEN_SHIFT")
+                 | pack(margins[1], "AQ_TRACK_MARGIN_ODD_MASK", "AQ_TRACK_MARGIN_ODD_SHIFT"), q)
+    script.write("QCFG_TRACK_MARGIN2", pack(margins[2], "AQ_TRACK_MARGIN_EVEN_MASK",
+                                            "AQ_TRACK_MARGIN_EVEN_SHIFT"), q)
     for j, (i, q_value) in enumerate(settings.references):
         script.write("QCFG_REF_I", i, q, j)
         script.write("QCFG_REF_Q", q_value, q, j)
@@ -2395,17 +2395,17 @@ def host_actions(model, case, script, strobe_cycles):
 
 def status_word(status):
     kinds = dict(zip(track.ALARM_KINDS, status.kinds))
-    return (pack(int(status.running), "AQ_TRACK_STATUS_RUNNING_MASK", "AQ_TRACK_STATUS_RUNNING_SHIFT")
-            | pack(int(status.alarm), "AQ_TRACK_STATUS_ALARM_MASK", "AQ_TRACK_STATUS_ALARM_SHIFT")
-            | pack(int(kinds["drift_i"]), "AQ_TRACK_STATUS_DRIFT_I_MASK",
-                   "AQ_TRACK_STATUS_DRIFT_I_SHIFT")
-            | pack(int(kinds["drift_q"]), "AQ_TRACK_STATUS_DRIFT_Q_MASK",
-                   "AQ_TRACK_STATUS_DRIFT_Q_SHIFT")
-            | pack(int(kinds["saturated"]), "AQ_TRACK_STATUS_SATURATED_MASK",
-                   "AQ_TRACK_STATUS_SATURATED_SHIFT")
-            | pack(status.epoch, "AQ_TRACK_STATUS_EPOCH_MASK", "AQ_TRACK_STATUS_EPOCH_SHIFT")
-            | pack(status.generation, "AQ_TRACK_STATUS_GENERATION_MASK",
-                   "AQ_TRACK_STATUS_GENERATION_SHIFT"))
+    return (pack(int(status.running), "AQ_TRACK_RUNNING_MASK", "AQ_TRACK_RUNNING_SHIFT")
+            | pack(int(status.alarm), "AQ_TRACK_ALARM_MASK", "AQ_TRACK_ALARM_SHIFT")
+            | pack(int(kinds["drift_i"]), "AQ_TRACK_DRIFT_I_MASK",
+                   "AQ_TRACK_DRIFT_I_SHIFT")
+            | pack(int(kinds["drift_q"]), "AQ_TRACK_DRIFT_Q_MASK",
+                   "AQ_TRACK_DRIFT_Q_SHIFT")
+            | pack(int(kinds["saturated"]), "AQ_TRACK_SATURATE_MASK",
+                   "AQ_TRACK_SATURATE_SHIFT")
+            | pack(status.epoch, "AQ_TRACK_EPOCH_MASK", "AQ_TRACK_EPOCH_SHIFT")
+            | pack(status.generation, "AQ_TRACK_GENERATION_MASK",
+                   "AQ_TRACK_GENERATION_SHIFT"))
 
 
 def status_line(model, read):

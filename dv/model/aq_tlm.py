@@ -2207,12 +2207,14 @@ def host_actions(model, case, script, strobe_cycles):
             # and the reads follow it as soon as the bus lets them
             if not timed:
                 raise ModelError("a snapshot holds the state of its own cycle, so it needs snap@")
-            qubit = int(args[0])
+            # The bits above the qubit field are reserved, so only the field names the qubit
+            value = int(args[0]) & 0xFFFFFFFF
+            qubit = (value & HDR.TRACK_SNAP_QUBIT_MASK) >> HDR.TRACK_SNAP_QUBIT_SHIFT
             cycle = strobe_cycles[int(shot)] + int(offset)
-            request = {"qubit": qubit, "execute": cycle + 2, "taken": 0 <= qubit < model.count}
+            request = {"qubit": qubit, "execute": cycle + 2, "taken": qubit < model.count}
             model.snap_requests.append(request)
             resp = 0 if request["taken"] else HDR.RESP_SLVERR
-            exact(cycle, f"wr TRACK_SNAP 0 0 {qubit & 0xFFFFFFFF:08x} {resp}")
+            exact(cycle, f"wr TRACK_SNAP 0 0 {value:08x} {resp}")
             place(shot, int(offset) + 1, snapshot_reads(model, request))
             continue
         if op == "track_status":

@@ -299,10 +299,13 @@ class Tracker:
         pending_alarm = None
         showing = [None] * CLASSES
         reload_set = set(reload_cycles)
+        # A pending alarm still holds the tracking in the cycle that applies or drops it, since
+        # it is active from the next cycle or gone only after the reload
+        alarm_held = None
 
         def running_now(cycle):
             return (self.active.at(cycle).track.enable and pending_alarm is None
-                    and self.alarm.at(cycle) is None)
+                    and self.alarm.at(cycle) is None and alarm_held != cycle)
 
         while events:
             cycle, order, _, payload = heapq.heappop(events)
@@ -349,6 +352,8 @@ class Tracker:
                         pending_set.outcome = "replaced"
                     pending_set = tracked
             elif order == ON_APPLY:
+                if pending_alarm is not None:
+                    alarm_held = cycle
                 if cycle in reload_set:
                     for dropped in (pending_set, pending_alarm):
                         if dropped is not None:

@@ -16,6 +16,7 @@ import yaml
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import aq_signal as sig  # noqa: E402
 import aq_track as track  # noqa: E402
+import aq_track_timed as track_timed  # noqa: E402
 from aq_track import package_constants  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -2200,6 +2201,12 @@ def host_actions(model, case, script, strobe_cycles):
             exact(cycle - 4, f"wr REG_TB_CMD 0 0 {HDR.TB_CMD_SOFT_SHOT_MASK:08x} 0")
 
     for shot, offset, op, *args in case.get("host", []):
+        try:
+            if track_timed.host_action(model, strobe_cycles, shot, offset, op, args, exact, place,
+                                       HDR, Deferred):
+                continue
+        except track_timed.TimedError as error:
+            raise ModelError(str(error)) from error
         timed = op.endswith("@")
         op = op.rstrip("@")
         if op == "snap":
@@ -2506,7 +2513,7 @@ def simulate(case, overrides, origin=0, script=None):
         script.write("GROUP_CMD", HDR.GROUP_CMD_RUN_MASK, group)
         model.commands.setdefault(run_at + 4 * position + 4, []).append(
             ("run", model.groups[group].members))
-    base = run_at + 200
+    base = track_timed.aligned_base(case, run_at + 200, origin)
     model.base = base
     if periodic:
         script.at(base - 4)
@@ -2620,6 +2627,10 @@ def simulate_checked(case, origin=0, script=None):
             problems.append(f"qubit {w.qubit} window at {w.first}: ADC fault {w.adc_fault},"
                             f" predicted {predicted}")
     problems += check_expectations(case, model) + tracking_expectations(case, model)
+    try:
+        problems += track_timed.expectations(case, model)
+    except track_timed.TimedError as error:
+        problems.append(str(error))
     if problems:
         raise ModelError("case does not hold together:\n  " + "\n  ".join(problems))
     return model

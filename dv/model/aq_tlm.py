@@ -2556,7 +2556,7 @@ def simulate(case, overrides, origin=0, script=None):
                 + [r.cycle for r in model.records] + [e for _, e in model.shot_ends] + [base]
                 + [c + 2 for _, c, _ in model.overrange] + [c + 2 for _, c in model.invalid])
     model.length = quiet + 200
-    if model.length > 1 << 17:
+    if model.length > 1 << 19:
         raise ModelError(f"case needs {model.length} cycles of trace")
     model.traces = synthesize_traces(case, model.qubits, model.windows, model.length, rng,
                                      {"overrange": model.overrange, "invalid": model.invalid})

@@ -7,7 +7,7 @@ module tb_qcu #(
   import aq_pkg::*;
 
   localparam int unsigned NumQubits = NumFeedlines * QubitsPerFeedline;
-  localparam int unsigned TraceDepth = 1 << 17;
+  localparam int unsigned TraceDepth = 1 << 19;
   localparam int unsigned MaxBursts = STREAM_MAX_BURSTS;
 
   // Clock and cycle count, 0 in the first cycle out of the first reset

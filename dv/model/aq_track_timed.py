@@ -57,7 +57,8 @@ def host_action(model, strobe_cycles, shot, offset, op, args, exact, place, hdr,
             raise TimedError("a bare copy is placed against a shot start, so it needs apply@")
         qubit = int(args[0])
         exact(cycle, f"wr QCFG_APPLY {qubit} 0 {apply_mask:08x} 0")
-        model.exact_applies.append((qubit, cycle + 2, latest_setup(model, qubit), {"at": [shot, offset]}))
+        model.exact_applies.append((qubit, cycle + 2, latest_setup(model, qubit),
+                                    {"at": [shot, offset]}))
         return True
 
     if name == "track_error":
@@ -156,7 +157,8 @@ def self_check():
     assert tracker.sets[0].outcome == "alarm applied"
     assert tracker.running.at(complete - 1) and not tracker.running.at(complete)
     assert not tracker.running.at(apply) and not tracker.status(apply).alarm
-    assert tracker.status(apply + 1).alarm and tracker.status(apply + 1).kinds == (True, False, False)
+    assert tracker.status(apply + 1).alarm
+    assert tracker.status(apply + 1).kinds == (True, False, False)
 
     # A copy taking the same shot drops the alarm, which still holds the tracking in that cycle
     tracker = track.Tracker(1, active)

@@ -105,6 +105,11 @@ def expectations(case, model):
             continue
         read = read_cycle(model, qubit, want["period"])
         found = [s for s in tracker.sets if s.read == read]
+        if want.get("outcome") == "none":
+            if found:
+                problems.append(f"qubit {qubit}: a set is read in period {want['period']}"
+                                f" (cycle {read}), the case says none")
+            continue
         if not found:
             problems.append(f"qubit {qubit}: no set read in period {want['period']} (cycle {read})")
             continue

@@ -1,10 +1,10 @@
-# Formal proofs of the seven key properties, and their deliberate test bugs
+# Formal proofs of the eight key properties, and their deliberate test bugs
 
 FORMAL_DIR = $(BUILD)/fv
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(words $(FORMAL_PROPERTIES))
 FORMAL_PROPERTIES := group_bound group_release discard stream_sequence feedback_latency signal_path \
-  feedforward
+  feedforward tracker
 
 .PHONY: formal formal-bugs $(addprefix formal-run-,$(FORMAL_PROPERTIES)) \
   $(addprefix formal-bug-,$(FORMAL_PROPERTIES))
@@ -28,7 +28,8 @@ $(addprefix formal-bug-,$(FORMAL_PROPERTIES)): formal-bug-%:
 
 # Cover statements that show a proof's depth reaches the sequence it is meant to hold. The group
 # harness carries the covers of properties 1 and 2.
-FORMAL_COVERS := group_bound discard stream_sequence feedback_latency signal_path feedforward
+FORMAL_COVERS := group_bound discard stream_sequence feedback_latency signal_path feedforward \
+  tracker
 FORMAL_COVER_TIMEOUT ?= 1800
 
 .PHONY: formal-cover $(addprefix formal-cover-,$(FORMAL_COVERS))

@@ -158,6 +158,34 @@ PROPERTIES = {
             "new": "assign lane_valid = delay_valid_q[DelayStage-1] | ff_valid_i;",
         }],
     },
+    "tracker": {
+        "title": "8 tracked boundary sets",
+        "sby": "tracker.sby",
+        "task": "prove",
+        "bug_task": "bug",
+        "files": [PKG, "rtl/track/aq_track_update.sv", "rtl/track/aq_track_bisector.sv",
+                  "rtl/track/aq_track_boundary.sv", "rtl/track/aq_track_qubit.sv",
+                  "rtl/track/aq_tracker.sv", "dv/formal/fv_tracker.sv"],
+        "bugs": [{
+            "key": "stale_keep",
+            "file": "rtl/track/aq_track_qubit.sv",
+            "what": "a completed set is kept whatever generation it was read with",
+            "old": "assign keep = done_i && done_generation_i == generation_q && !reload_i;",
+            "new": "assign keep = done_i && !reload_i;",
+        }, {
+            "key": "reload_keeps",
+            "file": "rtl/track/aq_track_qubit.sv",
+            "what": "a reload leaves the pending set in place",
+            "old": "      coef_d          = host_set_i;\n      pending_d       = 1'b0;\n",
+            "new": "      coef_d          = host_set_i;\n",
+        }, {
+            "key": "apply_early",
+            "file": "rtl/track/aq_track_qubit.sv",
+            "what": "a pending set is applied one cycle after the shot start",
+            "old": "assign apply = start_q[TRACK_APPLY_DELAY-1];",
+            "new": "assign apply = start_q[TRACK_APPLY_DELAY-2];",
+        }],
+    },
 }
 
 # Depths of the sby files (@DEPTH:name@), as expressions over the constants of the package that
@@ -190,6 +218,11 @@ DEPTHS = {
     # a hit on a result that entered the network in the first cycle, at the port and its report
     "feedforward": "1 + FEEDBACK_DEPTH + PLAY_LATENCY + 2",
     "feedforward_cover": "1 + FEEDBACK_DEPTH + PLAY_LATENCY + 2",
+    # a reload that turns tracking on in the first cycle after reset, a read in the next, a reload
+    # in the first cycle its set is pending, and an apply in the cycle after, seen on the
+    # coefficients one cycle later
+    "tracker": "2 + TRACK_SET_LATENCY + 4",
+    "tracker_cover": "2 + TRACK_SET_LATENCY + 4",
     # induction lengths, long enough for every state that the helper invariants leave free to have
     # passed out of the pipelines
     "group_induction": "10",
@@ -197,6 +230,7 @@ DEPTHS = {
     "feedback_latency_induction": "2",
     "signal_path_induction": "SIGNAL_WINDOW + 8",
     "feedforward_induction": "PLAY_LATENCY + 2",
+    "tracker_induction": "2",
 }
 
 # Package constants changed in the build folder's copy for some proofs

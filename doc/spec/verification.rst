@@ -1,12 +1,14 @@
 Verification notes
 ------------------
 
-Seven properties carry the promises of this specification that a test can only sample: the group
+Eight properties carry the promises of this specification that a test can only sample: the group
 completion bound, the release of a group only once all of it is done, the discard bit, contiguous
-sequence numbers in the ring, the fixed feedback latency, the fixed latency of the signal path and the
-fixed latency of lane triggers and feedforward corrections. Each is proved with SymbiYosys on the RTL
-as it is, in the smallest composition of units that carries it. All but property 6 are also checked
-by concurrent assertions that are bound into ``aq_qcu`` for the top-level tests. ``make formal`` runs the proofs in parallel and prints one line per property. ``make formal-bugs``
+sequence numbers in the ring, the fixed feedback latency, the fixed latency of the signal path, the
+fixed latency of lane triggers and feedforward corrections, and the rule that a tracked boundary set
+reaches the discriminator only at a shot start of its qubit and only with the qubit's current
+generation. Each is proved with SymbiYosys on the RTL as it is, in the smallest composition of units
+that carries it. Properties 1 to 5 and 7 are also checked by concurrent assertions that are bound into
+``aq_qcu`` for the top-level tests, and the tracker's own assertions check the timing of property 8. ``make formal`` runs the proofs in parallel and prints one line per property. ``make formal-bugs``
 runs every property again, once for each of its deliberate test bugs on a copy of the RTL that carries
 that bug, and reports whether it failed.
 
@@ -44,8 +46,9 @@ Property 1 adds, for every running member, the age at which its next result is d
 rounds fired so far (see below), property 2 adds that an open barrier has seen every member done, and
 property 3 adds that every LRU slot waiting for its drive report has its measure record in the engine's
 record queue, and property 5 follows each result across the feedback network and each trigger to the
-port. Property 6 needs only that adc_if's window counters stay within the longest window, and property
-7 ties the feedback network's stages and entries to the harness's copy. The deliberate test bugs and
+port. Property 6 needs only that adc_if's window counters stay within the longest window, property
+7 ties the feedback network's stages and entries to the harness's copy, and property 8 ties the
+tracker's per-qubit registers and the boundary unit's read registers to the harness's model. The deliberate test bugs and
 the covers run without the helper invariants (``FV_NO_HELPERS``), so a bug has to fail the property
 itself.
 
@@ -101,11 +104,17 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
      - smtbmc yices
      - k = 8
      - all
+   * - 8 tracked boundary sets
+     - ``aq_tracker`` (2 qubits), with the boundary unit's set data cut
+     - smtbmc yices
+     - k = 2
+     - all
 
-``make formal`` runs all seven proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
-property 5. With FORMAL_JOBS=2 on an 8-core machine shared with other jobs (load 7 to 10) the run
-took 8.1 minutes, and the proofs took 120, 113, 29, 218, 298, 128 and 43 seconds in the order of the
-table. ``make formal-bugs`` took 75 seconds in the same way.
+``make formal`` runs all eight proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
+property 4 or 5. With FORMAL_JOBS=2 on an 8-core machine shared with other jobs (load 7 to 28) the run
+took 8.9 minutes, and the proofs took 110, 108, 24, 271, 266, 149, 59 and 19 seconds in the order of
+the table. ``make formal-bugs`` took 9.4 minutes in the same way, eight of them for the three bugs of
+property 8, which run one after the other in one job.
 Each proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided
 fails the run.
 
@@ -494,12 +503,83 @@ bounded checks of depth 1 + FEEDBACK_DEPTH + PLAY_LATENCY + 2 = 12 without the h
 which holds a hit on a result that entered the network in the first cycle, its port cycle, its fault
 report and its adc mark.
 
+Tracked boundary sets
+^^^^^^^^^^^^^^^^^^^^^
+
+``aq_tracker`` runs with two qubits, so the boundary unit reads qubit 0 where NOW mod TRACK_PERIOD is 0
+and qubit 1 where it is 64, and reads of the two qubits never overlap. Reloads, shot starts, results
+and snapshot requests are free in every cycle. For each qubit the harness keeps a model of Keeping
+and applying a set in Centroid tracking: the generation, the pending set or pending alarm, the
+coefficients in use, the epoch and the active alarm. It also keeps the qubit's last read while its set
+is in the boundary unit, with the generation it was read with and whether a reload has come since,
+and the last completed set, with whether it was kept, has met a reload since and has been applied.
+The model reads whether the qubit's tracking runs from its own state and cfg_i, never from the
+tracker. It asserts that:
+
+=========== ========================================================================================
+check       assertion
+=========== ========================================================================================
+timing      the coefficients change only in G + 1 of a reload G, to the host's set of G, or in c + 3
+            of a shot start c without a reload in c + 2, and then the epoch steps by exactly one
+            (``a_coef_cycle``, ``a_host_set``)
+generation  the epoch steps only in such a c + 3, and only if the qubit's last completed set was
+            kept, has met no reload since its read, was read with the generation of the apply cycle
+            and has not been applied before (``a_apply_cycle``, ``a_current``)
+completion  the boundary unit completes a set exactly TRACK_SET_LATENCY after the model's read, for
+            the same qubit, and at no other time (``a_complete``, ``a_done_read``)
+model       the coefficients, the epoch, the alarm, the alarm event and the status equal the
+            model's in every cycle (``a_coef``, ``a_epoch``, ``a_alarm``, ``a_status``)
+=========== ========================================================================================
+
+So a set read in r with a reload in r to r + 40 is never applied, and neither is a set that a reload
+meets while it is pending. With the model check, every set that the rules apply does reach the
+discriminator, with the coefficients that the boundary unit gave it.
+
+The boundary unit's coefficients and alarm kinds (``done_set`` and ``done_alarm`` in ``aq_tracker``)
+are cut points: the sby script drives them freely in every cycle. The multipliers, the drift check and
+the centroid updates therefore drop out of the proof, and the proof holds for any values a set can
+carry, with or without an alarm. It proves which set reaches the discriminator and when, but not the
+recipe of a set or the drift check, which the top-level tests compare with the model bit for bit. The
+assumptions are:
+
+* NOW counts up by one per cycle from any value,
+* the tracking enable and the host's coefficients of the active set change only in a reload cycle and
+  are zero, their reset value, until the first one. The other fields of the active set are free in
+  every cycle, because they reach only the centroids and the cut set data.
+
+Nothing else is assumed. Reloads may come in consecutive cycles and in any cycle relative to a shot
+start, although an APPLY write takes two cycles and a copy at a shot start c reloads in c + 2, and shot
+starts and results may come while results are in flight.
+
+The proof is unbounded, with k = 2, in smtbmc with yices, and takes 10 to 20 seconds. Its helper
+invariants state that the registers of each qubit's ``aq_track_qubit`` (generation, epoch,
+coefficients, pending set and alarm with its kinds, active alarm and kinds, alarm event and the apply
+delay line) equal the model's, and that the boundary unit is busy exactly while the model has a read
+in flight, with the same age, qubit and generation. A read in flight sits in its qubit's slot of NOW
+and has no pending or active alarm beside it, a read that a reload has met has no pending set beside
+it, and while a set or an alarm is pending the last completed set is kept, current and not applied.
+
+The first read can come in step 2, after a reload in step 1 has turned tracking on, so the earliest
+set is pending from step 43 and shows on the coefficients in step 44. The covers reach an apply
+after a set that a reload dropped in its flight (step 42), a reload in the apply cycle of a pending
+set (step 43), an apply in the cycle after a reload that dropped a pending set (step 44), a tracked set
+applied on each qubit and an alarm applied (step 44). The deliberate test bugs run as bounded checks
+of depth 46 without the helper invariants, one cycle more than these need, because a set that a
+reload failed to drop shows on the coefficients one cycle after that last apply. The bug that keeps a
+set of any generation fails ``a_status`` in step 42, because the set it keeps was read in the cycle
+of the reload that turned tracking on and carries an alarm, so the tracker stops while the model
+still runs. The bug that leaves a pending set after a reload fails ``a_current``, ``a_coef`` and
+``a_epoch`` in step 45, and the early apply fails ``a_alarm`` and ``a_status`` in step 44. With the
+model check left out of a copy of the harness, the first and the last still fail, on ``a_current``
+in step 43 and on ``a_coef_cycle`` and ``a_apply_cycle`` in step 44. Each bug takes about 3 minutes in ABC's bmc3.
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 The bugs below are deliberate test bugs. Each is applied by ``make formal-bugs`` as a text replacement
 in a copy of one RTL file in the build folder, never in the product RTL, and each must make a bounded
-check of its property fail with a trace. Properties 5 and 7 have two each, each in a copy of its own. For the
+check of its property fail with a trace. Properties 5 and 7 have two each and property 8 has three,
+each in a copy of its own. For the
 unbounded proofs that check leaves out the helper invariants and runs to the depth given in the
 property's section.
 
@@ -515,6 +595,9 @@ property                         file                     deliberate test bug
 6 signal path latency            ``aq_ddc_channel.sv``    the down-converter passes its tags one cycle early
 7 feedforward latency            ``aq_feedforward.sv``    a lookup accepts a source entry of another shot
 7 feedforward latency            ``aq_drive_if.sv``       a lane play leaves the delay line one cycle early
+8 tracked boundary sets          ``aq_track_qubit.sv``    a completed set is kept whatever generation it was read with
+8 tracked boundary sets          ``aq_track_qubit.sv``    a reload leaves the pending set in place
+8 tracked boundary sets          ``aq_track_qubit.sv``    a pending set is applied one cycle after the shot start
 ================================ ======================== =====================================================================
 
 Concurrent checks

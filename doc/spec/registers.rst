@@ -92,7 +92,7 @@ SLVERR   FF_MASK write with more than eight of bits 15:0 set
 SLVERR   instruction window read or commit that the lane refuses
 SLVERR   configuration shadow write while that qubit's APPLY is pending
 SLVERR   GROUP value not below the number of groups
-SLVERR   TRACK_SNAP value not below the number of qubits
+SLVERR   TRACK_SNAP qubit field (bits 3:0) not below the number of qubits
 SLVERR   TB_SOURCE value 3
 SLVERR   TB_CMD or GROUP_CMD with more than one command bit set
 SLVERR   STREAM_CTRL write that changes FULL_MODE while the stream is enabled
@@ -395,8 +395,9 @@ offset  name             type   reset   fields
 0x3C    SNAP_B2_C        RO     0       [15:0] c2
 ======= ================ ====== ======= ==========================================================
 
-A TRACK_SNAP write naming a qubit that the build does not have is refused with SLVERR and takes no
-snapshot. The snapshot registers read 0 until the first snapshot.
+A TRACK_SNAP write whose bits 3:0 name a qubit that the build does not have is refused with SLVERR and
+takes no snapshot. Bits 31:4 are reserved and ignored, as for GROUP. The snapshot registers read 0
+until the first snapshot.
 
 RAM windows
 ~~~~~~~~~~~

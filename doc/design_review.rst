@@ -189,3 +189,25 @@ the same way before their design, and their findings join the table as each feat
      - Top cases ``ff_source_stopped`` and ``ff_source_next_strobe`` (timeout marked, no trigger, and a
        BRANCH on the same source times out) and the feedback network unit test (``make
        test-feedback``).
+   * - 22
+     - A result in the host's ambiguous region, whose shot the host's boundaries discard, was reported
+       as its nearest class once tracking applied its first set, because three perpendicular
+       bisectors meet in one point and their votes are never cyclic.
+     - high
+     - A signed, shadowed margin per boundary is added to each tracked c, so the host keeps an
+       ambiguous region of its own choosing. The specification states that with zero margins only
+       the rounding of a, b and c leaves ambiguity.
+     - Top case ``track_ambiguous`` (the same result before and after the first tracked set: ambiguous
+       both times with margins, decided as the model computes with zero margins) and the bisector
+       part of the tracker unit test (``make test-tracker``).
+   * - 23
+     - The set for q6 was computed from old centroids in cycle 19,990, the host applied new references
+       at the shot start in cycle 20,000, and the stale set, or its alarm, landed on top of them.
+     - high
+     - Every configuration copy steps a per-qubit generation. A set and its alarm are kept only if no
+       reload met them between the read and the completion, a reload drops a pending set or alarm,
+       and the host's set wins at a shared shot start.
+     - Top case ``track_generation`` (copies in every cycle around a set's completion and its apply
+       cycle, on sets and on alarm sets, with the applied boundaries, epoch and alarm checked after
+       each), proof 8 (``make formal-run-tracker``, with three deliberate test bugs in ``make
+       formal-bugs``) and the tracker unit test (``make test-tracker``).

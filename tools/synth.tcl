@@ -91,6 +91,14 @@ foreach {label from to} {
   "integrator samples and weights to the products" {u_integrator.*in_*} {u_integrator.*prod_*}
   "drop backlog" {u_result_stream.u_drops.*} {u_result_stream.u_drops.*}
   "reset engine in-flight list" {g_qubit*u_engine.*} {g_qubit*u_engine.u_inflight.list_q*}
+  "feedback results to the tracker" {u_feedback.*} {u_tracker.*}
+  "tracker centroid updates" {u_tracker.*u_update.*} {u_tracker.*u_update.*}
+  "tracker centroids to the boundary unit" {u_tracker.*u_update.*} {u_tracker.u_boundary.*}
+  "tracker boundary unit" {u_tracker.u_boundary.*} {u_tracker.u_boundary.*}
+  "tracker sets to the qubit state" {u_tracker.u_boundary.*} {u_tracker.*u_state.*}
+  "register block and lanes to the tracker" {u_regs.* g_qubit*} {u_tracker.*}
+  "tracker to the discriminators and the register block" {u_tracker.*}
+    {u_discriminator.* u_regs.* u_result_stream.*}
 } {
   puts "Unit path: $label"
   report_checks -from $from -to $to -path_count 1 -format end

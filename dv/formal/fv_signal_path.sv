@@ -173,6 +173,7 @@ module fv_signal_path
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_qubit
     typedef struct packed {
       logic valid;
+      window_len_t length;
       meas_tag_t tag;
     } scheduled_t;
 
@@ -212,8 +213,9 @@ module fv_signal_path
           schedule_q[d] <= (d + 1 < ScheduleDepth) ? schedule_q[d+1] : '0;
         end
         if (request) begin
-          schedule_q[insert_at].valid <= 1'b1;
-          schedule_q[insert_at].tag   <= tag_i[q];
+          schedule_q[insert_at].valid  <= 1'b1;
+          schedule_q[insert_at].length <= win_req_data[q].length;
+          schedule_q[insert_at].tag    <= tag_i[q];
         end
       end
     end
@@ -245,7 +247,8 @@ module fv_signal_path
     end
 `endif
 
-    // Each unit boundary sees the window's last tag or result exactly its depth after the last word
+    // Each unit boundary sees the window's last tag or result exactly its depth after the last word,
+    // and every result carries the length that its window was requested with
     always_comb begin
       if (rst_ni) begin
         a_adc_last : assert ((adc_tag[q].in_window && adc_tag[q].last) == at_adc.valid);
@@ -259,15 +262,18 @@ module fv_signal_path
         a_integ_valid : assert (integ_valid[q] == at_integ.valid);
         if (at_integ.valid) begin
           a_integ_tag : assert (integ_result[q].tag == at_integ.tag);
+          a_integ_length : assert (integ_result[q].length == at_integ.length);
         end
         a_disc_valid : assert (disc_valid[q] == at_disc.valid);
         if (at_disc.valid) begin
           a_disc_tag : assert (disc_result[q].tag == at_disc.tag);
+          a_disc_length : assert (disc_result[q].length == at_disc.length);
         end
         // the flush removes a result in its arrival cycle too
         a_result_valid : assert (own_valid[q] == (at_feedback.valid && !flush_i[q]));
         if (own_valid[q]) begin
           a_result_tag : assert (own_result[q].tag == at_feedback.tag);
+          a_result_length : assert (own_result[q].length == at_feedback.length);
         end
       end
     end

@@ -16,6 +16,7 @@ import yaml
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import aq_signal as sig  # noqa: E402
 import aq_track as track  # noqa: E402
+import aq_track_corners  # noqa: E402
 from aq_track import package_constants  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -2911,6 +2912,7 @@ def generate(case_path, out_dir):
     (out / "settings.txt").write_text("".join(f"{k} {v}\n" for k, v in settings.items()))
     write_records(out / "records.txt", records, full_mode(case))
     write_corners(out / "corners.txt", phases, records)
+    aq_track_corners.append_tracking_corners(out / "corners.txt", phases)
     for number, phase in enumerate(phases):
         summary(phase, out, f" (run {number + 1} of {len(phases)})" if len(phases) > 1 else "")
     return phases

@@ -62,6 +62,10 @@ module tb_cover
   localparam int FfMask = 2;
   localparam int FfStates = 3;
   localparam int FfEntry = 4;
+  // Tracking status bits and record fields
+  localparam int unsigned StatusKindLow = 2;
+  localparam int unsigned EpochLow = 72;
+  localparam int unsigned AlarmBit = 80;
 
   // Sampled values
   int opcode;
@@ -85,6 +89,12 @@ module tb_cover
   int ff_event;
   int ff_table;
   int ff_access;
+  int track_boundary;
+  int track_class;
+  int track_alarm;
+  int track_record;
+  int track_gain;
+  int track_copy;
 
   covergroup opcodes;
     opcode: coverpoint opcode {
@@ -339,6 +349,58 @@ module tb_cover
     }
   endgroup
 
+  // Snapshots that show a tracked set's coefficients on a boundary, values no host write holds
+  covergroup track_boundaries;
+    boundary: coverpoint track_boundary {
+      bins boundary0 = {0};
+      bins boundary1 = {1};
+      bins boundary2 = {2};
+    }
+  endgroup
+
+  // Snapshots that show a centroid away from every reference the host wrote for its class
+  covergroup track_classes;
+    moved: coverpoint track_class {
+      bins ground = {STATE_GROUND};
+      bins excited = {STATE_EXCITED};
+      bins leakage = {STATE_LEAKAGE};
+    }
+  endgroup
+
+  // Alarm kinds in a status read, live or in a snapshot
+  covergroup track_alarms;
+    kind: coverpoint track_alarm {
+      bins drift_i = {0};
+      bins drift_q = {1};
+      bins saturated = {2};
+    }
+  endgroup
+
+  covergroup track_records;
+    record: coverpoint track_record {
+      bins alarm = {1};
+      bins epoch_wrap = {2};
+    }
+  endgroup
+
+  // Centroid moves with the gain shift at either end, as the model found them
+  covergroup track_gains;
+    shift: coverpoint track_gain {
+      bins zero = {0};
+      bins fifteen = {15};
+    }
+  endgroup
+
+  // Copies that meet a tracked set, as the model found them: one in the set's latency, one while
+  // it is pending and one in its apply cycle
+  covergroup track_copies;
+    copy: coverpoint track_copy {
+      bins in_latency = {1};
+      bins pending = {2};
+      bins apply_cycle = {3};
+    }
+  endgroup
+
   opcodes opcodes_seen = new();
   causes_alone causes_alone_seen = new();
   cause_pairs cause_pairs_seen = new();
@@ -358,6 +420,12 @@ module tb_cover
   ff_events ff_events_seen = new();
   ff_tables ff_tables_seen = new();
   ff_host ff_host_seen = new();
+  track_boundaries track_boundaries_seen = new();
+  track_classes track_classes_seen = new();
+  track_alarms track_alarms_seen = new();
+  track_records track_records_seen = new();
+  track_gains track_gains_seen = new();
+  track_copies track_copies_seen = new();
 
   // Register addresses
   longint retry_addr[NumQubits];
@@ -379,6 +447,17 @@ module tb_cover
   longint ff_states_addr[FF_TABLES];
   longint ff_entry_addr[FF_TABLES];
   longint ff_entry_stride;
+  longint boundary_ab_addr[NumQubits][NUM_BOUNDARIES];
+  longint boundary_c_addr[NumQubits][NUM_BOUNDARIES];
+  longint reference_i_addr[NumQubits][NUM_CENTROIDS];
+  longint reference_q_addr[NumQubits][NUM_CENTROIDS];
+  longint track_status_addr[NumQubits];
+  longint snap_addr;
+  longint snap_status_addr;
+  longint snap_centroid_i_addr[NUM_CENTROIDS];
+  longint snap_centroid_q_addr[NUM_CENTROIDS];
+  longint snap_boundary_ab_addr[NUM_BOUNDARIES];
+  longint snap_boundary_c_addr[NUM_BOUNDARIES];
 
   initial begin
     for (int q = 0; q < NumQubits; q++) begin
@@ -391,6 +470,25 @@ module tb_cover
       pulse_addr[q] = tb_reg_addr("QCFG_PULSE", q, 0);
       lru_counter_addr[q] = tb_reg_addr("COUNTER_LRU", q, 0);
       ff_pulse_addr[q] = tb_reg_addr("QCFG_FF_PULSE", q, 0);
+      track_status_addr[q] = tb_reg_addr("QSTATUS_TRACK", q, 0);
+      for (int k = 0; k < int'(NUM_BOUNDARIES); k++) begin
+        boundary_ab_addr[q][k] = tb_reg_addr("QCFG_BOUNDARY_AB", q, k);
+        boundary_c_addr[q][k] = tb_reg_addr("QCFG_BOUNDARY_C", q, k);
+      end
+      for (int j = 0; j < int'(NUM_CENTROIDS); j++) begin
+        reference_i_addr[q][j] = tb_reg_addr("QCFG_REF_I", q, j);
+        reference_q_addr[q][j] = tb_reg_addr("QCFG_REF_Q", q, j);
+      end
+    end
+    snap_addr = tb_reg_addr("TRACK_SNAP", 0, 0);
+    snap_status_addr = tb_reg_addr("SNAP_STATUS", 0, 0);
+    for (int k = 0; k < int'(NUM_BOUNDARIES); k++) begin
+      snap_boundary_ab_addr[k] = tb_reg_addr("SNAP_BOUNDARY_AB", 0, k);
+      snap_boundary_c_addr[k] = tb_reg_addr("SNAP_BOUNDARY_C", 0, k);
+    end
+    for (int j = 0; j < int'(NUM_CENTROIDS); j++) begin
+      snap_centroid_i_addr[j] = tb_reg_addr("SNAP_CENTROID_I", 0, j);
+      snap_centroid_q_addr[j] = tb_reg_addr("SNAP_CENTROID_Q", 0, j);
     end
     for (int t = 0; t < FF_TABLES; t++) begin
       ff_ctrl_addr[t] = tb_reg_addr("FF_CTRL", t, 0);
@@ -443,6 +541,16 @@ module tb_cover
   int table_at[NumQubits][InstrDepth];
   int table_count[NumQubits][FF_TABLES];
   logic [MAX_QUBITS-1:0] ff_mask[FF_TABLES];
+  // Every value the host wrote since reset to a qubit's boundaries and references, reset value
+  // included, so a snapshot value outside them can only come from the tracker
+  bit host_ab[NumQubits][NUM_BOUNDARIES][longint];
+  bit host_c[NumQubits][NUM_BOUNDARIES][longint];
+  bit host_reference_i[NumQubits][NUM_CENTROIDS][longint];
+  bit host_reference_q[NumQubits][NUM_CENTROIDS][longint];
+  // Qubit of the snapshot the registers hold, -1 for none, and the last epoch in its records
+  int snap_qubit;
+  bit snap_write_open;
+  int record_epoch[NumQubits];
 
   task automatic reset_programmed();
     for (int q = 0; q < NumQubits; q++) begin
@@ -461,6 +569,23 @@ module tb_cover
     end
     full_mode = 0;
     ring_base = '0;
+    for (int q = 0; q < NumQubits; q++) begin
+      for (int k = 0; k < int'(NUM_BOUNDARIES); k++) begin
+        host_ab[q][k].delete();
+        host_c[q][k].delete();
+        host_ab[q][k][0] = 1'b1;
+        host_c[q][k][0] = 1'b1;
+      end
+      for (int j = 0; j < int'(NUM_CENTROIDS); j++) begin
+        host_reference_i[q][j].delete();
+        host_reference_q[q][j].delete();
+        host_reference_i[q][j][0] = 1'b1;
+        host_reference_q[q][j][0] = 1'b1;
+      end
+      record_epoch[q] = -1;
+    end
+    snap_qubit = -1;
+    snap_write_open = 0;
     ring_size = 4096;
     for (int q = 0; q < NumQubits; q++) begin
       lru_loaded[q] = 0;
@@ -501,6 +626,14 @@ module tb_cover
       if (addr == group_addr[q]) group_shadow[q] = int'(data[3:0]);
       if (addr == pulse_addr[q]) pulse_shadow[q] = data;
       if (addr == ff_pulse_addr[q]) ff_pulse_shadow[q] = data;
+      for (int k = 0; k < int'(NUM_BOUNDARIES); k++) begin
+        if (addr == boundary_ab_addr[q][k]) host_ab[q][k][longint'(data)] = 1'b1;
+        if (addr == boundary_c_addr[q][k]) host_c[q][k][longint'(data[15:0])] = 1'b1;
+      end
+      for (int j = 0; j < int'(NUM_CENTROIDS); j++) begin
+        if (addr == reference_i_addr[q][j]) host_reference_i[q][j][longint'(data)] = 1'b1;
+        if (addr == reference_q_addr[q][j]) host_reference_q[q][j][longint'(data)] = 1'b1;
+      end
       if (addr == apply_addr[q] && data[0]) begin
         retry_active[q] = retry_shadow[q];
         group_active[q] = group_shadow[q];
@@ -539,6 +672,7 @@ module tb_cover
       end
     end
     if (addr == stream_ctrl_addr) full_mode = data[1];
+    if (addr == snap_addr) snap_qubit = int'(data[3:0]);
     if (addr == ring_base_low_addr) ring_base[31:0] = data;
     if (addr == ring_base_high_addr) ring_base[63:32] = data;
     if (addr == ring_size_addr) ring_size = longint'(1) << data[4:0];
@@ -610,10 +744,14 @@ module tb_cover
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      if (awvalid_i && awready_i) write_addr = longint'(awaddr_i);
+      if (awvalid_i && awready_i) begin
+        write_addr = longint'(awaddr_i);
+        if (write_addr == snap_addr) snap_write_open = 1'b1;
+      end
       if (wvalid_i && wready_i) write_data = wdata_i;
       if (bvalid_i && bready_i) table_access(write_addr, write_data, bresp_i, 1'b0);
       if (bvalid_i && bready_i && bresp_i == 2'b00) register_write(write_addr, write_data);
+      if (bvalid_i && bready_i) snap_write_open = 1'b0;
     end
   end
 
@@ -652,18 +790,58 @@ module tb_cover
     ff_host_seen.sample();
   endfunction
 
-  // Register reads, in order
+  // Tracking reads: alarm kinds in any status, and in a snapshot the coefficients and centroids
+  // that only the tracker can have put there
+  function automatic void tracking_read(input longint addr, input logic [31:0] data, input int snapped);
+    bit status;
+    status = snapped >= 0 && addr == snap_status_addr;
+    for (int q = 0; q < NumQubits; q++) if (addr == track_status_addr[q]) status = 1'b1;
+    if (status) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        if (data[StatusKindLow+kind]) begin
+          track_alarm = kind;
+          track_alarms_seen.sample();
+        end
+      end
+    end
+    if (snapped < 0 || snapped >= int'(NumQubits)) return;
+    for (int k = 0; k < int'(NUM_BOUNDARIES); k++) begin
+      if (addr == snap_boundary_ab_addr[k] && !host_ab[snapped][k].exists(longint'(data)) ||
+          addr == snap_boundary_c_addr[k] && !host_c[snapped][k].exists(longint'(data[15:0]))) begin
+        track_boundary = k;
+        track_boundaries_seen.sample();
+      end
+    end
+    for (int j = 0; j < int'(NUM_CENTROIDS); j++) begin
+      if (addr == snap_centroid_i_addr[j] && !host_reference_i[snapped][j].exists(longint'(data)) ||
+          addr == snap_centroid_q_addr[j] && !host_reference_q[snapped][j].exists(longint'(data))) begin
+        track_class = j;
+        track_classes_seen.sample();
+      end
+    end
+  endfunction
+
+  // Register reads, in order, with the snapshot's qubit as it is when each is taken. A read taken
+  // while a TRACK_SNAP write is on its way may see either snapshot, so it gets none.
   longint read_addr[$];
+  int read_snap[$];
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       read_addr.delete();
+      read_snap.delete();
     end else begin
-      if (arvalid_i && arready_i) read_addr.push_back(longint'(araddr_i));
+      if (arvalid_i && arready_i) begin
+        read_addr.push_back(longint'(araddr_i));
+        read_snap.push_back(snap_write_open ? -1 : snap_qubit);
+      end
       if (rvalid_i && rready_i && read_addr.size() != 0) begin
         longint addr;
+        int snapped;
         addr = read_addr.pop_front();
+        snapped = read_snap.pop_front();
         table_access(addr, rdata_i, rresp_i, 1'b1);
+        if (rresp_i == 2'b00) tracking_read(addr, rdata_i, snapped);
         for (int q = 0; q < NumQubits; q++) begin
           if (rresp_i == 2'b00 && addr == lru_counter_addr[q] && rdata_i == '1 &&
               lru_loaded[q] + lru_taken[q] > longint'(32'hFFFF_FFFF)) begin
@@ -922,6 +1100,26 @@ module tb_cover
     end
   endfunction
 
+  // Alarm bit and epoch of a full record. An epoch below the one of the qubit's record before it
+  // has wrapped past 255.
+  function automatic void track_record_seen(input logic [AXI_DATA_WIDTH-1:0] head,
+                                            input logic [AXI_DATA_WIDTH-1:0] tail);
+    int qubit;
+    int epoch;
+    qubit = int'(head[115:112]);
+    epoch = int'(tail[EpochLow+:TRACK_EPOCH_WIDTH]);
+    if (qubit >= int'(NumQubits)) return;
+    if (tail[AlarmBit]) begin
+      track_record = 1;
+      track_records_seen.sample();
+    end
+    if (epoch < record_epoch[qubit]) begin
+      track_record = 2;
+      track_records_seen.sample();
+    end
+    record_epoch[qubit] = epoch;
+  endfunction
+
   longint burst_addr[$];
   int burst_beats[$];
   logic [AXI_DATA_WIDTH-1:0] first_beat;
@@ -962,6 +1160,7 @@ module tb_cover
           first_beat = beat;
         end else begin
           lru_record_seen(first_beat, beat, 1'b1);
+          track_record_seen(first_beat, beat);
         end
         beat_number++;
         if (beat_number == burst_beats[0]) begin
@@ -995,6 +1194,10 @@ module tb_cover
             lookup_corner(name, count);
             continue;
           end
+          if (name.substr(0, 5) == "track_") begin
+            tracking_corner(name, count);
+            continue;
+          end
           case (name)
             "deadline_cycle": corner = 1;
             "overrange_last_sample": corner = 3;
@@ -1025,6 +1228,21 @@ module tb_cover
     repeat (count) begin
       if (name.substr(0, 7) == "ff_miss_") ff_misses_seen.sample();
       else ff_events_seen.sample();
+    end
+  endtask
+
+  task automatic tracking_corner(input string name, input int count);
+    case (name)
+      "track_gain_zero": track_gain = 0;
+      "track_gain_fifteen": track_gain = 15;
+      "track_copy_latency": track_copy = 1;
+      "track_copy_pending": track_copy = 2;
+      "track_copy_apply_cycle": track_copy = 3;
+      default: $fatal(1, "corners.txt: unknown corner %s", name);
+    endcase
+    repeat (count) begin
+      if (name.substr(0, 10) == "track_gain_") track_gains_seen.sample();
+      else track_copies_seen.sample();
     end
   endtask
 

@@ -622,6 +622,37 @@ bin                                 taken from     hit by
 A source has no valid entry when it never measured, when its lane took a shot strobe or stopped, when
 a halt of its group flushed the entry, or when it lies beyond the build.
 
+The tracking bins read the snapshot against every value the host has written since reset to the
+qubit's boundaries and references, reset values included. A coefficient or centroid outside those
+values can only have come from the tracker. The bins are:
+
+=================================== ============== ===================================================
+bin                                 taken from     hit by
+=================================== ============== ===================================================
+``track_boundaries``:               register bus   a snapshot read of SNAP_Bk_AB or SNAP_Bk_C with a
+``boundary0`` to ``boundary2``                     value that no host write of the qubit's BOUNDARYk
+                                                   register holds, so an applied tracked set changed
+                                                   boundary k
+``track_classes``: ``ground``,      register bus   a snapshot read of a centroid whose I or Q differs
+``excited``, ``leakage``                           from every reference the host wrote for its class
+``track_alarms``: ``drift_i``,      register bus   bit 2, 3 or 4 set in a read of TRACK_STATUS, or of
+``drift_q``, ``saturated``                         SNAP_STATUS after a snapshot
+``track_records``: ``alarm``        records        the alarm bit in beat 1 of a full record
+``track_records``: ``epoch_wrap``   records        a full record whose epoch is below that of the
+                                                   qubit's record before it
+``track_gains``: ``zero``,          model          ``track_gain_zero`` and ``track_gain_fifteen``: a
+``fifteen``                                        result that moved a centroid with k of 0 or 15
+``track_copies``: ``in_latency``    model          ``track_copy_latency``: a reload in cycles r to
+                                                   r + TRACK_SET_LATENCY of a set read in r
+``track_copies``: ``pending``       model          ``track_copy_pending``: a reload that drops a
+                                                   complete set or alarm before its apply cycle
+``track_copies``: ``apply_cycle``   model          ``track_copy_apply_cycle``: a reload in the apply
+                                                   cycle of a pending set or alarm
+=================================== ============== ===================================================
+
+A read taken while a TRACK_SNAP write is on its way counts for no snapshot bin, because it may see
+either snapshot.
+
 Mutants
 ~~~~~~~
 

@@ -4,6 +4,8 @@
 from __future__ import annotations
 
 import argparse
+import copy
+import math
 import pathlib
 import random
 import sys
@@ -11,6 +13,8 @@ import sys
 import yaml
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import aq_tlm  # noqa: E402
+import aq_track  # noqa: E402
 from aq_tlm import package_constants  # noqa: E402
 
 # Timing constants, in cycles
@@ -92,6 +96,36 @@ FF_HIT_SPAN = 16
 
 # Cycles between the timed register accesses of one table session
 FF_ACCESS_GAP = 24
+
+# Chances of the tracking draws, from a stream of their own like the feedforward draws
+TRACK_CASE_CHANCE = 0.8
+TRACK_QUBIT_CHANCE = 0.5
+TRACK_ENABLE_CHANCE = 0.75
+TRACK_OWN_LENGTH_CHANCE = 0.7
+TRACK_SMALL_SHIFT_CHANCE = 0.15
+TRACK_MARGIN_CHANCE = 0.4
+TRACK_TIGHT_CHANCE = 0.4
+TRACK_DRIFT_CHANCE = 0.75
+UNTRACKED_DRIFT_CHANCE = 0.2
+TRACK_APPLY_CHANCE = 0.7
+TRACK_EXACT_CHANCE = 0.6
+TRACK_NEAR_STROBE_CHANCE = 0.4
+TRACK_ABSENT_SNAP_CHANCE = 0.1
+
+# Drift per shot of each state's point, in ADC LSB of its amplitude of 150. Over five shots a point
+# moves by a fifth of its distance to the nearest boundary at most, so drawn states still decide
+# as drawn with or without tracking
+DRIFT_RATE = 3.0
+AMPLITUDE = 150.0
+
+# Boundary moves by the margins and drift limits, as fractions of a centroid's distance from the
+# origin and in ADC LSB of the amplitude
+MARGIN_MOVE = 0.08
+TIGHT_LIMIT = 6.0
+
+# Cycles kept free on the bus around a timed access, and the time a snapshot's reads take
+TIMED_GUARD = 60
+SNAP_READS = 15
 
 
 class Qubit:
@@ -767,6 +801,225 @@ def table_sessions(ff, tables, lookups, offsets, durations, skip_first, quiet):
     return sessions
 
 
+class BusPlan:
+    """Spans of the register bus, in cycles from the first strobe, that accesses already hold."""
+
+    def __init__(self, offsets):
+        self.offsets = offsets
+        self.spans = []
+
+    def free(self, start, end):
+        return all(end < first or start > last for first, last in self.spans)
+
+    def take(self, start, end):
+        self.spans.append((start, end))
+
+    def position(self, cycle):
+        """[shot, offset] of a cycle, from the last strobe at or before it."""
+        shot = max(n for n, offset in enumerate(self.offsets) if offset <= cycle)
+        return [shot, cycle - self.offsets[shot]]
+
+
+def normalised(case):
+    """A copy of the case as the model loads it."""
+    loaded = copy.deepcopy(case)
+    loaded["feedlines"], loaded["qubits_per_feedline"] = (int(v) for v in case["build"].split("x"))
+    return loaded
+
+
+def measured_lengths(lane):
+    lengths = [entry[2] for entry in lane.words if entry[1] == "measure"]
+    if lane.qubit.herald:
+        lengths.append(lane.qubit.herald_length)
+    return lengths
+
+
+def other_length(tr, used):
+    return tr.choice([n for n in (*MEASURE_LENGTHS, tr.randint(4, 1024)) if n not in used])
+
+
+def draw_tracking(tr, case, lanes, excluded, shot_count):
+    """Tracking settings and drifting responses. Returns the qubits whose tracking is written.
+
+    Qubits that read ambiguous by their own boundaries are left alone, because a tracked set
+    would decide their results. Margins and tight limits are drawn against the calibrated
+    references, so they move a boundary by a small part of the distance between states and
+    stop the tracking only after some drift."""
+    qubits = case["qubits"]
+    eligible = [q for q in qubits if q not in excluded]
+    if not eligible or tr.random() >= TRACK_CASE_CHANCE:
+        return []
+    tracked = [q for q in eligible if tr.random() < TRACK_QUBIT_CHANCE] or [tr.choice(eligible)]
+
+    for q in eligible:
+        if q not in tracked and tr.random() >= UNTRACKED_DRIFT_CHANCE:
+            continue
+        if q in tracked and tr.random() >= TRACK_DRIFT_CHANCE:
+            continue
+        drift = {name: [round(tr.uniform(-DRIFT_RATE, DRIFT_RATE), 2) for _ in range(2)]
+                 for name in ("ground", "excited", "leakage")}
+        if shot_count > 2 and tr.random() < 0.3:
+            drift["from"] = tr.randint(1, shot_count - 1)
+        qubits[q]["drift"] = drift
+
+    for q in tracked:
+        used = measured_lengths(lanes[q])
+        if used and tr.random() < TRACK_OWN_LENGTH_CHANCE:
+            # Mostly the length the qubit measures most often, so that many results move
+            length = max(used, key=used.count) if tr.random() < 0.7 else tr.choice(used)
+        else:
+            length = other_length(tr, used)
+        pick = tr.random()
+        k = 0 if pick < 0.15 else 15 if pick < 0.27 else tr.randint(1, 6) if pick < 0.8 else tr.randint(7, 14)
+        qubits[q]["track"] = {"enable": tr.random() < TRACK_ENABLE_CHANCE, "k": k, "length": length}
+        # A small threshold shift leaves c no room, so sets saturate now and then
+        if tr.random() < TRACK_SMALL_SHIFT_CHANCE:
+            qubits[q]["threshold_shift"] = tr.randint(0, 2)
+        else:
+            qubits[q]["threshold_shift"] = tr.randint(8, 15)
+
+    setups = aq_tlm.qubit_setups(normalised(case))
+    for q in tracked:
+        settings = qubits[q]["track"]
+        references = setups[q].track.references
+        shift = qubits[q]["threshold_shift"]
+        radius = max(1.0, sum(math.hypot(*r) for r in references) / len(references))
+        if tr.random() < TRACK_MARGIN_CHANCE:
+            margins = []
+            for u, v in aq_track.PAIRS:
+                a, b, _ = aq_track.boundary(references[u], references[v], 0, shift)
+                move = tr.uniform(-MARGIN_MOVE, MARGIN_MOVE) * radius
+                margin = round(move * math.hypot(a, b) / (1 << shift))
+                margins.append(max(aq_track.COEF_MIN, min(aq_track.COEF_MAX, margin)))
+            settings["margins"] = margins
+        else:
+            settings["margins"] = [0, 0, 0]
+
+        def loose():
+            return tr.choice((0xFFFFFFFF, tr.randint(int(radius), 0x7FFFFFFF)))
+
+        def tight():
+            return int(radius / AMPLITUDE * tr.uniform(0.0, TIGHT_LIMIT))
+
+        if tr.random() < TRACK_TIGHT_CHANCE:
+            kind = tr.choice(("i", "q", "both"))
+            settings["limit"] = [tight() if kind in ("i", "both") else loose(),
+                                 tight() if kind in ("q", "both") else loose()]
+        else:
+            settings["limit"] = [loose(), loose()]
+    return tracked
+
+
+def draw_tracking_host(tr, case, tracked, lanes, plan, durations, blocked, software):
+    """Copies during the run, snapshots and status reads, each in a span of the bus that nothing
+    else holds. A copy most often switches tracking, now and then with a new gain or length.
+
+    A loose copy is taken with the next strobe, so it needs a gap to it that holds all its
+    writes. An exact APPLY may fall just before a strobe, where the copy and a pending set meet
+    at the shot start. Strobes that lanes may hold or lose take no copy."""
+    offsets = plan.offsets
+    count = len(case["qubits"])
+    loaded = normalised(case)
+    feedforward = aq_tlm.uses_feedforward(loaded)
+    end = offsets[-1] + durations[-1]
+    applies = []
+    host = []
+
+    candidates = [q for q in tracked if q not in blocked]
+    if candidates and tr.random() < TRACK_APPLY_CHANCE:
+        enabled = {q: case["qubits"][q]["track"]["enable"] for q in candidates}
+        free_from = {q: 0 for q in candidates}
+        # Strobes that the lanes take on time, as drawn
+        regular = [s for s in range(1, len(offsets))
+                   if offsets[s] - offsets[s - 1] >= durations[s - 1]
+                   and (s + 1 == len(offsets) or offsets[s + 1] - offsets[s] >= durations[s])]
+        wanted = tr.randint(1, 4)
+        for _ in range(6 * wanted):
+            if len(applies) == wanted:
+                break
+            q = tr.choice(candidates)
+            fields = {"track": {"enable": not enabled[q]}}
+            if tr.random() < 0.3:
+                fields["track"]["k"] = tr.choice((0, 15, tr.randint(1, 14)))
+            if tr.random() < 0.15:
+                used = measured_lengths(lanes[q])
+                fields["track"]["length"] = tr.choice(used) if used else other_length(tr, used)
+            staged = aq_tlm.HostScript()
+            aq_tlm.qubit_config_writes(staged, aq_tlm.altered_setup(loaded, q, fields), feedforward)
+            span = len(staged.lines) * 2 * aq_tlm.HostScript.WRITE_COST
+            exact = tr.random() < TRACK_EXACT_CHANCE
+            # Past the last strobe, an exact APPLY finds the lane stopped and is taken at once
+            shot = tr.choice(regular + [len(offsets)])
+            if shot == len(offsets):
+                exact = True
+            earliest = max(offsets[shot - 1], free_from[q])
+            lead = span + aq_tlm.TIMED_MARGIN + 130
+            if shot == len(offsets):
+                if earliest + lead > end + 250:
+                    continue
+                cycle = tr.randint(max(end, earliest + lead), end + 250)
+                start, stop = cycle - lead, cycle + TIMED_GUARD
+            elif exact:
+                if not software and tr.random() < TRACK_NEAR_STROBE_CHANCE:
+                    cycle = offsets[shot] + tr.randint(-5, 2)
+                elif earliest + lead + 20 <= offsets[shot] - 20:
+                    cycle = tr.randint(earliest + lead + 20, offsets[shot] - 20)
+                else:
+                    continue
+                start, stop = cycle - lead, cycle + TIMED_GUARD
+            else:
+                latest = offsets[shot] - span - aq_tlm.LOOSE_SPAN - 40
+                if latest < earliest + TIMED_GUARD:
+                    continue
+                cycle = tr.randint(earliest + TIMED_GUARD, latest)
+                start, stop = cycle - TIMED_GUARD, cycle + span + TIMED_GUARD
+            if start < earliest or not plan.free(start, stop):
+                continue
+            plan.take(start, stop)
+            entry = {"qubit": q, "at": plan.position(cycle), "fields": fields}
+            if exact:
+                entry["exact"] = True
+            applies.append(entry)
+            enabled[q] = fields["track"]["enable"]
+            # The next copy of the qubit is written once this one is surely taken. One that
+            # executes after the strobe waits for the next one, or for the lane to stop
+            if shot == len(offsets):
+                free_from[q] = end + 1000
+            elif cycle < offsets[shot] - 1:
+                free_from[q] = offsets[shot] + 100
+            elif shot + 1 in regular:
+                free_from[q] = offsets[shot + 1] + 100
+            else:
+                free_from[q] = end + 1000
+
+    # Snapshots and status reads, at random or around a strobe, where a set is applied
+    near = offsets[1:] + [offsets[a["at"][0]] + a["at"][1] for a in applies]
+    wanted = tr.choice((0, 1, 2, 3, 4, 5))
+    for _ in range(4 * wanted):
+        if len(host) == wanted:
+            break
+        snap = tr.random() < 0.6
+        if near and not software and tr.random() < 0.4:
+            cycle = tr.choice(near) + tr.randint(-4, 6)
+        else:
+            cycle = tr.randint(offsets[0] + 20, end)
+        if snap:
+            start, stop = cycle - TIMED_GUARD - 70, cycle + SNAP_READS * 16 + TIMED_GUARD
+        else:
+            start, stop = cycle - TIMED_GUARD, cycle + TIMED_GUARD
+        if not plan.free(start, stop):
+            continue
+        plan.take(start, stop)
+        qubit = tr.choice(tracked) if tr.random() < 0.8 else tr.randrange(count)
+        if snap:
+            if count < PKG["MAX_QUBITS"] and tr.random() < TRACK_ABSENT_SNAP_CHANCE:
+                qubit = tr.randrange(count, PKG["MAX_QUBITS"])
+            host.append([*plan.position(cycle), "snap@", qubit])
+        else:
+            host.append([*plan.position(cycle), "track_status@", qubit])
+    return applies, host
+
+
 def generate(seed, build=None):
     rng = random.Random(seed)
     ff = random.Random(f"feedforward {seed}")
@@ -1057,11 +1310,37 @@ def generate(seed, build=None):
             continue
         host.extend(session)
         cycles.extend(times)
-    if host:
-        case["host"] = host
+
+    # Tracking settings, drifting responses, copies during the run and tracking reads. The
+    # qubits that read ambiguous by their boundaries, and the groups that halt or take commands,
+    # where a copy may meet an idle lane, keep out of them
+    tr = random.Random(f"tracking {seed}")
+    tracked = draw_tracking(tr, case, lanes, chosen, shot_count)
+    if tracked:
+        plan = BusPlan(offsets)
+        for cycle in cycles:
+            plan.take(cycle - TIMED_GUARD, cycle + TIMED_GUARD)
+        for cycle in patched:
+            plan.take(cycle - 80, cycle + 80)
+        if cut is not None:
+            plan.take(cut - 300, cut + 150)
+        plan.take(-(1 << 30), offsets[1] if recover else offsets[0] + 20)
+        blocked = {q for command in kept for q in groups[command[2]]}
+        if illegal:
+            blocked |= set(groups[illegal["group"]])
+        applies, reads = draw_tracking_host(tr, case, tracked, lanes, plan, durations, blocked,
+                                            source == "software")
+        if applies:
+            case["apply"] = applies
+        host.extend(reads)
+    if host or case.get("apply"):
+        if host:
+            case["host"] = host
         # The testbench's watchdog counts from the model's last activity, which may come long
         # before a session when every lane has stopped early
-        case["drain"] = 4000 + max(offsets[entry[0]] + entry[1] for entry in host)
+        timed = [offsets[entry[0]] + entry[1] for entry in host]
+        timed += [offsets[entry["at"][0]] + entry["at"][1] for entry in case.get("apply", [])]
+        case["drain"] = 4000 + max(timed)
 
     # A failed burst that a global reset follows is never recovered: the reset clears the stream's
     # error and the second run streams as usual. The error must then come in the first run's
@@ -1154,7 +1433,7 @@ def features(case):
         found.add("ff disabled table")
     accesses = {}
     for entry in case.get("host", []):
-        if entry[3].startswith("FF_"):
+        if str(entry[3]).startswith("FF_"):
             accesses.setdefault((entry[0], entry[4]), []).append(entry[3])
     for kinds in accesses.values():
         found.add("ff table session" if "FF_CTRL" in kinds or len(kinds) > 2 else "ff access near a lookup")
@@ -1162,7 +1441,90 @@ def features(case):
             min(b - a for a, b in zip(case["shots"]["offsets"], case["shots"]["offsets"][1:])) < 20:
         found.add("lost strobe")
     found.update(f"group {name}" for name in names)
+
+    # Tracking
+    for q, fields in case["qubits"].items():
+        settings = fields.get("track")
+        if "drift" in fields:
+            found.add("drift tracked" if settings else "drift untracked")
+        if not settings:
+            continue
+        found.add("track on" if settings["enable"] else "track written off")
+        if settings["k"] in (0, 15):
+            found.add(f"track k {settings['k']}")
+        if settings["length"] not in measured_lengths_of(case, q):
+            found.add("track other length")
+        if any(settings["margins"]):
+            found.add("track margins")
+        if any(limit < 0x10000 for limit in settings["limit"]):
+            found.add("track tight limit")
+        if fields["threshold_shift"] < 8:
+            found.add("track small shift")
+    for entry in case.get("apply", []):
+        found.add("track apply exact" if entry.get("exact") else "track apply loose")
+    for entry in case.get("host", []):
+        if entry[2] in ("snap@", "track_status@"):
+            found.add(entry[2].rstrip("@"))
     return sorted(found)
+
+
+def measured_lengths_of(case, qubit):
+    words = case["programs"][qubit]
+    entries = words.values() if isinstance(words, dict) else words
+    lengths = {entry[2] for entry in entries if entry[1] == "measure"}
+    if case["qubits"][qubit].get("herald"):
+        lengths.add(case["qubits"][qubit]["herald_length"])
+    return lengths
+
+
+def tracking_outcomes(case):
+    """What the model's tracking makes of a case, over every run: results of the tracking length
+    and of others while tracking runs, moves, sets read, applied and dropped, alarms by kind,
+    copies during the run and those that switch tracking, snapshots, and the decisions that
+    differ from the drawn states."""
+    loaded = normalised(case)
+    phases = [aq_tlm.simulate_checked(loaded)]
+    ends = [1 << 40]
+    if "reset" in case:
+        cut = phases[0].strobe_cycles[case["reset"]["shot"]] + case["reset"]["offset"]
+        phases.append(aq_tlm.simulate_checked(loaded, cut + case["reset"]["hold"] + 2))
+        ends = [cut, 1 << 40]
+    names = ("own length", "other length", "moved", "sets", "applied", "dropped", "host wins",
+             *aq_track.ALARM_KINDS, "copies", "toggles", "snapshots", "spoiled", "k 0 moved",
+             "k 15 moved")
+    counts = dict.fromkeys(names, 0)
+    for model, end in zip(phases, ends):
+        for q, tracker in model.trackers.items():
+            for result in tracker.results:
+                if result.taken >= end:
+                    continue
+                settings = tracker.active.at(result.taken).track
+                if tracker.running.at(result.taken) and result.state < aq_track.CLASSES \
+                        and not result.adc_fault:
+                    counts["own length" if result.length == settings.length else "other length"] += 1
+                if result.moved:
+                    counts["moved"] += 1
+                    if settings.shift in (0, 15):
+                        counts[f"k {settings.shift} moved"] += 1
+            for tracked in tracker.sets:
+                if tracked.read < end:
+                    counts["sets"] += 1
+                    if tracked.outcome in ("applied", "dropped", "host wins"):
+                        counts[tracked.outcome] += 1
+            for cycle, alarm in tracker.alarms:
+                if cycle < end:
+                    for kind, hit in zip(aq_track.ALARM_KINDS, alarm.kinds):
+                        counts[kind] += hit
+            # Copies after the set-up ones, which all come before the first strobe
+            reloads = sorted(model.reloads[q], key=lambda reload: reload[0])
+            for (_, before), (made, after) in zip(reloads, reloads[1:]):
+                if model.strobe_cycles[0] < made < end:
+                    counts["copies"] += 1
+                    counts["toggles"] += before.track.enable != after.track.enable
+        counts["snapshots"] += sum(1 for request in model.snap_requests if request["execute"] < end)
+        counts["spoiled"] += sum(1 for w in model.windows
+                                 if not w.abandoned and w.first < end and w.state != w.drawn)
+    return counts
 
 
 def write_case(case, path):
@@ -1178,9 +1540,15 @@ def main(argv=None):
                         help="build to write for, by default 1x4 for odd seeds and 2x8 for even")
     parser.add_argument("--out", help="case file to write")
     parser.add_argument("--features", action="store_true", help="list the draws of the case")
+    parser.add_argument("--tracking", action="store_true",
+                        help="run the model on the case and count what its tracking does")
     args = parser.parse_args(argv)
     if args.features:
         print(f"{args.seed}: " + ", ".join(features(generate(args.seed, args.build))))
+        return 0
+    if args.tracking:
+        counts = tracking_outcomes(generate(args.seed, args.build))
+        print(f"{args.seed}: " + ", ".join(f"{name} {count}" for name, count in counts.items()))
         return 0
     if not args.out:
         parser.error("--out is needed to write a case")

@@ -72,7 +72,14 @@ TEST_feedforward_GEN =
 TEST_feedforward_ARGS =
 TEST_feedforward_CHECK =
 
-UNIT_TESTS := nco accuracy feedback lane stream regs regs1x4 engine feedforward
+# Centroid tracking: updates, the shared boundary unit, pending sets, alarms and snapshots
+TEST_tracker_TOP := tracker_tb
+TEST_tracker_FILES := -f dv/unit/tracker/tracker_tb.f
+TEST_tracker_GEN =
+TEST_tracker_ARGS =
+TEST_tracker_CHECK =
+
+UNIT_TESTS := nco accuracy feedback lane stream regs regs1x4 engine feedforward tracker
 
 # A test takes its sources from dv/unit/<name> unless TEST_<name>_DIR names another folder, and
 # TEST_<name>_PARAMS sets testbench parameters (name=value) in both simulators

@@ -21,10 +21,10 @@ coverage-report:
 define cov_unit_rules
 .PHONY: cov-unit-$(1)
 
-$(COV_VL)/$(1)/$$(TEST_$(1)_TOP): $(RTL_SOURCES) $(wildcard dv/unit/$(1)/*)
+$(COV_VL)/$(1)/$$(TEST_$(1)_TOP): $(RTL_SOURCES) $(wildcard $(call test_dir,$(1))/*)
 	rm -rf $(COV_VL)/$(1) && mkdir -p $(COV_VL)/$(1)
 	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) $(COV_FLAGS) -f $(RTL_SIM) $$(TEST_$(1)_FILES) \
-	  --top-module $$(TEST_$(1)_TOP) --Mdir $(COV_VL)/$(1) -o $$(TEST_$(1)_TOP) \
+	  $$(call test_vl_params,$(1)) --top-module $$(TEST_$(1)_TOP) --Mdir $(COV_VL)/$(1) -o $$(TEST_$(1)_TOP) \
 	  > $(COV_VL)/$(1)/build.log 2>&1 || { tail -40 $(COV_VL)/$(1)/build.log; exit 1; }
 
 cov-unit-$(1): gen-$(1) $(COV_VL)/$(1)/$$(TEST_$(1)_TOP)

@@ -16,20 +16,27 @@ EQUIV_M15_TOP := aq_regs_ram
 # the same modules in ways the tests catch, and the same miters must find those differences. Macros
 # named for a row are cut out and compared at their pins. M48's datapath is too wide for PDR, so its
 # miter compares only acc_take, the wire of the changed line.
-MUTANTS_PROVE := M12 M48
+MUTANTS_PROVE := M12 M48 M82
 EQUIV_M12_TOP := aq_regs_qubit_select
 EQUIV_M12_CONTEXT := dv/mutants/equiv/aq_regs_qubit_select.sv
 EQUIV_M48_TOP := aq_integrator_window
 EQUIV_M48_CONTEXT := dv/mutants/equiv/aq_integrator_window.sv rtl/models/fakeram7_256x32.sv
 EQUIV_M48_MACROS := fakeram7_256x32
 EQUIV_M48_COMPARE := u_channel.acc_take
-MUTANTS_CONTROL := M13 M20
+# M82 shifts the bisector's difference logically instead of arithmetically. The shift is at most 17,
+# so the 16 bits kept all come from the 33-bit difference itself. Its miter compares a_q and its next
+# stage, and M78, which the tests catch in that stage, is its control.
+EQUIV_M82_TOP := aq_track_bisector
+EQUIV_M82_COMPARE := a_q a_4_q
+MUTANTS_CONTROL := M13 M20 M78
 EQUIV_M13_TOP := aq_regs_qubit_select
 EQUIV_M13_CONTEXT := dv/mutants/equiv/aq_regs_qubit_select.sv
 EQUIV_M20_TOP := aq_integrator_window
 EQUIV_M20_CONTEXT := $(EQUIV_M48_CONTEXT)
 EQUIV_M20_MACROS := $(EQUIV_M48_MACROS)
 EQUIV_M20_COMPARE := $(EQUIV_M48_COMPARE)
+EQUIV_M78_TOP := aq_track_bisector
+EQUIV_M78_COMPARE := $(EQUIV_M82_COMPARE)
 
 # M55 changes when the engine's in-flight list loads its due copy, which the engine reads only with a
 # pop. The equivalence check of the whole engine reports a difference even between two unchanged

@@ -27,7 +27,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 5 5
+# A halo of 10 um leaves the router room around the macros' pins. With 5 um, the record FIFO's
+# register files, whose read data each feed three output slots, left 250 to 900 spacing faults and
+# shorts on M4 beside their read data pins in three runs once the FIFO's side RAM grew to 13 bits.
+export MACRO_PLACE_HALO = 10 10
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # The stock floorplan and post-place repair steps set no dont-use cells of their own, and the

@@ -19,16 +19,13 @@ def tracking_corners(phases):
                 if result.moved and name:
                     counts[name] += 1
 
-            # A set left pending was dropped by the first copy after its completion, if any
-            reloads = [cycle for cycle, _ in tracker.reloads]
             for tracked in tracker.sets:
                 if tracked.outcome == "dropped":
                     counts["track_copy_latency"] += 1
+                elif tracked.outcome == "dropped by copy":
+                    counts["track_copy_pending"] += 1
                 elif tracked.outcome == "host wins":
                     counts["track_copy_apply_cycle"] += 1
-                elif tracked.outcome in ("pending", "pending alarm") and any(
-                        cycle > tracked.read + track.SET_LATENCY for cycle in reloads):
-                    counts["track_copy_pending"] += 1
     return {name: count for name, count in counts.items() if count}
 
 

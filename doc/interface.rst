@@ -40,6 +40,9 @@ drive_valid_o[q]             out    1          trigger of drive channel q
 drive_pulse_o[q]             out    8          pulse ID
 drive_phase_reset_o[q]       out    1          phase reset with the trigger
 drive_ready_i[q]             in     1          channel q can take a trigger in this cycle
+readout_valid_o[q]           out    1          depletion trigger of readout channel q
+readout_pulse_o[q]           out    8          pulse ID
+readout_ready_i[q]           in     1          readout channel q can take a trigger in this cycle
 m_axi_aw*                    out/in            AXI4 write address (40 bits, one ID, INCR, 16-byte beats)
 m_axi_w*                     out/in            AXI4 write data (128 bits)
 m_axi_b*                     in/out            AXI4 write response
@@ -48,7 +51,8 @@ irq_o                        out    1          level interrupt
 
 The master always drives awid 0, awsize 4 (16 bytes), awburst INCR, awcache 0011 and awprot 000, and it
 never reads. A drive trigger is a transfer when ``drive_valid_o`` and ``drive_ready_i`` are both high in
-the same cycle. The block never holds a trigger that was not taken (see the drive section).
+the same cycle, and a readout trigger when ``readout_valid_o`` and ``readout_ready_i`` are. The block
+never holds a trigger that was not taken (see Drive channels and Resonator depletion).
 
 Reset
 -----
@@ -56,7 +60,7 @@ Reset
 ``rst_ni`` clears every control register of the block asynchronously. Its release is synchronized by two
 flip-flops, so the logic leaves reset in the cycle that begins with the second rising edge at which
 ``rst_ni`` is high. While the logic is in reset no port accepts or offers a transfer: the AXI4-Lite ready
-and valid outputs are low, the AXI4 master's valid outputs are low, no drive trigger is raised, the ADC
+and valid outputs are low, the AXI4 master's valid outputs are low, no drive or readout trigger is raised, the ADC
 inputs are ignored and ``irq_o`` is low. A register access presented in the first cycle out of reset is
 accepted normally.
 
@@ -106,6 +110,8 @@ this table from the design's package, never from a copy.
 .. include:: spec/feedforward.rst
 
 .. include:: spec/tracking.rst
+
+.. include:: spec/depletion.rst
 
 .. include:: spec/records.rst
 

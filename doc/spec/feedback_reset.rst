@@ -164,7 +164,7 @@ reset record                  E0 + 25
 The member arrives at its barrier ENGINE_LATENCY (2) cycles after the last result the reset uses, whether
 it succeeded or gave up. ``arrive`` then stays high until ``release``. The reset record waits until the
 fault report of the last trigger is in, so a trigger that met a low drive ready shows in that record as
-cause drive.
+cause channel.
 
 No other measure is accepted while a reset is in progress, which lasts from its acceptance until its
 record. Measures accepted before it finish first because results come back in order.
@@ -328,7 +328,7 @@ exhausted in 1107.
 
 **Meeting triggers.** An engine trigger and a lane trigger can be due at the drive port in the same
 cycle, for example a PLAY that lands in a plain measure's LRU slot. The engine's trigger goes out, the
-lane's is dropped, and the shot is marked with cause drive, as for a channel that is not ready (see
+lane's is dropped, and the shot is marked with cause channel, as for a channel that is not ready (see
 Drive channels). Inside the engine a conditional trigger would win over a plain measure's slot. Both
 follow their own window's result by the same two cycles, and the windows of one qubit end in different
 cycles, so the two never meet in practice. The engine asserts that they don't.
@@ -394,7 +394,8 @@ adc       a result with an ADC fault, or the lane's adc strobe (a branch hit suc
 timeout   a missing result (window or herald), or the lane's branch timeout strobe
 state     a result reading leakage or ambiguous, or the lane's state strobe (a branch hit
           such a result)
-drive     a drive fault report of the qubit's channel, from a play or a trigger
+channel   a fault report of the qubit's drive channel (from a play or a trigger) or of its
+          readout channel (a depletion trigger, see Resonator depletion)
 late      the lane's late strobe
 halt      only in a halt record
 exhausted a conditional reset that ran out of rounds (see Heralding and retries)
@@ -595,7 +596,7 @@ Two lane triggers never meet in one port cycle, since a lane acts at most one in
 every lane trigger has the same latency. A lane trigger and an engine trigger can meet, for example a
 PLAY that lands in an LRU slot. The engine's trigger goes to the port and the lane's is dropped, because
 an engine trigger is part of a fixed feedback latency. The channel reports a fault in the cycle after
-the port cycle for the dropped trigger, so the lane's shot is marked with cause drive, and the engine's
+the port cycle for the dropped trigger, so the lane's shot is marked with cause channel, and the engine's
 trigger is taken or not by ``drive_ready_i`` as usual. A low ready in that port cycle gives the same
 single fault report. The channel also reports ``played`` in the cycle after the port cycle when an
 engine trigger was taken, which the engine needs for its LRU count.
@@ -606,8 +607,8 @@ port cycle                                    outcome
 lane trigger only, ready high                 taken
 engine trigger only, ready high               taken, played reported
 engine and lane trigger, ready high           engine trigger taken and played reported, lane trigger
-                                              dropped, fault reported (cause drive)
-any trigger, ready low                        dropped, one fault reported (cause drive)
+                                              dropped, fault reported (cause channel)
+any trigger, ready low                        dropped, one fault reported (cause channel)
 ============================================= =========================================================
 
 A halt of the qubit's group in cycle h flushes the channel. Every trigger whose port cycle is later than

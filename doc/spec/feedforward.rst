@@ -69,7 +69,7 @@ table disabled, or some source absent, stale or flushed     no trigger, ``cause 
 =========================================================== ================================================
 
 A hit with the code 0 still triggers the identity pulse, so every hit shows at the port. The trigger is
-an ordinary lane trigger at the drive port: a low ready in its port cycle drops it with cause drive, and
+an ordinary lane trigger at the drive port: a low ready in its port cycle drops it with cause channel, and
 an engine trigger in the same port cycle wins over it (see Drive channels). A lookup's timeout or adc
 mark is reported in A + PLAY_LATENCY + 1, the cycle of the drive channel's fault report for the same
 slot, and is charged to the shot that lane q is in at A. It reaches the records like a branch timeout.

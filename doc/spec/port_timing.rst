@@ -46,6 +46,7 @@ input port                   ends in                                          un
 ``adc_valid_i[f]``           the port valid flag of feedline f                ADC interface
 ``trig_i``                   the trigger register                             timebase
 ``drive_ready_i[q]``         the fault and played report flags of channel q   drive channel q
+``readout_ready_i[q]``       the fault report flag of readout channel q       readout channel q
 ``m_axi_awready_i``          the AW valid flag                                result stream
 ``m_axi_wready_i``           the W slice: its two valid flags and the load    result stream
                              enable of its output register

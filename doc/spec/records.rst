@@ -37,7 +37,7 @@ same for every record type:
 word   bits    field
 ====== ======= =================================================================================
 0      23:0    sequence number
-0      30:24   causes (cause_t: bit 24 adc, 25 timeout, 26 state, 27 drive, 28 late, 29 halt,
+0      30:24   causes (cause_t: bit 24 adc, 25 timeout, 26 state, 27 channel, 28 late, 29 halt,
                30 exhausted)
 0      31      heralded
 1      31:0    shot number

@@ -129,7 +129,7 @@ Registers marked as input show the named port of the block.
 offset  name             type   reset        fields
 ======= ================ ====== ============ ====================================================
 0x000   ID               RO     0x41514355   "AQCU"
-0x004   VERSION          RO     0x00010003   [31:16] major, [15:0] minor
+0x004   VERSION          RO     0x00010004   [31:16] major, [15:0] minor
 0x008   CONFIG           RO     0x00100802   [7:0] feedlines, [15:8] qubits per feedline,
                                              [23:16] qubits (value of the 2 x 8 build)
 0x00C   SCRATCH          RW     0            free for software
@@ -213,7 +213,7 @@ bit   name         set by
 0     ADC          ``cause_event_i[q].adc``
 1     TIMEOUT      ``cause_event_i[q].timeout``
 2     STATE        ``cause_event_i[q].state``
-3     DRIVE        ``cause_event_i[q].drive``
+3     CHANNEL      ``cause_event_i[q].channel``
 4     LATE         ``cause_event_i[q].late``
 5     HALT         ``cause_event_i[q].halt``
 6     EXHAUSTED    ``cause_event_i[q].exhausted``
@@ -253,7 +253,7 @@ offset  name               type   reset   fields
 0x04    NCO_PHASE          RW     0       NCO phase offset
 0x08    SHIFT              RW     0       [5:0] integrator shift, [12:8] discriminator shift
 0x0C    PULSE              RW     0       [7:0] pi pulse ID, [15:8] identity pulse ID,
-                                          [23:16] lru pulse ID
+                                          [23:16] lru pulse ID, [31:24] depletion pulse ID
 0x10    BOUNDARY0_AB       RW     0       [15:0] a0, [31:16] b0 (signed)
 0x14    BOUNDARY0_C        RW     0       [15:0] c0 (signed)
 0x18    BOUNDARY1_AB       RW     0       [15:0] a1, [31:16] b1
@@ -280,6 +280,7 @@ offset  name               type   reset   fields
 0x64    REF_EXCITED_Q      RW     0       reference centroid of excited, Q
 0x68    REF_LEAKAGE_I      RW     0       reference centroid of leakage, I
 0x6C    REF_LEAKAGE_Q      RW     0       reference centroid of leakage, Q
+0x70    DEPLETION          RW     0       [7:0] depletion delay, 0 to 255 cycles
 ======= ================== ====== ======= =========================================================
 
 The active set resets to the same values as the shadows: every field 0 except the group, which is the
@@ -287,7 +288,8 @@ qubit's own index. So after reset a qubit has herald off, no retries, pulse IDs 
 coefficients 0, and each qubit is a group of its own. FF_PULSE holds the pulses that the feedforward
 codes 1 to 3 select, in ``ff_pulse[0]`` to ``ff_pulse[2]``. TRACK_CTRL to REF_LEAKAGE_Q hold the
 tracking settings of the Centroid tracking section (``track_*`` fields, references in ``track_ref[j]``
-for class j). Every copy also reloads the qubit's tracking one cycle later.
+for class j). Every copy also reloads the qubit's tracking one cycle later. PULSE bits 31:24 and
+DEPLETION hold ``depletion_pulse`` and ``depletion_delay`` (see Resonator depletion).
 
 Software writes the shadows in any order and then sets APPLY. The whole set is copied to the active set
 in one cycle. A busy qubit takes it at the start of its next shot and an idle qubit takes it at once (by

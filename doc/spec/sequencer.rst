@@ -37,7 +37,7 @@ opcode   name        bits      operand
                      11        mode: 0 plain, 1 conditional reset
                      12        LRU: leakage-reduction pulse (see Leakage-reduction pulses)
                      13        SHELVE, reserved (not built)
-                     14        DEPLETE, reserved (not built)
+                     14        DEPLETE: depletion triggers (see Resonator depletion)
                      20:15     reserved
 3        BRANCH      3:0       source qubit
                      7:4       measure index of the source's measure, counted from the
@@ -67,8 +67,8 @@ opcode   name        bits      operand
 7        EXT         20:18     sub-opcode 1 to 7, undefined
 ======== =========== ========= ============================================================
 
-Reserved bits must be 0. The SHELVE and DEPLETE flags of MEASURE belong to features that this release
-does not contain, so they are reserved bits and halt the group with HALT_RESERVED, and an EXT instruction
+Reserved bits must be 0. The SHELVE flag of MEASURE belongs to a feature that this release does not
+contain, so it is a reserved bit and halts the group with HALT_RESERVED, and an EXT instruction
 with a sub-opcode other than 0 halts it with HALT_OPCODE. A program therefore never runs with an
 instruction that the lane does not carry out. The state numbers of a state set are those of
 ``qstate_e`` (0 ground, 1 excited, 2 leakage, 3 ambiguous), so a state set of 0010 branches on an
@@ -140,8 +140,10 @@ cycle from A + 2 on in which ``engine_busy_i`` and ``drive_busy_i`` are low and 
 request waiting for ``meas_ready_i``. The lane raises ``shot_end_o`` in t + 1 and then either stops or
 waits for a strobe from t + 2 on. The engine and the drive channel must raise their busy outputs no later
 than the cycle after they take a request, so that t comes after every request has been handed on.
-``drive_busy_i`` is the OR of the drive channel's busy and the feedforward block's, which together stay
-high from the request of a lane trigger in A + 1 through its fault report in A + PLAY_LATENCY + 1. For
+``drive_busy_i`` is the OR of the drive channel's busy, the feedforward block's and the readout
+channel's. The first two together stay high from the request of a lane trigger in A + 1 through its
+fault report in A + PLAY_LATENCY + 1, and the readout channel's stays high until the fault report of the
+qubit's last depletion trigger (see Resonator depletion). For
 example, a PLAY that acts in 1010 followed by a WAIT in 1011 keeps the lane draining until its fault
 report in 1017, so t is 1018 and ``shot_end_o`` is high in 1019.
 
@@ -333,8 +335,8 @@ gives the cause:
 cause             instruction
 ================= ==================================================================================
 HALT_OPCODE       opcode 7 (EXT) with a sub-opcode other than 0, whatever its other bits
-HALT_RESERVED     a reserved bit set (MEASURE bits 20:13, ADVANCE bits 20:13 and bits 3:2 of its table
-                  form, and FEEDFORWARD bits 17:8 and 3:2 among them), or COUNT with 0 iterations
+HALT_RESERVED     a reserved bit set (MEASURE bits 20:15 and 13, ADVANCE bits 20:13 and bits 3:2 of its
+                  table form, and FEEDFORWARD bits 17:8 and 3:2 among them), or COUNT with 0 iterations
 HALT_WINDOW       MEASURE with a length below 4 or above 1,024
 HALT_TARGET       BRANCH or COUNT with a target of DEPTH or more, whether it would be taken or not
 HALT_RUNOFF       the lane ran past PC DEPTH - 1

@@ -136,6 +136,7 @@ module fv_member
       .lane_cause_i  (lane_cause_i),
       .win_req_o     (win_req),
       .win_req_data_o(win_req_data),
+      .win_deplete_o (),
       .window_busy_i (1'b0),
       .own_valid_i   (own_valid),
       .own_result_i  (own_result),
@@ -143,6 +144,7 @@ module fv_member
       .trig_o        (trig),
       .drive_fault_i (drive_fault_i),
       .drive_played_i(drive_played),
+      .readout_fault_i(1'b0),
       .arrive_o      (arrive_o),
       .release_i     (release_i),
       .halt_i        (halt_i),
@@ -373,7 +375,7 @@ module fv_member
       events.adc = lane_cause_i.adc || (delivered && result_adc_i);
       events.state = lane_cause_i.state
           || (delivered && !(result_state_i == STATE_GROUND || excited));
-      events.drive = drive_fault_i;
+      events.channel = drive_fault_i;
       events.exhausted = exhausted;
     end
   end

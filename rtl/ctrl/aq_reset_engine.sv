@@ -34,6 +34,7 @@ module aq_reset_engine
     // window requests to adc_if
     output logic           win_req_o,
     output window_req_t    win_req_data_o,
+    output logic           win_deplete_o,
     input  logic           window_busy_i,
     // own results from the feedback network
     input  logic           own_valid_i,
@@ -43,6 +44,8 @@ module aq_reset_engine
     output drive_req_t     trig_o,
     input  logic           drive_fault_i,
     input  logic           drive_played_i,
+    // depletion trigger reports from readout_if
+    input  logic           readout_fault_i,
     // group
     output logic           arrive_o,
     input  logic           release_i,
@@ -136,6 +139,7 @@ module aq_reset_engine
   engine_window_t issue_window;
   window_len_t    issue_length;
   meas_tag_t      reset_tag_q;
+  logic           reset_deplete_q;
 
   assign accept = meas_valid_i && meas_ready_q;
   assign issue  = accept || herald_issue;
@@ -170,6 +174,7 @@ module aq_reset_engine
     if (issue) begin
       win_req_data_o.length <= issue_length;
       win_req_data_o.tag <= issue_window.tag;
+      win_deplete_o <= herald_issue ? reset_deplete_q : meas_i.deplete;
     end
   end
 
@@ -230,7 +235,7 @@ module aq_reset_engine
   assign first_done  = pop && due_window.kind == WINDOW_RESET;
   assign herald_done = pop && due_window.kind == WINDOW_HERALD;
 
-  // Causes found in this cycle. A shot error (adc, timeout, drive or late) ends the retries of a
+  // Causes found in this cycle. A shot error (adc, timeout, channel or late) ends the retries of a
   // reset in progress. State does not, because a result of the reset that reads leakage or
   // ambiguous decides by itself, and exhausted comes from the decision.
   cause_t errors;
@@ -244,13 +249,13 @@ module aq_reset_engine
     if (!halted_q) begin
       errors.late = lane_cause_i.late;
       errors.timeout = lane_cause_i.timeout || (result_missing && !clear);
-      errors.drive = drive_fault_i;
+      errors.channel = drive_fault_i || readout_fault_i;
       errors.state = lane_cause_i.state || (result_bad_state && !clear);
       errors.adc = lane_cause_i.adc || (result_adc && !clear);
     end
   end
 
-  assign shot_error_now = errors.adc || errors.timeout || errors.drive || errors.late;
+  assign shot_error_now = errors.adc || errors.timeout || errors.channel || errors.late;
 
   always_comb begin
     events = errors;
@@ -449,6 +454,7 @@ module aq_reset_engine
     if (!rst_ni) begin
       reset_active_q <= 1'b0;
       reset_lru_q <= 1'b0;
+      reset_deplete_q <= 1'b0;
       error_q <= 1'b0;
       attempts_q <= '0;
       herald_state_q <= STATE_GROUND;
@@ -462,6 +468,7 @@ module aq_reset_engine
     end else if (start_reset) begin
       reset_active_q <= 1'b1;
       reset_lru_q <= meas_i.lru;
+      reset_deplete_q <= meas_i.deplete;
       error_q <= shot_error_now;
       attempts_q <= '0;
       herald_state_q <= STATE_GROUND;

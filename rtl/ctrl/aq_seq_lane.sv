@@ -84,6 +84,8 @@ module aq_seq_lane
   } play_ops_t;
 
   typedef struct packed {
+    logic        deplete;
+    logic        shelve;
     logic        lru;
     meas_mode_e  mode;
     window_len_t length;
@@ -148,7 +150,8 @@ module aq_seq_lane
   `AQ_STATIC_ASSERT(branch_layout, $bits(branch_ops_t) == OPERAND_WIDTH)
   `AQ_STATIC_ASSERT(count_layout, $bits(count_ops_t) == OPERAND_WIDTH)
   `AQ_STATIC_ASSERT(state_set_width, NumStates == 2 ** $bits(qstate_e))
-  `AQ_STATIC_ASSERT(measure_lru_bit, $bits(measure_ops_t) == MEASURE_LRU_BIT + 1)
+  `AQ_STATIC_ASSERT(measure_lru_bit, MEASURE_LRU_BIT == WINDOW_LEN_WIDTH + 1)
+  `AQ_STATIC_ASSERT(measure_deplete_bit, $bits(measure_ops_t) == MEASURE_DEPLETE_BIT + 1)
   `AQ_STATIC_ASSERT(table_bit, $bits(advance_ops_t) == ADVANCE_TABLE_BIT)
 
   localparam int unsigned PlayBits = $bits(play_ops_t);
@@ -685,6 +688,7 @@ module aq_seq_lane
           length: head_measure.length,
           mode: head_measure.mode,
           lru: head_measure.lru,
+          deplete: head_measure.deplete,
           index: meas_index
       };
     end
@@ -751,8 +755,8 @@ module aq_seq_lane
   `AQ_ASSERT(capture_asked, capture_rsp_valid_i |-> $past(capture_valid_o), clk_i, rst_ni)
   `AQ_ASSERT(halt_req_single, halt_req_o |=> !halt_req_o, clk_i, rst_ni)
   `AQ_ASSERT(acted_measure_clean,
-             act_measure |-> head_q.instr.operands[OPERAND_WIDTH-1:MeasureBits] == '0, clk_i,
-             rst_ni)
+             act_measure |-> head_q.instr.operands[OPERAND_WIDTH-1:MeasureBits] == '0
+             && !head_measure.shelve, clk_i, rst_ni)
   `AQ_ASSERT(acted_advance_clean,
              act_advance |-> head_q.instr.operands[OPERAND_WIDTH-1:AdvanceBits+1] == '0, clk_i,
              rst_ni)

@@ -96,6 +96,13 @@ package aq_pkg;
   localparam int unsigned SLOT_WIDTH = 16;
   localparam int unsigned LRU_COUNT_WIDTH = 4;
 
+  // Resonator depletion
+  localparam int unsigned DEPLETION_DELAY_WIDTH = 8;
+  localparam int unsigned DEPLETION_DELAY_MAX = 2 ** DEPLETION_DELAY_WIDTH - 1;
+  // Triggers between their window's last word and their port cycle, at the longest delay and the
+  // shortest windows
+  localparam int unsigned DEPLETION_PENDING = (DEPLETION_DELAY_MAX + 1) / MIN_WINDOW;
+
   // Host side
   localparam int unsigned REG_ADDR_WIDTH = 18;
   localparam int unsigned REG_DATA_WIDTH = 32;
@@ -289,7 +296,7 @@ package aq_pkg;
     logic exhausted;
     logic halt;
     logic late;
-    logic drive;
+    logic channel;
     logic state;
     logic timeout;
     logic adc;
@@ -341,6 +348,7 @@ package aq_pkg;
     window_len_t length;
     meas_mode_e mode;
     logic lru;
+    logic deplete;
     logic [MEAS_INDEX_WIDTH-1:0] index;
   } meas_req_t;
 
@@ -439,6 +447,8 @@ package aq_pkg;
     pulse_id_t pi_pulse;
     pulse_id_t identity_pulse;
     pulse_id_t lru_pulse;
+    pulse_id_t depletion_pulse;
+    logic [DEPLETION_DELAY_WIDTH-1:0] depletion_delay;
     pulse_id_t [FF_PULSES-1:0] ff_pulse;
     logic [SLOT_WIDTH-1:0] pulse_slot;
     logic [SLOT_WIDTH-1:0] settle;

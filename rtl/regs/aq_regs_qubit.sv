@@ -66,6 +66,8 @@ module aq_regs_qubit
       pi_pulse: '0,
       identity_pulse: '0,
       lru_pulse: '0,
+      depletion_pulse: '0,
+      depletion_delay: '0,
       ff_pulse: '0,
       pulse_slot: '0,
       settle: '0,

@@ -163,6 +163,7 @@ module engine_tb;
         .lane_cause_i  (lane_cause[q]),
         .win_req_o     (win_req[q]),
         .win_req_data_o(win_req_data[q]),
+        .win_deplete_o (),
         .window_busy_i (1'b0),
         .own_valid_i   (own_valid[q]),
         .own_result_i  (own_result[q]),
@@ -170,6 +171,7 @@ module engine_tb;
         .trig_o        (trig[q]),
         .drive_fault_i (drive_fault[q]),
         .drive_played_i(drive_played[q]),
+        .readout_fault_i(1'b0),
         .arrive_o      (engine_arrive[q]),
         .release_i     (member_release[q]),
         .halt_i        (member_halt[q]),
@@ -369,7 +371,7 @@ module engine_tb;
       "adc": bits.adc = 1'b1;
       "timeout": bits.timeout = 1'b1;
       "state": bits.state = 1'b1;
-      "drive": bits.drive = 1'b1;
+      "drive": bits.channel = 1'b1;
       "late": bits.late = 1'b1;
       "halt": bits.halt = 1'b1;
       "exhausted": bits.exhausted = 1'b1;

@@ -638,7 +638,7 @@ module lane_tb;
       if (cause.state) begin
         observe(EV_STATE, 0);
       end
-      if (cause.halt || cause.drive || cause.exhausted) begin
+      if (cause.halt || cause.channel || cause.exhausted) begin
         fail("lane raised a cause it does not own");
       end
       if (peer_play_valid) begin
@@ -654,7 +654,7 @@ module lane_tb;
         observe(EV_PEER_END, 0);
       end
       if (peer_halt_req || peer_meas_valid || peer_capture_valid || peer_ff_valid
-          || peer_cause.timeout || peer_cause.adc || peer_cause.state || peer_cause.drive
+          || peer_cause.timeout || peer_cause.adc || peer_cause.state || peer_cause.channel
           || peer_cause.halt || peer_cause.exhausted) begin
         fail("peer lane did something outside its program");
       end

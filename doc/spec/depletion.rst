@@ -26,14 +26,15 @@ depletion_delay   8        delay d from the window's last word to the port cycle
 Timing
 ~~~~~~
 
-Let a window be requested in cycle c, so that its first word is at the ADC port in c + WINDOW_LEAD, and
-let L be its length. Its last word is at the port in E = c + WINDOW_LEAD + L - 1, and its depletion
-trigger is on the readout port in the port cycle
+Let the engine request a window in cycle c (its ``win_req`` cycle), so that the window's first word is
+at the ADC port in c + WINDOW_LEAD (c + 4), and let L be its length. Its last word is at the port in
+E = c + WINDOW_LEAD + L - 1, and its depletion trigger is on the readout port in the port cycle
 
     T = E + depletion_delay.
 
 E is known when the window is requested, so the trigger is scheduled from the request and a delay of 0 is
-exact. For a plain measure that acts in A, E = A + MEAS_LEAD + L - 1. The herald windows of a conditional
+exact. For a plain measure that acts in A and is accepted in A + 1, E = A + MEAS_LEAD + L - 1. The
+herald windows of a conditional
 reset follow the round timing of Heralding and retries, and each gets its own trigger in its own E + d.
 For example, a MEASURE of 8 words that acts in 1000 has its window on the port from 1006 to 1013:
 
@@ -45,9 +46,9 @@ delay            port cycle      fault report
 255              1268            1269
 ================ =============== ===============
 
-A window that is abandoned after its request (by a halt, see below) has no trigger. A window whose
-result is missing or carries an ADC fault still has its trigger, because the trigger depends only on the
-window's timing.
+A window whose result is missing or carries an ADC fault still has its trigger, because the trigger
+depends only on the window's timing. A halt cancels only the triggers whose port cycle is later than the
+halt (see below), so a window that the halt abandons keeps a trigger that was already on the port.
 
 Readout trigger port
 ~~~~~~~~~~~~~~~~~~~~
@@ -61,10 +62,13 @@ fault to the engine in T + 1, and the engine marks the current shot with cause c
 exactly as it does for a drive fault reported in that cycle (see Causes). A channel fault of either port
 is a shot error, so it also ends the retries of a conditional reset in progress.
 
-The causes of a shot reach the records as the Causes section describes. With a short delay the fault
-arrives before the window's own record and that record carries it. With a long one the window's record
-has already gone, and the next record of the shot or its shot error record carries it. The shot cannot
-end first, because the lane drains until the report (see below).
+The causes of a shot reach the records as the Causes section describes: a record carries every cause
+found before the cycle in which it appears. A plain measure's record appears in E + 20, so it carries the
+fault of its own trigger for a delay of 18 or less. The record of a measure with the LRU flag appears in
+E + 25 and carries it for a delay of 23 or less, and a reset record, in E_last + 25, carries the faults
+found up to E_last + 24. With a longer delay the next record of the shot or its shot error record
+carries the fault. The shot cannot end first, because the lane drains until the report (see below). A
+fault found in the cycle of a halt goes into the halt record, as for the drive channel.
 
 ``readout_ready_i[q]`` ends in the fault flag of its channel, like ``drive_ready_i[q]`` (see Port
 timing). In reset ``readout_valid_o`` is low and nothing is pending.
@@ -75,14 +79,16 @@ Pending triggers
 The windows of one qubit never overlap and are at least MIN_WINDOW (4) words long, so their last words
 are at least 4 cycles apart and so are the port cycles of their triggers. With back-to-back 4-word windows
 and a delay of 255, DEPLETION_PENDING (64) triggers are between their window's end and their port cycle at
-once, beside at most two requested windows whose last word has not yet arrived. The channel keeps one bit
-for every cycle of the delay and places each trigger at its own port cycle when the window ends, so every
-pattern of windows fits. No trigger is lost, merged with another or moved to another cycle.
+once, beside at most two requested windows whose last word has not yet arrived, so up to 66 triggers
+are between their window's request and their port cycle. The channel keeps a short queue of requested
+windows and a line of one bit for every cycle of the delay, and moves each trigger into the line at its
+own port cycle shortly before its window ends, so every pattern of windows fits. No trigger is lost,
+merged with another or moved to another cycle.
 
-The channel reads ``depletion_delay`` when a window ends and ``depletion_pulse`` in the port cycle. A
-configuration copy reaches a qubit only at its shot start or while it is idle, and both come after the
-lane has drained, so neither setting changes while a trigger of the qubit is pending. The channel asserts
-this.
+The channel reads ``depletion_delay`` and ``depletion_pulse`` between a window's request and its
+trigger's port cycle. A configuration copy reaches a qubit only at its shot start or while it is idle,
+and both come after the lane has drained, so neither setting changes while a trigger of the qubit is
+pending. The channel asserts this.
 
 Halts and draining
 ~~~~~~~~~~~~~~~~~~

@@ -100,7 +100,8 @@ branch times out.
 Measurement control
 ~~~~~~~~~~~~~~~~~~~
 
-A lane hands a measure to its engine with ``meas_valid`` and the request (length, mode and index), and
+A lane hands a measure to its engine with ``meas_valid`` and the request (length, mode, the LRU and
+DEPLETE flags and index), and
 holds it until ``meas_ready`` is high. ``meas_ready`` is a register. It is high in cycle c when a request
 presented in c is accepted and can open its window on time, which needs all of the following:
 
@@ -211,7 +212,7 @@ Its result arrives in 1063. If it reads excited and a round is left, the second 
 With a limit of 0 and heralding on, an excited first herald already gives up with exhausted.
 
 A shot error found while the reset is in progress ends the retries. Shot errors are the causes adc,
-timeout, drive and late, whether the engine found them or the lane strobed them. State is not one, since
+timeout, channel and late, whether the engine found them or the lane strobed them. State is not one, since
 a result of the reset that reads leakage or ambiguous gives up by itself, and a lane's state strobe only
 marks the records. The reset is in progress from the cycle it is accepted, so a shot error in the
 acceptance cycle counts, and so does the fault of a plain measure whose result comes during the reset.
@@ -234,12 +235,19 @@ first result leakage or ambiguous             E0 + 19          E0 + 19          
 herald k missing                              E(k) + 19        E(k) + 19        timeout
 herald k with an ADC fault (any sample)       E(k) + 19        E(k) + 19        adc
 herald k leakage or ambiguous                 E(k) + 19        E(k) + 19        state
-drive not ready for round k's trigger         E(k-1) + 24      E(k) + 19 (1)    drive
+drive not ready for round k's trigger         E(k-1) + 24      E(k) + 19 (1)    channel
+readout not ready for the depletion trigger   E(k) + d + 1     next result (2)  channel
+of window k (first or herald, delay d)
 lane strobe late, timeout or adc              its cycle        next result      the strobe's
 herald k = limit + 1 excited                  E(k) + 19        E(k) + 19        exhausted
 ============================================= ================ ================ ==================
 
 (1) With heralding off the reset does not give up, and the fault only marks its record.
+
+(2) The first result the reset waits for in or after E(k) + d + 1. For the first window (k = 0) and a
+delay of 18 or less that is the first result itself, so the reset gives up with attempts 0 and sends no
+trigger. With a longer delay the round's trigger has gone out and the reset gives up at the next herald
+result, and with no result left the fault only marks the record. See Resonator depletion.
 
 A reset that gives up at its first result sends no trigger and has attempts 0. Every reset that gives up
 has discard set in its record.
@@ -404,7 +412,10 @@ exhausted a conditional reset that ran out of rounds (see Heralding and retries)
 The start of a shot clears the accumulator and the set of reported causes. So do a restart and the end of
 a shot, once its shot error record has taken what was left, because a run after a stop starts the lane
 without a shot start. Every record carries the causes accumulated so far, including those of its own
-measurement, and marks them as reported. At the end of the shot the causes that no record carried go into
+measurement, and marks them as reported. Precisely, a record carries every cause found before the cycle
+in which it appears, and a cause found in that cycle goes to the next record of the shot. For example,
+a drive fault reported in E0 + 20 misses the plain measure record that appears in E0 + 20 and is carried
+by the next record or the shot error record. At the end of the shot the causes that no record carried go into
 a shot error record. A halt record carries the causes not yet reported plus halt.
 
 Exhausted is accumulated like the others. The reset record that gave up carries it, and so does every

@@ -113,7 +113,8 @@ FEEDFORWARD ``ff_valid_o``, ``ff_o`` = {table,             on a hit, trigger at 
             ``shot_o``, base(s) + index for each of the    A + PLAY_LATENCY (A + 6), see Syndrome
             16 sources s}                                  feedforward
 MEASURE     ``meas_valid_o``, ``meas_o`` = {length, mode,  first window word at the ADC port in
-            lru, index}, held until ``meas_ready_i``       A + MEAS_LEAD (A + 6) if accepted in A + 1
+            lru, deplete, index}, held until               A + MEAS_LEAD (A + 6) if accepted in A + 1
+            ``meas_ready_i``
 BRANCH      ``capture_valid_o``, ``capture_o`` = {source,  answer in A + 2
             ``shot_o``, base + index}
 BARRIER     ``arrive_o`` rises                             held until the release
@@ -399,8 +400,8 @@ play_valid_o              out    play request with play_o, one cycle
 ff_valid_o                out    feedforward lookup with ff_o, one cycle
 ff_mask_i                 in     source masks of the feedforward tables, for the table form of
                                  ADVANCE
-drive_busy_i              in     the drive channel or the feedforward block has work of the lane
-                                 in flight
+drive_busy_i              in     the drive channel, the feedforward block or the readout channel
+                                 has work of the lane in flight
 entry_clear_o             out    the lane takes a strobe or stops in this cycle, so its own entry
                                  in the feedback network is dropped from the next cycle
 arrive_o                  out    the lane waits at a barrier, or is stopped or halted

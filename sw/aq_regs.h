@@ -32,7 +32,7 @@
 #define AQ_REG_ID 0x000u
 #define AQ_REG_ID_RESET 0x41514355u
 #define AQ_REG_VERSION 0x004u
-#define AQ_REG_VERSION_RESET 0x00010003u
+#define AQ_REG_VERSION_RESET 0x00010004u
 #define AQ_VERSION_MINOR_SHIFT 0
 #define AQ_VERSION_MINOR_MASK 0x0000FFFFu
 #define AQ_VERSION_MAJOR_SHIFT 16
@@ -131,8 +131,8 @@
 #define AQ_CAUSE_TIMEOUT_MASK 0x02u
 #define AQ_CAUSE_STATE_SHIFT 2
 #define AQ_CAUSE_STATE_MASK 0x04u
-#define AQ_CAUSE_DRIVE_SHIFT 3
-#define AQ_CAUSE_DRIVE_MASK 0x08u
+#define AQ_CAUSE_CHANNEL_SHIFT 3
+#define AQ_CAUSE_CHANNEL_MASK 0x08u
 #define AQ_CAUSE_LATE_SHIFT 4
 #define AQ_CAUSE_LATE_MASK 0x10u
 #define AQ_CAUSE_HALT_SHIFT 5
@@ -144,6 +144,9 @@
 #define AQ_CAUSE_TRACK_SHIFT 8
 #define AQ_CAUSE_TRACK_MASK 0x100u
 #define AQ_CAUSE_ALL_MASK 0x1FFu
+/* Old names of CHANNEL, kept so that existing software still builds */
+#define AQ_CAUSE_DRIVE_SHIFT AQ_CAUSE_CHANNEL_SHIFT
+#define AQ_CAUSE_DRIVE_MASK AQ_CAUSE_CHANNEL_MASK
 
 /* Errors and interrupts */
 #define AQ_REG_ERROR_CAUSE 0x0C0u
@@ -182,6 +185,8 @@
 #define AQ_PULSE_IDENTITY_MASK 0x0000FF00u
 #define AQ_PULSE_LRU_SHIFT 16
 #define AQ_PULSE_LRU_MASK 0x00FF0000u
+#define AQ_PULSE_DEPLETION_SHIFT 24
+#define AQ_PULSE_DEPLETION_MASK 0xFF000000u
 #define AQ_QCFG_BOUNDARY_AB(k) (0x10u + 8u * (unsigned)(k))
 #define AQ_BOUNDARY_A_SHIFT 0
 #define AQ_BOUNDARY_A_MASK 0x0000FFFFu
@@ -235,6 +240,9 @@
 /* Reference centroids of the classes ground (0), excited (1) and leakage (2) */
 #define AQ_QCFG_REF_I(j) (0x58u + 8u * (unsigned)(j))
 #define AQ_QCFG_REF_Q(j) (0x5Cu + 8u * (unsigned)(j))
+#define AQ_QCFG_DEPLETION 0x70u
+#define AQ_DEPLETION_DELAY_SHIFT 0
+#define AQ_DEPLETION_DELAY_MASK 0x000000FFu
 
 /* Every configuration field resets to 0 except GROUP, which resets to the qubit's own index */
 #define AQ_QCFG_RESET 0x00000000u

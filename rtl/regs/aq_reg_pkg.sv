@@ -91,6 +91,7 @@ package aq_reg_pkg;
   localparam reg_offset_t QCFG_REF_EXCITED_Q = 12'h064;
   localparam reg_offset_t QCFG_REF_LEAKAGE_I = 12'h068;
   localparam reg_offset_t QCFG_REF_LEAKAGE_Q = 12'h06C;
+  localparam reg_offset_t QCFG_DEPLETION = 12'h070;
 
   // Per-group block
   localparam reg_offset_t GROUP_CMD = 12'h000;
@@ -134,7 +135,7 @@ package aq_reg_pkg;
 
   // Constant registers
   localparam reg_data_t ID_VALUE = 32'h4151_4355;
-  localparam reg_data_t VERSION_VALUE = 32'h0001_0003;
+  localparam reg_data_t VERSION_VALUE = 32'h0001_0004;
 
   // Fields
   localparam int unsigned CMD_COUNTER_CLEAR = 0;
@@ -153,6 +154,7 @@ package aq_reg_pkg;
   localparam int unsigned SHIFT_DISC_LSB = 8;
   localparam int unsigned PULSE_IDENTITY_LSB = 8;
   localparam int unsigned PULSE_LRU_LSB = 16;
+  localparam int unsigned PULSE_DEPLETION_LSB = 24;
   localparam int unsigned BOUNDARY_B_LSB = 16;
   localparam int unsigned TIMING_SETTLE_LSB = 16;
   localparam int unsigned HERALD_ENABLE_BIT = 16;
@@ -333,7 +335,7 @@ package aq_reg_pkg;
       access.region = REGION_QCFG;
       number = block_number(addr[11:0], QCFG_STRIDE);
       access.offset = block_offset(addr[11:0], QCFG_STRIDE);
-      mapped = access.offset <= QCFG_REF_LEAKAGE_Q;
+      mapped = access.offset <= QCFG_DEPLETION;
     end else if (addr[17:12] == GROUP_BASE[17:12]) begin
       access.region = REGION_GROUP;
       number = block_number(addr[11:0], GROUP_STRIDE);

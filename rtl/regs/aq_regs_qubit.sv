@@ -88,14 +88,14 @@ module aq_regs_qubit
   // global clear commands are decoded here as well, one select per counter, to keep the clear off
   // a single net that would reach every counter bit of the block. Any shadow write is decoded into
   // a bit of its own as well, so the refusal and the shadow enables need no OR over the selects.
-  localparam int unsigned ShadowWords = int'(QCFG_REF_LEAKAGE_Q) / 4 + 1;
+  localparam int unsigned ShadowWords = int'(QCFG_DEPLETION) / 4 + 1;
 
   function automatic int unsigned word(reg_offset_t offset);
     return int'(offset) / 4;
   endfunction
 
   function automatic logic is_shadow(reg_offset_t offset);
-    return (offset <= QCFG_GROUP) || (offset >= QCFG_FF_PULSE && offset <= QCFG_REF_LEAKAGE_Q);
+    return (offset <= QCFG_GROUP) || (offset >= QCFG_FF_PULSE && offset <= QCFG_DEPLETION);
   endfunction
 
   logic cfg_hit;
@@ -179,6 +179,7 @@ module aq_regs_qubit
         shadow_q.pi_pulse <= wr_data_i[PULSE_ID_WIDTH-1:0];
         shadow_q.identity_pulse <= wr_data_i[PULSE_IDENTITY_LSB+:PULSE_ID_WIDTH];
         shadow_q.lru_pulse <= wr_data_i[PULSE_LRU_LSB+:PULSE_ID_WIDTH];
+        shadow_q.depletion_pulse <= wr_data_i[PULSE_DEPLETION_LSB+:PULSE_ID_WIDTH];
       end
       if (shadow_select_q[word(QCFG_BOUNDARY0_AB)]) begin
         shadow_q.disc_a[0] <= wr_data_i[COEF_WIDTH-1:0];
@@ -243,6 +244,9 @@ module aq_regs_qubit
         if (shadow_select_q[word(QCFG_REF_GROUND_Q)+2*j]) begin
           shadow_q.track_ref[j].q <= wr_data_i;
         end
+      end
+      if (shadow_select_q[word(QCFG_DEPLETION)]) begin
+        shadow_q.depletion_delay <= wr_data_i[DEPLETION_DELAY_WIDTH-1:0];
       end
     end
   end
@@ -382,6 +386,7 @@ module aq_regs_qubit
         cfg_value[PULSE_ID_WIDTH-1:0] = shadow_q.pi_pulse;
         cfg_value[PULSE_IDENTITY_LSB+:PULSE_ID_WIDTH] = shadow_q.identity_pulse;
         cfg_value[PULSE_LRU_LSB+:PULSE_ID_WIDTH] = shadow_q.lru_pulse;
+        cfg_value[PULSE_DEPLETION_LSB+:PULSE_ID_WIDTH] = shadow_q.depletion_pulse;
       end
       QCFG_BOUNDARY0_AB: cfg_value = {shadow_q.disc_b[0], shadow_q.disc_a[0]};
       QCFG_BOUNDARY0_C: cfg_value[COEF_WIDTH-1:0] = shadow_q.disc_c[0];
@@ -414,6 +419,7 @@ module aq_regs_qubit
       QCFG_REF_EXCITED_Q: cfg_value = shadow_q.track_ref[STATE_EXCITED].q;
       QCFG_REF_LEAKAGE_I: cfg_value = shadow_q.track_ref[STATE_LEAKAGE].i;
       QCFG_REF_LEAKAGE_Q: cfg_value = shadow_q.track_ref[STATE_LEAKAGE].q;
+      QCFG_DEPLETION: cfg_value[DEPLETION_DELAY_WIDTH-1:0] = shadow_q.depletion_delay;
       default: cfg_value = '0;
     endcase
   end
@@ -460,6 +466,9 @@ module aq_regs_qubit
   `AQ_STATIC_ASSERT(s_own_group, INDEX < NUM_GROUPS)
   `AQ_STATIC_ASSERT(s_ff_pulses_fit, FF_PULSES * PULSE_ID_WIDTH <= REG_DATA_WIDTH)
   `AQ_STATIC_ASSERT(s_track_ctrl_fits, TRACK_LENGTH_LSB + WINDOW_LEN_WIDTH <= REG_DATA_WIDTH)
+  `AQ_STATIC_ASSERT(s_pulse_fits, PULSE_DEPLETION_LSB + PULSE_ID_WIDTH <= REG_DATA_WIDTH)
+  `AQ_STATIC_ASSERT(s_depletion_last, QCFG_DEPLETION > QCFG_REF_LEAKAGE_Q
+                    && int'(QCFG_DEPLETION) < QCFG_STRIDE)
   `AQ_STATIC_ASSERT(s_ref_order,
                     int'(QCFG_REF_LEAKAGE_Q) == int'(QCFG_REF_GROUND_I) + 8 * NUM_CENTROIDS - 4)
   `AQ_ASSERT(a_shadow_hit, shadow_hit_q == (|shadow_select_q), clk_i, rst_ni)

@@ -7,6 +7,11 @@
 
 #include "../../../sw/aq_regs.h"
 
+/* Software written against the old cause name must see the same bit */
+#if AQ_CAUSE_DRIVE_MASK != AQ_CAUSE_CHANNEL_MASK || AQ_CAUSE_DRIVE_SHIFT != AQ_CAUSE_CHANNEL_SHIFT
+#error "AQ_CAUSE_DRIVE is not an alias of AQ_CAUSE_CHANNEL"
+#endif
+
 /* The simulator may build this file as C++ */
 #ifdef __cplusplus
 extern "C" {
@@ -134,7 +139,8 @@ int aq_reg_build(int feedlines, int per_feedline) {
     add("QCFG_SHIFT", q, AQ_QCFG(q, AQ_QCFG_SHIFT), AQ_QCFG_RESET, ACCESS_RW,
         AQ_SHIFT_INTEG_MASK | AQ_SHIFT_DISC_MASK, 0xFFFFFFFFu);
     add("QCFG_PULSE", q, AQ_QCFG(q, AQ_QCFG_PULSE), AQ_QCFG_RESET, ACCESS_RW,
-        AQ_PULSE_PI_MASK | AQ_PULSE_IDENTITY_MASK | AQ_PULSE_LRU_MASK, 0xFFC3A55Au);
+        AQ_PULSE_PI_MASK | AQ_PULSE_IDENTITY_MASK | AQ_PULSE_LRU_MASK | AQ_PULSE_DEPLETION_MASK,
+        0x96C3A55Au ^ ((uint32_t)q << 24));
     for (int k = 0; k < 3; k++) {
       add(boundary_ab_names[k], q, AQ_QCFG(q, AQ_QCFG_BOUNDARY_AB(k)), AQ_QCFG_RESET, ACCESS_RW,
           AQ_BOUNDARY_A_MASK | AQ_BOUNDARY_B_MASK, 0x80017FFEu + (uint32_t)k);
@@ -170,6 +176,8 @@ int aq_reg_build(int feedlines, int per_feedline) {
       add(ref_q_names[j], q, AQ_QCFG(q, AQ_QCFG_REF_Q(j)), AQ_QCFG_RESET, ACCESS_RW, 0xFFFFFFFFu,
           0x3FFFFFFEu - 0x01010101u * (uint32_t)j - ((uint32_t)q << 16));
     }
+    add("QCFG_DEPLETION", q, AQ_QCFG(q, AQ_QCFG_DEPLETION), AQ_QCFG_RESET, ACCESS_RW,
+        AQ_DEPLETION_DELAY_MASK, 0xA5A5A5C3u ^ (uint32_t)q);
 
     add("COUNTER_ATTEMPTS", q, AQ_COUNTER(q, AQ_COUNTER_ATTEMPTS), AQ_COUNTER_RESET, ACCESS_RW,
         0xFFFFFFFFu, 0x00000100u + (uint32_t)q);
@@ -272,7 +280,7 @@ static const struct named_const constants[] = {
     {"CAUSE_ADC", AQ_CAUSE_ADC_MASK},
     {"CAUSE_TIMEOUT", AQ_CAUSE_TIMEOUT_MASK},
     {"CAUSE_STATE", AQ_CAUSE_STATE_MASK},
-    {"CAUSE_DRIVE", AQ_CAUSE_DRIVE_MASK},
+    {"CAUSE_CHANNEL", AQ_CAUSE_CHANNEL_MASK},
     {"CAUSE_LATE", AQ_CAUSE_LATE_MASK},
     {"CAUSE_HALT", AQ_CAUSE_HALT_MASK},
     {"CAUSE_EXHAUSTED", AQ_CAUSE_EXHAUSTED_MASK},
@@ -287,6 +295,10 @@ static const struct named_const constants[] = {
     {"PULSE_PI_SHIFT", AQ_PULSE_PI_SHIFT},
     {"PULSE_IDENTITY_SHIFT", AQ_PULSE_IDENTITY_SHIFT},
     {"PULSE_LRU_SHIFT", AQ_PULSE_LRU_SHIFT},
+    {"PULSE_DEPLETION_SHIFT", AQ_PULSE_DEPLETION_SHIFT},
+    {"PULSE_DEPLETION_MASK", AQ_PULSE_DEPLETION_MASK},
+    {"DEPLETION_DELAY_SHIFT", AQ_DEPLETION_DELAY_SHIFT},
+    {"DEPLETION_DELAY_MASK", AQ_DEPLETION_DELAY_MASK},
     {"COUNTER_STRIDE", AQ_COUNTER_STRIDE},
     {"BOUNDARY_A_SHIFT", AQ_BOUNDARY_A_SHIFT},
     {"BOUNDARY_B_SHIFT", AQ_BOUNDARY_B_SHIFT},

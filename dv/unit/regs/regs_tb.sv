@@ -569,6 +569,8 @@ module regs_tb;
           "PULSE_IDENTITY_SHIFT"
       )) | (data_t'(cfg.lru_pulse) << aq_const(
           "PULSE_LRU_SHIFT"
+      )) | (data_t'(cfg.depletion_pulse) << aq_const(
+          "PULSE_DEPLETION_SHIFT"
       ));
       "QCFG_BOUNDARY0_AB", "QCFG_BOUNDARY1_AB", "QCFG_BOUNDARY2_AB": begin
         int k = name.substr(13, 13).atoi();
@@ -636,6 +638,8 @@ module regs_tb;
       "QCFG_REF_EXCITED_Q": return cfg.track_ref[aq_const("STATE_EXCITED")].q;
       "QCFG_REF_LEAKAGE_I": return cfg.track_ref[aq_const("STATE_LEAKAGE")].i;
       "QCFG_REF_LEAKAGE_Q": return cfg.track_ref[aq_const("STATE_LEAKAGE")].q;
+      "QCFG_DEPLETION":
+      return data_t'(cfg.depletion_delay) << aq_const("DEPLETION_DELAY_SHIFT");
       default: begin
         check(0, {"no configuration word ", name});
         return '0;
@@ -643,7 +647,7 @@ module regs_tb;
     endcase
   endfunction
 
-  localparam int CfgWords = 26;
+  localparam int CfgWords = 27;
 
   string cfg_names[CfgWords] = '{
       "QCFG_NCO_FREQ",
@@ -671,7 +675,8 @@ module regs_tb;
       "QCFG_REF_EXCITED_I",
       "QCFG_REF_EXCITED_Q",
       "QCFG_REF_LEAKAGE_I",
-      "QCFG_REF_LEAKAGE_Q"
+      "QCFG_REF_LEAKAGE_Q",
+      "QCFG_DEPLETION"
   };
 
   function automatic qubit_cfg_t reset_cfg(int q);
@@ -694,6 +699,8 @@ module regs_tb;
     cfg.pi_pulse = pulse_id_t'($urandom);
     cfg.identity_pulse = pulse_id_t'($urandom);
     cfg.lru_pulse = pulse_id_t'($urandom);
+    cfg.depletion_pulse = pulse_id_t'($urandom);
+    cfg.depletion_delay = DEPLETION_DELAY_WIDTH'($urandom);
     for (int k = 0; k < FF_PULSES; k++) begin
       cfg.ff_pulse[k] = pulse_id_t'($urandom);
     end
@@ -949,8 +956,9 @@ module regs_tb;
     read_expect(18'h000E0, '0, decerr);
     write_expect(18'h000E0, '1, decerr);
     read_expect(18'h02000, '0, decerr);
-    read_expect(reg_addr("QCFG_REF_LEAKAGE_Q", 0) + 4, '0, decerr);
-    write_expect(reg_addr("QCFG_REF_LEAKAGE_Q", NumQubits - 1) + 4, '1, decerr);
+    read_expect(reg_addr("QCFG_DEPLETION", 0) + 4, '0, decerr);
+    write_expect(reg_addr("QCFG_DEPLETION", NumQubits - 1) + 4, '1, decerr);
+    read_expect(reg_addr("QCFG_DEPLETION", 0) + 'h8C, '0, decerr);
     read_expect(reg_addr("GROUP_WATCHDOG", 0) + 4, '0, decerr);
     read_expect(reg_addr("QSTATUS_TRACK", 0) + 4, '0, decerr);
     read_expect(reg_addr("COUNTER_LRU", 0) + 4, '0, decerr);
@@ -1848,7 +1856,7 @@ module regs_tb;
     write_ok(reg_addr("INT_ENABLE"), '0);
     expect_irq(0, "with nothing pending");
 
-    cause_event[0] <= cause_bits("CAUSE_DRIVE");
+    cause_event[0] <= cause_bits("CAUSE_CHANNEL");
     @(posedge clk);
     cause_event[0] <= '0;
     expect_irq(0, "with the source disabled");
@@ -2372,6 +2380,96 @@ module regs_tb;
     finish_test($sformatf("ff_pulse q%0d", q), errors_at_start);
   endtask
 
+  // Depletion pulse (PULSE bits 31:24) and delay (DEPLETION) against the numbers of the register
+  // map, shadowed and copied with the set like every other field, and the channel cause in ERROR
+  // bit 3
+  task automatic test_depletion(input int q);
+    int unsigned errors_at_start = errors;
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    addr_t pulse = addr_t'('h01000 + 'h100 * q + 'h0C);
+    addr_t delay = addr_t'('h01000 + 'h100 * q + 'h70);
+    addr_t status = reg_addr("QSTATUS_ERROR", q);
+    qubit_cfg_t old_cfg = qubit_cfg[q];
+    qubit_cfg_t new_cfg = old_cfg;
+    data_t pulse_word;
+    data_t delay_word;
+    shot_t shot_value = $urandom;
+
+    check(reg_addr("QCFG_PULSE", q) == pulse && reg_addr("QCFG_DEPLETION", q) == delay, $sformatf(
+          "PULSE[%0d] at %05h and DEPLETION at %05h, map says %05h and %05h", q, reg_addr(
+          "QCFG_PULSE", q), reg_addr("QCFG_DEPLETION", q), pulse, delay));
+    check(aq_const("PULSE_DEPLETION_SHIFT") == 24 && aq_const("PULSE_DEPLETION_MASK"
+          ) == 32'hFF00_0000 && aq_const("DEPLETION_DELAY_SHIFT") == 0 && aq_const(
+          "DEPLETION_DELAY_MASK") == 32'h0000_00FF, "header depletion fields");
+    read_ok(reg_addr("VERSION"), 32'h0001_0004);
+
+    // The longest delay, copied at a shot start. The other pulse IDs keep their values.
+    new_cfg.depletion_pulse = old_cfg.depletion_pulse ^ pulse_id_t'($urandom_range(1, 255));
+    new_cfg.depletion_delay = 8'hFF;
+    pulse_word = cfg_word("QCFG_PULSE", new_cfg);
+    delay_word = cfg_word("QCFG_DEPLETION", new_cfg);
+    check(pulse_word[31:24] == new_cfg.depletion_pulse && delay_word == 32'h0000_00FF,
+          "header words of the depletion fields");
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+    write_cfg(q, old_cfg);
+    write_ok(pulse, pulse_word);
+    write_ok(delay, 32'h5A5A_5A00 | delay_word);
+    read_ok(pulse, pulse_word);
+    read_ok(delay, delay_word);
+    read_ok(reg_addr("QCFG_FF_PULSE", q), cfg_word("QCFG_FF_PULSE", old_cfg));
+    wait_cycles(2);
+    check(qubit_cfg[q] == old_cfg, "depletion settings reached the active copy without APPLY");
+
+    write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    write_expect(pulse, ~pulse_word, slverr);
+    write_expect(delay, ~delay_word, slverr);
+    read_ok(pulse, pulse_word);
+    read_ok(delay, delay_word);
+    shot[q] <= shot_value;
+    shot_start[q] <= 1'b1;
+    @(posedge clk);
+    shot_start[q] <= 1'b0;
+    @(posedge clk);
+    check(qubit_cfg[q] == old_cfg, "depletion settings applied in the cycle after the shot start");
+    @(posedge clk);
+    check(qubit_cfg[q] == new_cfg, $sformatf(
+          "depletion settings not applied: pulse %02h delay %02h, expected %02h %02h",
+          qubit_cfg[q].depletion_pulse, qubit_cfg[q].depletion_delay, new_cfg.depletion_pulse,
+          new_cfg.depletion_delay));
+    read_ok(reg_addr("QCFG_APPLY", q), '0);
+    read_ok(reg_addr("QCFG_APPLIED_SHOT", q), shot_value);
+
+    // A delay of 0 and a new pulse, copied at once while idle
+    old_cfg = new_cfg;
+    new_cfg.depletion_pulse = ~old_cfg.depletion_pulse;
+    new_cfg.depletion_delay = '0;
+    write_ok(pulse, cfg_word("QCFG_PULSE", new_cfg));
+    write_ok(delay, 32'hFFFF_FF00);
+    read_ok(delay, '0);
+    qubit_idle[q] <= 1'b1;
+    @(posedge clk);
+    write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    check(qubit_cfg[q] == new_cfg, "idle copy of the depletion settings not done by the response");
+    read_ok(reg_addr("QCFG_APPLY", q), '0);
+    qubit_idle[q] <= 1'b0;
+
+    // The channel cause sets bit 3 of the qubit's ERROR and of ERROR_CAUSE
+    write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR"));
+    check(aq_const("CAUSE_CHANNEL") == 32'h0000_0008, "header channel cause bit");
+    cause_event[q].channel <= 1'b1;
+    @(posedge clk);
+    cause_event[q] <= '0;
+    @(posedge clk);
+    read_ok(status, 32'h0000_0008);
+    read_ok(reg_addr("ERROR_CAUSE"), 32'h0000_0008);
+    write_ok(status, aq_const("CAUSE_CHANNEL"));
+    read_ok(status, '0);
+    write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR"));
+    write_ok(reg_addr("INT_STATUS"), '1);
+    finish_test($sformatf("depletion q%0d", q), errors_at_start);
+  endtask
+
   task automatic pulse_ff_busy(input int t);
     ff_busy[t] <= 1'b1;
     @(posedge clk);
@@ -2757,6 +2855,8 @@ module regs_tb;
     test_lane_refusal(0);
     test_ff_pulse(NumQubits - 1);
     test_ff_pulse(0);
+    test_depletion(NumQubits - 1);
+    test_depletion(0);
     for (int t = 0; t < FF_TABLES; t++) test_ff_settings(t);
     test_ff_check_cycles(0);
     test_ff_check_cycles(FF_TABLES - 1);

@@ -719,11 +719,12 @@ module lane_tb;
   endfunction
 
   function automatic instr_t op_measure(longint ts, int length, meas_mode_e mode = MEAS_PLAIN,
-                                        bit lru = 1'b0);
+                                        bit lru = 1'b0, bit deplete = 1'b0);
     logic [OPERAND_WIDTH-1:0] operands;
     check_field("length", longint'(length), WINDOW_LEN_WIDTH);
     operands = OPERAND_WIDTH'({mode, window_len_t'(length)});
     operands[MEASURE_LRU_BIT] = lru;
+    operands[MEASURE_DEPLETE_BIT] = deplete;
     return encode(OP_MEASURE, ts, operands);
   endfunction
 
@@ -795,7 +796,8 @@ module lane_tb;
     return longint'(request);
   endfunction
 
-  function automatic longint meas_data(int length, meas_mode_e mode, int index, bit lru = 1'b0);
+  function automatic longint meas_data(int length, meas_mode_e mode, int index, bit lru = 1'b0,
+                                       bit deplete = 1'b0);
     meas_req_t request;
     check_field("length", longint'(length), WINDOW_LEN_WIDTH);
     check_field("index", longint'(index), MEAS_INDEX_WIDTH);
@@ -803,6 +805,7 @@ module lane_tb;
         length: window_len_t'(length),
         mode: mode,
         lru: lru,
+        deplete: deplete,
         index: MEAS_INDEX_WIDTH'(index)
     };
     return longint'(request);
@@ -1316,13 +1319,19 @@ module lane_tb;
     illegal_run("reserved_measure", raw_measure(bit_at(15), 64), HALT_RESERVED);
     illegal_run("reserved_measure_top", raw_measure(bit_at(20), 64), HALT_RESERVED);
     illegal_run("measure_shelve", raw_measure(bit_at(MEASURE_SHELVE_BIT), 64), HALT_RESERVED);
-    illegal_run("measure_deplete", raw_measure(bit_at(MEASURE_DEPLETE_BIT), 64), HALT_RESERVED);
     flags = bit_at(MEASURE_LRU_BIT) | bit_at(MEASURE_SHELVE_BIT);
     illegal_run("measure_lru_shelve", raw_measure(flags, 64), HALT_RESERVED);
-    // A reserved flag is found before the window length, and the LRU flag leaves the length check
+    flags = bit_at(MEASURE_DEPLETE_BIT) | bit_at(MEASURE_SHELVE_BIT);
+    illegal_run("measure_deplete_shelve", raw_measure(flags, 64), HALT_RESERVED);
+    // A reserved flag is found before the window length, and the LRU and DEPLETE flags leave the
+    // length check
     illegal_run("measure_shelve_window_3", raw_measure(bit_at(MEASURE_SHELVE_BIT), 3),
                 HALT_RESERVED);
     illegal_run("measure_lru_window_3", op_measure(15, 3, MEAS_PLAIN, 1'b1), HALT_WINDOW);
+    illegal_run("measure_deplete_window_3", raw_measure(bit_at(MEASURE_DEPLETE_BIT), 3),
+                HALT_WINDOW);
+    illegal_run("measure_deplete_reset_window_1025", op_measure(15, 1025, MEAS_RESET, 1'b1, 1'b1),
+                HALT_WINDOW);
     illegal_run("measure_lru_reset_window_1025", op_measure(15, 1025, MEAS_RESET, 1'b1),
                 HALT_WINDOW);
     // Sub-opcodes 1 to 7 are undefined whatever their operands, and the sub-opcode is checked
@@ -1486,6 +1495,57 @@ module lane_tb;
     expect_event(EV_MEAS, released + 4 + Issue, meas_data(1024, MEAS_PLAIN, 4, 1'b1));
     expect_stop(released + 10);
     end_test(released + 30);
+  endtask
+
+  // The DEPLETE flag is accepted and reaches the request as it is. The first run has the word that
+  // the reserved-bit cases place at PC 2, and the second combines the flag with the LRU flag and
+  // with mode reset.
+  task automatic test_deplete();
+    instr_t image[int];
+    longint s;
+    longint released;
+    begin_test("measure_deplete");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_play(5, 8'h81);
+    image[2] = raw_measure(bit_at(MEASURE_DEPLETE_BIT), 64);
+    image[3] = op_play(16, 8'h82);
+    image[4] = op_wait(30, 1'b1);
+    load(image);
+    begin_run(s, 32'd2);
+    expect_event(EV_PLAY, s + 5 + Issue, play_data(8'h81));
+    expect_event(EV_MEAS, s + 15 + Issue, meas_data(64, MEAS_PLAIN, 0, 1'b0, 1'b1));
+    expect_event(EV_PLAY, s + 16 + Issue, play_data(8'h82));
+    expect_stop(s + 30);
+    end_test(s + 60);
+
+    begin_test("measure_deplete_lru_reset");
+    image.delete();
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_measure(10, 4, MEAS_PLAIN, 1'b1, 1'b1);
+    image[2] = op_measure(11, 4, MEAS_PLAIN, 1'b0, 1'b1);
+    image[3] = op_measure(12, 4);
+    image[4] = op_measure(20, 8, MEAS_RESET, 1'b0, 1'b1);
+    image[5] = op_measure(3, 16, MEAS_RESET, 1'b1, 1'b1);
+    image[6] = op_measure(4, 1024, MEAS_PLAIN, 1'b1);
+    image[7] = op_wait(10, 1'b1);
+    load(image);
+    begin_run(s, 32'd22);
+    for (longint c = s + 11; c <= s + 45; c++) begin
+      plan_engine_busy[c] = 1'b1;
+    end
+    expect_event(EV_MEAS, s + 10 + Issue, meas_data(4, MEAS_PLAIN, 0, 1'b1, 1'b1));
+    expect_event(EV_MEAS, s + 11 + Issue, meas_data(4, MEAS_PLAIN, 1, 1'b0, 1'b1));
+    expect_event(EV_MEAS, s + 12 + Issue, meas_data(4, MEAS_PLAIN, 2));
+    expect_event(EV_MEAS, s + 20 + Issue, meas_data(8, MEAS_RESET, 3, 1'b0, 1'b1));
+    expect_level(LV_ARRIVE, s + 20 + Issue + 1, 0);
+    released = s + 50;
+    plan_release[released] = 1'b1;
+    expect_event(EV_MEAS, released + 3 + Issue, meas_data(16, MEAS_RESET, 4, 1'b1, 1'b1));
+    expect_level(LV_ARRIVE, released + 3 + Issue + 1, 0);
+    plan_release[released+40] = 1'b1;
+    expect_event(EV_MEAS, released + 44 + Issue, meas_data(1024, MEAS_PLAIN, 5, 1'b1));
+    expect_stop(released + 50);
+    end_test(released + 70);
   endtask
 
   task automatic test_timebase();
@@ -2319,6 +2379,7 @@ module lane_tb;
     test_stop();
     test_barrier();
     test_lru();
+    test_deplete();
     test_rewrite();
     test_outside_halt();
     test_index();

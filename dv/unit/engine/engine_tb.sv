@@ -98,12 +98,14 @@ module engine_tb;
   cause_t         [NumEngines-1:0]       lane_cause;
   logic           [NumEngines-1:0]       win_req;
   window_req_t    [NumEngines-1:0]       win_req_data;
+  logic           [NumEngines-1:0]       win_deplete;
   logic           [NumEngines-1:0]       own_valid;
   result_t        [NumEngines-1:0]       own_result;
   logic           [NumEngines-1:0]       trig_valid;
   drive_req_t     [NumEngines-1:0]       trig;
   logic           [NumEngines-1:0]       drive_fault;
   logic           [NumEngines-1:0]       drive_played;
+  logic           [NumEngines-1:0]       readout_fault;
   logic           [NumEngines-1:0]       engine_arrive;
   logic           [NumEngines-1:0]       record_valid;
   record_desc_t   [NumEngines-1:0]       record;
@@ -163,7 +165,7 @@ module engine_tb;
         .lane_cause_i  (lane_cause[q]),
         .win_req_o     (win_req[q]),
         .win_req_data_o(win_req_data[q]),
-        .win_deplete_o (),
+        .win_deplete_o (win_deplete[q]),
         .window_busy_i (1'b0),
         .own_valid_i   (own_valid[q]),
         .own_result_i  (own_result[q]),
@@ -171,7 +173,7 @@ module engine_tb;
         .trig_o        (trig[q]),
         .drive_fault_i (drive_fault[q]),
         .drive_played_i(drive_played[q]),
-        .readout_fault_i(1'b0),
+        .readout_fault_i(readout_fault[q]),
         .arrive_o      (engine_arrive[q]),
         .release_i     (member_release[q]),
         .halt_i        (member_halt[q]),
@@ -239,6 +241,7 @@ module engine_tb;
   outcome_t       outcomes         [NumEngines] [$];
   result_t        pending          [NumEngines] [longint];
   bit             plan_not_ready   [NumEngines] [longint];
+  bit             plan_readout_fault [NumEngines] [longint];
   drive_req_t     plan_play        [NumEngines] [longint];
   drive_req_t     plan_ff          [NumEngines] [longint];
   cause_t         plan_cause       [NumEngines] [longint];
@@ -371,7 +374,7 @@ module engine_tb;
       "adc": bits.adc = 1'b1;
       "timeout": bits.timeout = 1'b1;
       "state": bits.state = 1'b1;
-      "drive": bits.channel = 1'b1;
+      "channel": bits.channel = 1'b1;
       "late": bits.late = 1'b1;
       "halt": bits.halt = 1'b1;
       "exhausted": bits.exhausted = 1'b1;
@@ -398,8 +401,8 @@ module engine_tb;
     return causes_in(unit, shot_begin[unit], at - 1);
   endfunction
 
-  // A shot error (adc, timeout, drive or late) found from cycle first to cycle last ends the retries
-  // of a reset
+  // A shot error (adc, timeout, channel or late) found from cycle first to cycle last ends the
+  // retries of a reset
   function automatic bit error_between(int unit, longint first, longint last);
     cause_t errors_found;
     errors_found = causes_in(unit, first, last);
@@ -476,15 +479,22 @@ module engine_tb;
     shot_number[unit]   = '0;
   endfunction
 
+  // A window request carries the DEPLETE flag of its measure, with the herald bit of its tag and
+  // its length
+  function automatic longint window_data(bit deplete, bit herald, window_len_t length);
+    return longint'({deplete, herald, length});
+  endfunction
+
   function automatic void present(int unit, longint at, int length, meas_mode_e mode, int index,
-                                  bit lru = 1'b0);
+                                  bit lru = 1'b0, bit deplete = 1'b0);
     meas_req_t request;
-    request.length = window_len_t'(length);
-    request.mode   = mode;
-    request.lru    = lru;
-    request.index  = index[MEAS_INDEX_WIDTH-1:0];
+    request.length  = window_len_t'(length);
+    request.mode    = mode;
+    request.lru     = lru;
+    request.deplete = deplete;
+    request.index   = index[MEAS_INDEX_WIDTH-1:0];
     meas_plan[unit].push_back('{from : at, request: request});
-    expect_event(EV_WINDOW, unit, at + 1, longint'({1'b0, request.length}));
+    expect_event(EV_WINDOW, unit, at + 1, window_data(deplete, 1'b0, request.length));
   endfunction
 
   // Trigger of an engine at the drive port: the channel reports a fault or, when it takes the
@@ -493,10 +503,10 @@ module engine_tb;
   function automatic bit expect_trigger(int unit, longint port, pulse_id_t pulse, bit lru);
     expect_event(EV_TRIGGER, unit, port, longint'(pulse));
     if (plan_play[unit].exists(port - PlayLead) || plan_ff[unit].exists(port - LookupLead)) begin
-      add_found(unit, port + 1, cause_bit("drive"));
+      add_found(unit, port + 1, cause_bit("channel"));
     end
     if (plan_not_ready[unit].exists(port)) begin
-      add_found(unit, port + 1, cause_bit("drive"));
+      add_found(unit, port + 1, cause_bit("channel"));
       return 1'b0;
     end
     expect_event(EV_PLAYED, unit, port + 1, 0);
@@ -508,14 +518,15 @@ module engine_tb;
   // triggers and its record waits for the drive report. A record_at above 0 gives a record that
   // waits behind an earlier LRU record. Returns the record's cycle.
   function automatic longint expect_measure(int unit, longint at, int length, int index,
-                                            bit lru = 1'b0, longint record_at = 0);
+                                            bit lru = 1'b0, longint record_at = 0,
+                                            bit deplete = 1'b0);
     longint last;
     longint arrival;
     longint done;
     outcome_t result;
     record_desc_t value;
     bit leaked;
-    present(unit, at, length, MEAS_PLAIN, index, lru);
+    present(unit, at, length, MEAS_PLAIN, index, lru, deplete);
     last = at + longint'(length) + WindowEnd;
     arrival = last + ResultDelay;
     result = model_outcomes[unit].pop_front();
@@ -556,7 +567,8 @@ module engine_tb;
   // alone in its group unless released is 0, in which case the caller expects the release.
   // With the LRU flag a leakage result asks for the lru pulse while rounds are left.
   function automatic longint expect_reset(int unit, longint at, int length, int index,
-                                          bit released = 1'b1, bit lru = 1'b0);
+                                          bit released = 1'b1, bit lru = 1'b0,
+                                          bit deplete = 1'b0);
     longint last;
     longint arrival;
     longint port;
@@ -573,7 +585,7 @@ module engine_tb;
     qstate_e herald_state;
     pulse_id_t pulse;
     record_desc_t value;
-    present(unit, at, length, MEAS_RESET, index, lru);
+    present(unit, at, length, MEAS_RESET, index, lru, deplete);
     round = round_length(unit);
     last = at + longint'(length) + WindowEnd;
     first = model_outcomes[unit].pop_front();
@@ -633,7 +645,7 @@ module engine_tb;
       heralded = 1'b1;
       last = last + round;
       expect_event(EV_WINDOW, unit, last - longint'(cfg[unit].herald_length) - HeraldRequest,
-                   longint'({1'b1, cfg[unit].herald_length}));
+                   window_data(deplete, 1'b1, cfg[unit].herald_length));
       result   = model_outcomes[unit].pop_front();
       is_first = 1'b0;
     end
@@ -688,6 +700,7 @@ module engine_tb;
       own_valid[q] <= pending[q].exists(cycle) && !member_halt[q];
       own_result[q] <= pending[q].exists(cycle) ? pending[q][cycle] : '0;
       drive_ready[q] <= !plan_not_ready[q].exists(cycle);
+      readout_fault[q] <= plan_readout_fault[q].exists(cycle);
       play_valid[q] <= plan_play[q].exists(cycle);
       play[q] <= plan_play[q].exists(cycle) ? plan_play[q][cycle] : '0;
       ff_valid[q] <= plan_ff[q].exists(cycle);
@@ -730,7 +743,8 @@ module engine_tb;
           void'(meas_plan[q].pop_front());
         end
         if (win_req[q]) begin
-          observe(EV_WINDOW, q, longint'({win_req_data[q].tag.herald, win_req_data[q].length}));
+          observe(EV_WINDOW, q, window_data(win_deplete[q], win_req_data[q].tag.herald,
+                                            win_req_data[q].length));
           if (outcomes[q].size() == 0) begin
             fail($sformatf("window of qubit %0d without an outcome", q));
           end else begin
@@ -802,6 +816,7 @@ module engine_tb;
       model_outcomes[q].delete();
       pending[q].delete();
       plan_not_ready[q].delete();
+      plan_readout_fault[q].delete();
       plan_play[q].delete();
       plan_ff[q].delete();
       busy_due[q].delete();
@@ -1571,8 +1586,8 @@ module engine_tb;
     end_test(done + 40);
   endtask
 
-  // A lane PLAY that meets an LRU trigger at the port is dropped with cause drive, and the engine's
-  // trigger goes out, taken or not by the channel's ready
+  // A lane PLAY that meets an LRU trigger at the port is dropped with cause channel, and the
+  // engine's trigger goes out, taken or not by the channel's ready
   task automatic test_lru_collision();
     longint done;
     longint last;
@@ -1624,7 +1639,7 @@ module engine_tb;
       expect_event(EV_TRIGGER, unit, port, longint'({phase_reset, pulse}));
       last = port == flush_at ? port : port + 1;
       if (plan_not_ready[unit].exists(port) && port != flush_at) begin
-        add_found(unit, port + 1, cause_bit("drive"));
+        add_found(unit, port + 1, cause_bit("channel"));
       end
     end
     for (longint c = arrival; c <= last; c++) busy_due[unit][c] = 1'b1;
@@ -1670,7 +1685,7 @@ module engine_tb;
     end_test(160);
   endtask
 
-  // A lane trigger that meets an engine trigger at the port is dropped with cause drive, and the
+  // A lane trigger that meets an engine trigger at the port is dropped with cause channel, and the
   // engine's trigger goes out, taken or not by the channel's ready
   task automatic test_lookup_collision();
     longint done;
@@ -1853,6 +1868,137 @@ module engine_tb;
     lru_halt("lru_halt_deferred", LruRecordDelay);
   endtask
 
+  // Depletion triggers
+
+  // Fault report of a depletion trigger from the readout channel in cycle at, marked as cause
+  // channel like a drive fault of that cycle
+  function automatic void readout_fault_at(int unit, longint at);
+    plan_readout_fault[unit][at] = 1'b1;
+    add_found(unit, at, cause_bit("channel"));
+  endfunction
+
+  // Every window request carries the DEPLETE flag of its measure: plain measures with and without
+  // it, and the first window and every herald of a reset with it. A reset without the flag after
+  // one with it requests its heralds without it.
+  task automatic test_deplete_windows();
+    longint done;
+    longint last;
+    longint stop_at;
+    begin_test("deplete_windows");
+    set_herald(0, 3, 4, 2, 5);
+    start_shot(0, 10, shot_t'(401));
+    start_shot(1, 10, shot_t'(402));
+    give(0, STATE_GROUND);
+    done = expect_measure(0, 20, 8, 0, 1'b0, 0, 1'b1);
+    give(0, STATE_EXCITED);
+    done = expect_measure(0, done + 2, 4, 1);
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, done + 2, 6, 2, 1'b1, 0, 1'b1);
+    give(0, STATE_EXCITED);
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, done + 2, 8, 3, 1'b1, 1'b0, 1'b1);
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, last + ResetRecordDelay + 1, 8, 4);
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, last + ResetRecordDelay + 1, 4, 5, 1'b1, 1'b1, 1'b1);
+    give(0, STATE_GROUND);
+    done = expect_measure(0, last + ResetRecordDelay + 1, 4, 6, 1'b0, 0, 1'b1);
+    end_shot(0, done + 2);
+    stop_at = done + 40;
+    // Qubit 1 has no herald, so its reset with the flag has the first window only
+    give(1, STATE_EXCITED);
+    last = expect_reset(1, 24, 12, 0, 1'b1, 1'b0, 1'b1);
+    give(1, STATE_GROUND);
+    done = expect_measure(1, last + ResetRecordDelay + 1, 4, 1, 1'b1, 0, 1'b1);
+    give(1, STATE_GROUND);
+    last = expect_reset(1, done + 2, 4, 2);
+    end_shot(1, last + ResetRecordDelay + 1);
+    end_test(stop_at);
+  endtask
+
+  // A readout fault is cause channel in its own cycle. With a delay of 0 it comes before the
+  // window's record, which carries it, and with a long delay the shot error record carries it.
+  // A readout and a drive fault in one cycle are one cause.
+  task automatic test_readout_fault_plain();
+    longint done;
+    longint last;
+    begin_test("readout_fault_plain");
+    start_shot(0, 10, shot_t'(411));
+    last = 20 + 8 + WindowEnd;
+    readout_fault_at(0, last + 1);
+    give(0, STATE_GROUND);
+    done = expect_measure(0, 20, 8, 0, 1'b0, 0, 1'b1);
+    check_value("record after the fault", done, last + MeasureRecordDelay);
+    give(0, STATE_EXCITED);
+    done = expect_measure(0, done + 2, 4, 1);
+    end_shot(0, done + 2);
+
+    start_shot(0, done + 4, shot_t'(412));
+    last = done + 10 + 4 + WindowEnd;
+    give(0, STATE_EXCITED);
+    done = expect_measure(0, done + 10, 4, 0, 1'b0, 0, 1'b1);
+    readout_fault_at(0, last + 255 + 1);
+    end_shot(0, last + 255 + 3);
+
+    start_shot(0, last + 255 + 5, shot_t'(413));
+    last = last + 255 + 10 + 4 + WindowEnd;
+    plan_not_ready[0][last+Feedback] = 1'b1;
+    readout_fault_at(0, last + Feedback + 1);
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, last - 4 - WindowEnd, 4, 0, 1'b1, 0, 1'b1);
+    end_shot(0, done + 2);
+    end_test(done + 40);
+  endtask
+
+  // A readout fault ends the retries of a reset in progress like a drive fault: the reset gives up
+  // at its next decision. A fault in the cycle before the acceptance is only a cause of the shot.
+  task automatic test_readout_fault_reset();
+    longint first_end;
+    longint last;
+    longint at;
+    begin_test("readout_fault_reset");
+    set_herald(0, 3, 6, 0, 8);
+    start_shot(0, 10, shot_t'(421));
+    first_end = 20 + 8 + WindowEnd;
+    readout_fault_at(0, first_end + ResultDelay + 5);
+    give(0, STATE_EXCITED);
+    give(0, STATE_EXCITED);
+    last = expect_reset(0, 20, 8, 0, 1'b1, 1'b0, 1'b1);
+    check_value("last window end", last, first_end + round_length(0));
+    end_shot(0, last + ResetRecordDelay + 1);
+
+    // before the first decision: no trigger at all
+    at = last + ResetRecordDelay + 4;
+    start_shot(0, at - 1, shot_t'(422));
+    readout_fault_at(0, at + 8 + WindowEnd + 1);
+    give(0, STATE_EXCITED);
+    last = expect_reset(0, at, 8, 0, 1'b1, 1'b0, 1'b1);
+    check_value("last window end", last, at + 8 + WindowEnd);
+    end_shot(0, last + ResetRecordDelay + 1);
+
+    // in the acceptance cycle, and in the cycle before it
+    at = last + ResetRecordDelay + 4;
+    start_shot(0, at - 2, shot_t'(423));
+    readout_fault_at(0, at);
+    give(0, STATE_EXCITED);
+    last = expect_reset(0, at, 8, 0);
+    check_value("last window end", last, at + 8 + WindowEnd);
+    end_shot(0, last + ResetRecordDelay + 1);
+    at = last + ResetRecordDelay + 4;
+    start_shot(0, at - 2, shot_t'(424));
+    readout_fault_at(0, at - 1);
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, at, 8, 0);
+    check_value("last window end", last, at + 8 + WindowEnd + round_length(0));
+    end_shot(0, last + ResetRecordDelay + 1);
+    end_test(last + 80);
+  endtask
+
   task automatic run_tests();
     test_plain_causes();
     test_single_round();
@@ -1878,6 +2024,9 @@ module engine_tb;
     test_lane_flush();
     test_lru_reset();
     test_lru_halt();
+    test_deplete_windows();
+    test_readout_fault_plain();
+    test_readout_fault_reset();
   endtask
 
   initial begin

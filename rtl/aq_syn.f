@@ -30,6 +30,7 @@ rtl/ctrl/aq_engine_records.sv
 rtl/ctrl/aq_reset_engine.sv
 rtl/ctrl/aq_group_ctrl.sv
 rtl/ctrl/aq_drive_if.sv
+rtl/ctrl/aq_readout_if.sv
 rtl/regs/aq_regs_axi.sv
 rtl/regs/aq_regs_global.sv
 rtl/regs/aq_regs_group.sv

@@ -2,7 +2,7 @@
 //
 // Samples from the two feedlines pass through alignment and window gating, the per-qubit
 // down-converters, integrators and discriminators, and reach the feedback network at a fixed
-// latency. Each qubit's lane and reset engine act on those results and drive its channel, and every
+// latency. Each qubit's lane and reset engine act on those results and drive its pulses, and every
 // record goes through the result stream to the host ring. A group halt is fed back as a flush to
 // every stage of its qubits, so nothing of the group is left in flight. The centroid tracker
 // follows each qubit's results and hands the discriminator the boundaries it uses.
@@ -47,6 +47,10 @@ module aq_qcu
     output logic [       NumQubits-1:0][            PULSE_ID_WIDTH-1:0] drive_pulse_o,
     output logic [       NumQubits-1:0]                                 drive_phase_reset_o,
     input  logic [       NumQubits-1:0]                                 drive_ready_i,
+    // readout trigger channels
+    output logic [       NumQubits-1:0]                                 readout_valid_o,
+    output logic [       NumQubits-1:0][            PULSE_ID_WIDTH-1:0] readout_pulse_o,
+    input  logic [       NumQubits-1:0]                                 readout_ready_i,
     // AXI4 write master, host ring
     output logic                                                        m_axi_awvalid_o,
     input  logic                                                        m_axi_awready_i,
@@ -140,6 +144,8 @@ module aq_qcu
   coef_t [NumQubits-1:0][NUM_BOUNDARIES-1:0] disc_c;
   logic [NumQubits-1:0][THRESHOLD_SHIFT_WIDTH-1:0] disc_shift;
   group_id_t [NumQubits-1:0] group;
+  logic [NumQubits-1:0][DEPLETION_DELAY_WIDTH-1:0] depletion_delay;
+  pulse_id_t [NumQubits-1:0] depletion_pulse;
 
   // Feedback network
   logic [NumQubits-1:0] own_valid;
@@ -178,12 +184,15 @@ module aq_qcu
   drive_req_t [NumQubits-1:0] play;
   logic [NumQubits-1:0] win_req;
   window_req_t [NumQubits-1:0] win_req_data;
+  logic [NumQubits-1:0] win_deplete;
   logic [NumQubits-1:0] trig_valid;
   drive_req_t [NumQubits-1:0] trig;
   logic [NumQubits-1:0] drive_fault;
   logic [NumQubits-1:0] drive_played;
   logic [NumQubits-1:0] drive_busy;
   logic [NumQubits-1:0] channel_busy;
+  logic [NumQubits-1:0] readout_fault;
+  logic [NumQubits-1:0] readout_busy;
   logic [NumQubits-1:0] lane_arrive;
   logic [NumQubits-1:0] engine_arrive;
   logic [NumQubits-1:0] halt_req;
@@ -329,6 +338,8 @@ module aq_qcu
     assign group[q] = qubit_cfg[q].group;
     assign identity_pulse[q] = qubit_cfg[q].identity_pulse;
     assign ff_pulse[q] = qubit_cfg[q].ff_pulse;
+    assign depletion_delay[q] = qubit_cfg[q].depletion_delay;
+    assign depletion_pulse[q] = qubit_cfg[q].depletion_pulse;
   end
 
   for (genvar t = 0; t < FF_TABLES; t++) begin : g_ff_mask
@@ -535,9 +546,9 @@ module aq_qcu
       .host_rdata_o    (ff_rdata)
   );
 
-  // A lane's triggers are in flight in the feedforward tables or the drive channel, and a lookup's
-  // miss or ADC mark is charged to the lane's shot like its own causes
-  assign drive_busy = channel_busy | ff_busy;
+  // A lane's triggers are in flight in the feedforward tables, the drive channel or the readout
+  // channel, and a lookup's miss or ADC mark is charged to the lane's shot like its own causes
+  assign drive_busy = channel_busy | ff_busy | readout_busy;
 
   for (genvar q = 0; q < NumQubits; q++) begin : g_shot_cause
     always_comb begin
@@ -628,35 +639,37 @@ module aq_qcu
     aq_reset_engine #(
         .QUBIT(q)
     ) u_engine (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_n),
-        .now_i         (now),
-        .cfg_i         (qubit_cfg[q]),
-        .meas_valid_i  (meas_valid[q]),
-        .meas_i        (meas[q]),
-        .meas_ready_o  (meas_ready[q]),
-        .busy_o        (engine_busy[q]),
-        .shot_start_i  (shot_start[q]),
-        .shot_i        (lane_shot[q]),
-        .shot_end_i    (shot_end[q]),
-        .lane_cause_i  (shot_cause[q]),
-        .win_req_o     (win_req[q]),
-        .win_req_data_o(win_req_data[q]),
-        .window_busy_i (window_busy[q]),
-        .own_valid_i   (own_valid[q]),
-        .own_result_i  (own_result[q]),
-        .trig_valid_o  (trig_valid[q]),
-        .trig_o        (trig[q]),
-        .drive_fault_i (drive_fault[q]),
-        .drive_played_i(drive_played[q]),
-        .arrive_o      (engine_arrive[q]),
-        .release_i     (member_release[q]),
-        .halt_i        (member_halt[q]),
-        .restart_i     (member_restart[q]),
-        .record_valid_o(record_valid[q]),
-        .record_o      (record[q]),
-        .counter_o     (counter_event[q]),
-        .cause_event_o (cause_event[q])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .now_i          (now),
+        .cfg_i          (qubit_cfg[q]),
+        .meas_valid_i   (meas_valid[q]),
+        .meas_i         (meas[q]),
+        .meas_ready_o   (meas_ready[q]),
+        .busy_o         (engine_busy[q]),
+        .shot_start_i   (shot_start[q]),
+        .shot_i         (lane_shot[q]),
+        .shot_end_i     (shot_end[q]),
+        .lane_cause_i   (shot_cause[q]),
+        .win_req_o      (win_req[q]),
+        .win_req_data_o (win_req_data[q]),
+        .win_deplete_o  (win_deplete[q]),
+        .window_busy_i  (window_busy[q]),
+        .own_valid_i    (own_valid[q]),
+        .own_result_i   (own_result[q]),
+        .trig_valid_o   (trig_valid[q]),
+        .trig_o         (trig[q]),
+        .drive_fault_i  (drive_fault[q]),
+        .drive_played_i (drive_played[q]),
+        .readout_fault_i(readout_fault[q]),
+        .arrive_o       (engine_arrive[q]),
+        .release_i      (member_release[q]),
+        .halt_i         (member_halt[q]),
+        .restart_i      (member_restart[q]),
+        .record_valid_o (record_valid[q]),
+        .record_o       (record[q]),
+        .counter_o      (counter_event[q]),
+        .cause_event_o  (cause_event[q])
     );
 
   end
@@ -724,6 +737,26 @@ module aq_qcu
       .busy_o             (channel_busy)
   );
 
+  // Readout channels
+  aq_readout_if #(
+      .NUM_QUBITS(NumQubits)
+  ) u_readout_if (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .now_i(now),
+      .win_req_i(win_req),
+      .win_req_data_i(win_req_data),
+      .win_deplete_i(win_deplete),
+      .delay_i(depletion_delay),
+      .pulse_i(depletion_pulse),
+      .flush_i(member_halt),
+      .readout_valid_o(readout_valid_o),
+      .readout_pulse_o(readout_pulse_o),
+      .readout_ready_i(readout_ready_i),
+      .fault_o(readout_fault),
+      .busy_o(readout_busy)
+  );
+
   // Result stream
   aq_result_stream #(
       .NUM_QUBITS(NumQubits)
@@ -767,6 +800,7 @@ module aq_qcu
 
   // Port checks
   `AQ_ASSERT_KNOWN(a_drive_valid_known, drive_valid_o, clk_i, rst_n)
+  `AQ_ASSERT_KNOWN(a_readout_valid_known, readout_valid_o, clk_i, rst_n)
   `AQ_ASSERT_KNOWN(a_awvalid_known, m_axi_awvalid_o, clk_i, rst_n)
   `AQ_ASSERT_KNOWN(a_wvalid_known, m_axi_wvalid_o, clk_i, rst_n)
   `AQ_ASSERT_HANDSHAKE(a_aw_handshake, m_axi_awvalid_o, m_axi_awready_i, {

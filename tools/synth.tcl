@@ -99,6 +99,8 @@ foreach {label from to} {
   "register block and lanes to the tracker" {u_regs.* g_qubit*} {u_tracker.*}
   "tracker to the discriminators and the register block" {u_tracker.*}
     {u_discriminator.* u_regs.* u_result_stream.*}
+  "engine window requests to the readout channels" {g_qubit*u_engine.*} {u_readout_if.*}
+  "readout channel delay lines" {u_readout_if.*} {u_readout_if.*}
 } {
   puts "Unit path: $label"
   report_checks -from $from -to $to -path_count 1 -format end

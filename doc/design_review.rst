@@ -211,3 +211,60 @@ the same way before their design, and their findings join the table as each feat
        cycle, on sets and on alarm sets, with the applied boundaries, epoch and alarm checked after
        each), proof 8 (``make formal-run-tracker``, with three deliberate test bugs in ``make
        formal-bugs``) and the tracker unit test (``make test-tracker``).
+   * - 24
+     - A lane test written from the sequencer's request list checked ``meas_o`` = {length, mode, lru,
+       index}, so the DEPLETE flag of a MEASURE had no path from the lane to the engine.
+     - medium
+     - The lane request carries ``deplete``, and the engine hands the flag on with every window it
+       requests (the plain window, the first window and each herald).
+     - Lane and engine unit tests (``make test-lane``, ``make test-engine``) and top case
+       ``depl_plain``.
+   * - 25
+     - A plain MEASURE of 4 words acting in 1000 at a delay of 0 has its trigger in 1009. A halt in 1009
+       abandons the window, so the rule that an abandoned window has no trigger contradicted the halt
+       rule, which lets the trigger on the port in 1009 go out.
+     - medium
+     - A halt cancels only the triggers whose port cycle is later than the halt, and a trigger already
+       on the port goes out unreported, as on the drive channel.
+     - Top case ``depl_halt`` (halt and restart with triggers pending and one on the port in the halt
+       cycle, other groups untouched).
+   * - 26
+     - At a delay of 19 a dropped trigger of a window ending in 1009 is reported in 1029, the cycle in
+       which the window's record appears. It was open whether that record or a later one carries the
+       channel cause, and the record count differs between the two readings.
+     - medium
+     - A record carries every cause found before the cycle in which it appears. The depletion
+       section gives the delays whose fault reaches the window's own record (18 for a plain measure,
+       23 with the LRU flag).
+     - Top case ``depl_ready_low`` (delays on both sides of the cut-off).
+   * - 27
+     - A trigger in 1999 met a low ready and its fault came in 2000, the cycle of a restart's flush.
+       It was open whether the halt record carries the channel cause.
+     - medium
+     - A cause found in the halt cycle goes into the halt record, for both channels.
+     - Top case ``depl_halt``.
+   * - 28
+     - With back-to-back 4-word windows at a delay of 255, 66 triggers are outstanding between their
+       window's request and their port cycle, so a store sized for the 64 between window end and port
+       cycle would drop two.
+     - low
+     - The readout channel keeps a queue of requested windows apart from a line of one bit per cycle
+       of the delay, which holds every pattern. The specification states both bounds.
+     - Top case ``depl_back_to_back`` (every trigger of a long run of 4-word windows at a delay of 255
+       in its cycle).
+   * - 29
+     - The port cycle was given from a "request in cycle c" that the measurement control section used
+       for the lane's request, one cycle before the engine's, so a test could be off by one.
+     - low
+     - The specification defines c as the engine's window request and E from the act cycle only when
+       the engine accepts in the cycle after the act.
+     - Top case ``depl_plain`` (delays 0, 1 and 255, exact cycles).
+   * - 30
+     - With heralding off and a delay of 10, a dropped depletion trigger of the first window is found
+       in E0 + 11 and ends the reset at its first result, with no trigger sent, while the cause table
+       still named the cause drive and had no row for the readout channel.
+     - low
+     - The cause is named channel everywhere, the lane's ``drive_busy_i`` includes the readout
+       channel, and the error paths of the reset list the readout fault.
+     - Top case ``depl_ready_low`` (a reset that gives up on a readout fault) and the engine unit test
+       (``make test-engine``).

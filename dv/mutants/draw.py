@@ -59,6 +59,7 @@ EXCLUDED = [
 # FSMs, handshakes, counters, arbiters, the reset engine, lane and group decisions
 CONTROL_FILES = {
     "rtl/ctrl/aq_drive_if.sv",
+    "rtl/ctrl/aq_readout_if.sv",
     "rtl/ctrl/aq_engine_inflight.sv",
     "rtl/ctrl/aq_engine_records.sv",
     "rtl/ctrl/aq_feedback.sv",
@@ -89,6 +90,7 @@ CONTROL_FILES = {
 TESTS = {
     "rtl/adc/aq_adc_if.sv": "test-top-plain_all-sim",
     "rtl/ctrl/aq_drive_if.sv": "test-top-drive_not_ready-sim",
+    "rtl/ctrl/aq_readout_if.sv": "test-top-depl_halt-sim",
     "rtl/ctrl/aq_engine_inflight.sv": "test-top-cond_reset-sim",
     "rtl/ctrl/aq_engine_records.sv": "test-top-cond_reset-sim",
     "rtl/ctrl/aq_feedback.sv": "test-feedback-sim",

@@ -24,7 +24,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HEADER_PATH = ROOT / "sw" / "aq_regs.h"
 
 STATES = {"ground": 0, "excited": 1, "leakage": 2, "ambiguous": 3}
-CAUSE_BITS = ("adc", "timeout", "state", "drive", "late", "halt", "exhausted")
+CAUSE_BITS = ("adc", "timeout", "state", "channel", "late", "halt", "exhausted")
 
 
 class ModelError(Exception):
@@ -87,6 +87,7 @@ class Window:
     herald: bool = False
     reset_first: bool = False
     lru: bool = False
+    deplete: bool = False
     decided: int = -1
     setup: object = None
     abandoned: bool = False
@@ -135,6 +136,9 @@ class QubitSetup:
     track_written: bool = False
     drift: tuple = ()
     drift_from: int = 0
+    depletion_pulse: int = 0
+    depletion_delay: int = 0
+    depletion_written: bool = False
 
     def active_set(self):
         return track.ActiveSet(track=self.track,
@@ -234,6 +238,7 @@ RECORD_FIFO_DEPTH = PKG["RECORD_FIFO_DEPTH"]
 RESUME_MARGIN = 300
 STAGING_DEPTH = 2
 LRU_BIT = PKG["MEASURE_LRU_BIT"]
+DEPLETE_BIT = PKG["MEASURE_DEPLETE_BIT"]
 TABLE_BIT = PKG["ADVANCE_TABLE_BIT"]
 SUBOP_LSB = PKG["EXT_SUBOP_LSB"]
 SUBOP_MASK = (1 << PKG["EXT_SUBOP_WIDTH"]) - 1
@@ -241,10 +246,10 @@ SUBOP_FEEDFORWARD = 0
 FF_TABLES = PKG["FF_TABLES"]
 FF_TABLE_MASK = (1 << PKG["FF_TABLE_WIDTH"]) - 1
 FF_CODE_MASK = (1 << PKG["FF_CODE_WIDTH"]) - 1
-# The SHELVE and DEPLETE flags of MEASURE are not built, so they stay reserved bits. The table
-# form of ADVANCE and FEEDFORWARD have reserved bits of their own
-RESERVED_OPERANDS = {0: 0x1FFFFE, 1: 0x1FFE00, 2: 0x1FF000 & ~(1 << LRU_BIT), 3: 0, 4: 0,
-                     5: 0x1FFFFF, 6: 0x1FE000}
+# The SHELVE flag of MEASURE is not built, so it stays a reserved bit. The table form of ADVANCE
+# and FEEDFORWARD have reserved bits of their own
+RESERVED_OPERANDS = {0: 0x1FFFFE, 1: 0x1FFE00, 2: 0x1FF000 & ~(1 << LRU_BIT) & ~(1 << DEPLETE_BIT),
+                     3: 0, 4: 0, 5: 0x1FFFFF, 6: 0x1FE000}
 RESERVED_TABLE_FORM = 0x1FE00C
 RESERVED_FEEDFORWARD = 0x3FF0C
 
@@ -258,6 +263,7 @@ class Instruction:
     length: int = 0
     reset: int = 0
     lru: int = 0
+    deplete: int = 0
     source: int = 0
     index: int = 0
     states: int = 0
@@ -278,7 +284,8 @@ class Instruction:
         elif self.op == "play":
             operands = (self.pulse & 0xFF) | (self.phase_reset << 8)
         elif self.op == "measure":
-            operands = (self.length & 0x7FF) | (self.reset << 11) | (self.lru << LRU_BIT)
+            operands = (self.length & 0x7FF) | (self.reset << 11) | (self.lru << LRU_BIT) \
+                | (self.deplete << DEPLETE_BIT)
         elif self.op == "branch":
             operands = self.source | (self.index << 4) | (self.states << 8) | (self.target << 12)
         elif self.op == "count":
@@ -309,6 +316,7 @@ def decode(word):
     elif opcode == 2:
         instruction.length, instruction.reset = operands & 0x7FF, (operands >> 11) & 1
         instruction.lru = (operands >> LRU_BIT) & 1
+        instruction.deplete = (operands >> DEPLETE_BIT) & 1
     elif opcode == 3:
         instruction.source, instruction.index = operands & 0xF, (operands >> 4) & 0xF
         instruction.states, instruction.target = (operands >> 8) & 0xF, target
@@ -379,12 +387,13 @@ def parse_fields(entry):
         return Instruction(op="play", ts=ts, pulse=int(args[0]),
                            phase_reset=int(len(args) > 1 and args[1] in ("phase", 1, True)))
     if op == "measure":
-        # [ts, measure, length, plain or reset, lru], where the mode and the flag may be left out
+        # [ts, measure, length, plain or reset, lru, deplete], where the mode and the flags may be
+        # left out
         flags = set(args[1:])
-        if not flags <= {"plain", "reset", "lru"} or {"plain", "reset"} <= flags:
+        if not flags <= {"plain", "reset", "lru", "deplete"} or {"plain", "reset"} <= flags:
             raise ModelError(f"unknown measure flags in {entry}")
         return Instruction(op="measure", ts=ts, length=int(args[0]), reset=int("reset" in flags),
-                           lru=int("lru" in flags))
+                           lru=int("lru" in flags), deplete=int("deplete" in flags))
     if op == "branch":
         return Instruction(op="branch", ts=ts, source=int(args[0]), index=int(args[1]),
                            states=state_set(args[2]), target=int(args[3]))
@@ -566,7 +575,7 @@ class Deferred:
 KIND_MEASURE, KIND_RESET, KIND_SHOT_ERROR, KIND_HALT = range(4)
 # Record causes follow cause_t, bit 0 upward. The sticky ERROR bits are placed by the header.
 CAUSE = {name: 1 << bit for bit, name in enumerate(CAUSE_BITS)}
-SHOT_ERRORS = CAUSE["adc"] | CAUSE["timeout"] | CAUSE["drive"] | CAUSE["late"]
+SHOT_ERRORS = CAUSE["adc"] | CAUSE["timeout"] | CAUSE["channel"] | CAUSE["late"]
 COUNTER_NAMES = ("attempts", "herald_fail", "leakage", "discard", "lru")
 COUNTER_MAX = 0xFFFFFFFF
 
@@ -624,6 +633,19 @@ class Trigger:
     lru: bool = False
     dropped: bool = False
     lookup: object = None
+
+
+@dataclass
+class Depletion:
+    """A depletion trigger on the readout port of its qubit in `port`. `taken` is the ready of
+    that cycle, and `unreported` marks a trigger that a flush met in its port cycle."""
+    port: int
+    qubit: int
+    pulse: int
+    request: int
+    window: Window
+    taken: bool = True
+    unreported: bool = False
 
 
 # A measure request accepted in c has its window's first word at the port in c + 5
@@ -685,6 +707,7 @@ class Engine:
                 w.abandoned = True
         model.triggers = [t for t in model.triggers
                           if t.qubit != self.qubit or t.port <= cycle]
+        model.flush_readout(self.qubit, cycle)
         for lookup in model.lookups:
             if lookup.qubit == self.qubit and lookup.port >= cycle and lookup.cancelled is None:
                 lookup.cancelled = cycle
@@ -750,18 +773,21 @@ class Engine:
             return False
         return True
 
-    def open_window(self, first, length, shot, herald=False, reset_first=False, lru=False):
+    def open_window(self, first, length, shot, herald=False, reset_first=False, lru=False,
+                    deplete=False):
         drawn = self.model.draw_outcome(self.qubit, first)
         ordinal = self.window_count
         self.window_count += 1
         window = Window(qubit=self.qubit, first=first, length=length, drawn=drawn, herald=herald,
-                        reset_first=reset_first, lru=bool(lru),
+                        reset_first=reset_first, lru=bool(lru), deplete=bool(deplete),
                         decided=self.model.overrides.get((self.qubit, ordinal), drawn),
                         setup=self.model.setup_for(self.qubit, shot), shot=shot)
         window.adc_fault = self.model.predicted_fault(self.qubit, first, length)
         self.model.windows.append(window)
         self.model.note_leakage(window)
         self.last_end = window.last
+        if deplete:
+            self.model.depletion(window)
         return window
 
     # Counter events are kept by the cycle of their strobe, so host writes can be replayed
@@ -800,9 +826,10 @@ class Engine:
             self.count("leakage", cycle + 1)
         return cycle
 
-    def accept(self, cycle, length, reset, index, shot, lru=0):
+    def accept(self, cycle, length, reset, index, shot, lru=0, deplete=0):
         first = cycle + WINDOW_START
-        window = self.open_window(first, length, shot, reset_first=bool(reset), lru=lru)
+        window = self.open_window(first, length, shot, reset_first=bool(reset), lru=lru,
+                                  deplete=deplete)
         arrival = window.last + PKG["RESULT_LATENCY"]
         self.inflight.append((cycle, arrival))
         timestamp = self.model.now_of(first)
@@ -866,9 +893,9 @@ class Engine:
         gave_up = False
         drive_faults = []
 
-        # Shot errors (adc, timeout, drive, late) found from the acceptance on end the retries at the
-        # next result the reset waits for, that result's own cycle included. Drive faults of the
-        # channel come from plays and from the LRU slots of earlier measures
+        # Shot errors (adc, timeout, channel, late) found from the acceptance on end the retries at
+        # the next result the reset waits for, that result's own cycle included. Drive faults come
+        # from plays and from the LRU slots of earlier measures
         errors = [c for c, bit in self.causes if bit & SHOT_ERRORS and c >= accepted]
         errors += [port + 1 for port in {t.port for t in model.triggers if t.qubit == self.qubit}
                    if port + 1 >= accepted and model.port_fault(self.qubit, port)]
@@ -876,8 +903,11 @@ class Engine:
                    if w.qubit == self.qubit and w is not first_window and not w.herald and w.adc_fault
                    and w.last + PKG["RESULT_LATENCY"] >= accepted]
 
+        # Readout faults come from the depletion triggers of earlier windows and of the reset's
+        # own windows, which are laid out as the rounds go
         def shot_error_by(cycle):
-            return any(accepted <= c <= cycle for c in errors + drive_faults)
+            readout = [t.port + 1 for t in model.depletions if t.qubit == self.qubit and not t.taken]
+            return any(accepted <= c <= cycle for c in errors + drive_faults + readout)
 
         # With the LRU flag a leakage result plays the lru pulse and goes on, and only ambiguous
         # ends the attempts by its state
@@ -915,7 +945,7 @@ class Engine:
                 heralded = 1
                 herald_first = end + latency + gap + 1
                 herald = self.open_window(herald_first, setup.herald_length, shot, herald=True,
-                                          lru=lru)
+                                          lru=lru, deplete=first_window.deplete)
                 end = herald.last
                 arrival = end + PKG["RESULT_LATENCY"]
                 self.later(arrival, 0, lambda w=herald: self.result_arrives(w, shot, index))
@@ -1133,7 +1163,7 @@ class Lane:
                 request = self.pending
                 self.pending = None
                 self.engine.accept(now, request["length"], request["reset"], request["index"],
-                                   self.shot, request["lru"])
+                                   self.shot, request["lru"], request["deplete"])
                 self.earliest = max(self.earliest, now)
             elif now == self.pending["present"]:
                 self.late(now + 1)
@@ -1189,7 +1219,8 @@ class Lane:
             index = min(self.measures, INDEX_NONE)
             self.measures = min(self.measures + 1, INDEX_NONE)
             self.pending = {"present": now + PKG["LANE_ISSUE_DEPTH"], "length": instruction.length,
-                            "reset": instruction.reset, "lru": instruction.lru, "index": index}
+                            "reset": instruction.reset, "lru": instruction.lru,
+                            "deplete": instruction.deplete, "index": index}
             if instruction.reset:
                 self.state = RESET_WAIT
         elif op == "branch":
@@ -1415,6 +1446,12 @@ def qubit_setups(case):
         tracking = tracking_settings(cfg.get("track"), q, freq, phase, tone_phase, points,
                                      kernel_i, kernel_q, shift, kernel_words)
         drift = drift_rates(cfg.get("drift"), cfg.get("probes", []), len(points))
+        depletion_pulse = int(cfg.get("depletion_pulse", 0))
+        depletion_delay = int(cfg.get("depletion_delay", 0))
+        if not 0 <= depletion_pulse < 1 << PKG["PULSE_ID_WIDTH"]:
+            raise ModelError(f"qubit {q}: no pulse ID {depletion_pulse}")
+        if not 0 <= depletion_delay <= PKG["DEPLETION_DELAY_MAX"]:
+            raise ModelError(f"qubit {q}: depletion delay {depletion_delay} out of range")
         setups.append(QubitSetup(
             index=q, feedline=q // per_feedline, freq=freq, phase=phase, shift=shift,
             coef_a=tuple(coef_a), coef_b=tuple(coef_b), coef_c=tuple(coef_c),
@@ -1430,7 +1467,9 @@ def qubit_setups(case):
             retry_limit=int(cfg.get("retry_limit", 0)),
             herald_enable=bool(cfg.get("herald", False)), group=int(cfg.get("group", q)),
             track=tracking or track.TrackSettings(), track_written=tracking is not None,
-            drift=drift, drift_from=int((cfg.get("drift") or {}).get("from", 0))))
+            drift=drift, drift_from=int((cfg.get("drift") or {}).get("from", 0)),
+            depletion_pulse=depletion_pulse, depletion_delay=depletion_delay,
+            depletion_written="depletion_pulse" in cfg or "depletion_delay" in cfg))
     return setups
 
 
@@ -1559,6 +1598,9 @@ class Model:
         self.records = []
         self.triggers = []
         self.drive_spans = {q: [] for q in range(self.count)}
+        self.depletions = []
+        self.readout_spans = {q: [] for q in range(self.count)}
+        self.readout_low = set()
         self.shot_ends = []
         self.halts = []
         self.restart_flushes = []
@@ -1857,10 +1899,47 @@ class Model:
 
     def report_fault(self, qubit, port):
         if self.port_fault(qubit, port):
-            self.engines[qubit].add_cause(port + 1, "drive")
+            self.engines[qubit].add_cause(port + 1, "channel")
 
     def drive_busy(self, qubit, now):
-        return any(start <= now <= end for start, end in self.drive_spans[qubit])
+        return any(start <= now <= end for start, end in self.drive_spans[qubit]) or \
+            any(start <= now <= end for start, end in self.readout_spans[qubit])
+
+    # Readout channels
+
+    def depletion(self, window):
+        """The depletion trigger of a window with the flag, placed from its request. The channel is
+        busy from the request through the fault report in the cycle after the port cycle."""
+        setup = self.setup_for(window.qubit, window.shot)
+        port = window.last + setup.depletion_delay
+        request = window.first - PKG["WINDOW_LEAD"]
+        if any(t.qubit == window.qubit and t.port == port for t in self.depletions):
+            raise ModelError(f"qubit {window.qubit}: two depletion triggers in {port}")
+        trigger = Depletion(port=port, qubit=window.qubit, pulse=setup.depletion_pulse,
+                            request=request, window=window,
+                            taken=(window.qubit, port) not in self.readout_low)
+        self.depletions.append(trigger)
+        self.readout_spans[window.qubit].append((request, port + 1))
+        self.at(port + 1, 0, lambda: self.report_readout(trigger))
+
+    def report_readout(self, trigger):
+        # A fault goes to the engine like a drive fault, so a flush in the report cycle drops it
+        if trigger in self.depletions and not trigger.taken and not trigger.unreported:
+            self.engines[trigger.qubit].add_cause(trigger.port + 1, "channel")
+
+    def flush_readout(self, qubit, cycle):
+        """A halt or restart flush in `cycle`: later port cycles are cancelled, and a trigger on
+        the port in `cycle` goes out with nothing reported."""
+        kept = []
+        for t in self.depletions:
+            if t.qubit == qubit and t.port > cycle:
+                continue
+            if t.qubit == qubit and t.port == cycle:
+                t.unreported = True
+            kept.append(t)
+        self.depletions = kept
+        self.readout_spans[qubit] = [(start, min(end, cycle)) for start, end
+                                     in self.readout_spans[qubit] if start <= cycle]
 
     def run(self, start, end):
         for now in range(start, end):
@@ -1965,9 +2044,12 @@ def qubit_config_writes(script, setup, feedforward):
     script.write("QCFG_NCO_PHASE", setup.phase, q)
     script.write("QCFG_SHIFT", pack(setup.shift, "AQ_SHIFT_INTEG_MASK", "AQ_SHIFT_INTEG_SHIFT")
                  | pack(setup.threshold_shift, "AQ_SHIFT_DISC_MASK", "AQ_SHIFT_DISC_SHIFT"), q)
-    script.write("QCFG_PULSE", pack(setup.pi_pulse, "AQ_PULSE_PI_MASK", "AQ_PULSE_PI_SHIFT")
-                 | pack(setup.identity_pulse, "AQ_PULSE_IDENTITY_MASK", "AQ_PULSE_IDENTITY_SHIFT")
-                 | pack(setup.lru_pulse, "AQ_PULSE_LRU_MASK", "AQ_PULSE_LRU_SHIFT"), q)
+    pulses = pack(setup.pi_pulse, "AQ_PULSE_PI_MASK", "AQ_PULSE_PI_SHIFT") \
+        | pack(setup.identity_pulse, "AQ_PULSE_IDENTITY_MASK", "AQ_PULSE_IDENTITY_SHIFT") \
+        | pack(setup.lru_pulse, "AQ_PULSE_LRU_MASK", "AQ_PULSE_LRU_SHIFT")
+    if setup.depletion_pulse:
+        pulses |= pack(setup.depletion_pulse, "AQ_PULSE_DEPLETION_MASK", "AQ_PULSE_DEPLETION_SHIFT")
+    script.write("QCFG_PULSE", pulses, q)
     for k in range(3):
         script.write("QCFG_BOUNDARY_AB", pack(setup.coef_a[k] & 0xFFFF, "AQ_BOUNDARY_A_MASK",
                                                "AQ_BOUNDARY_A_SHIFT")
@@ -1987,6 +2069,9 @@ def qubit_config_writes(script, setup, feedforward):
                                                f"AQ_FF_PULSE_FF{n + 1}_SHIFT")
                                           for n, pulse in enumerate(setup.ff_pulses)), q)
     script.write("QCFG_GROUP", pack(setup.group, "AQ_GROUP_ID_MASK", "AQ_GROUP_ID_SHIFT"), q)
+    if setup.depletion_written:
+        script.write("QCFG_DEPLETION", pack(setup.depletion_delay, "AQ_DEPLETION_DELAY_MASK",
+                                            "AQ_DEPLETION_DELAY_SHIFT"), q)
     if setup.track_written:
         tracking_writes(script, setup)
 
@@ -2544,6 +2629,7 @@ def simulate(case, overrides, origin=0, script=None):
     model.invalid = [(int(f), strobe_cycles[s] + int(o)) for f, s, o in trace.get("invalid", [])]
     model.ready_low = {(int(q), strobe_cycles[s] + int(o))
                        for q, s, o in case.get("drive", {}).get("low", [])}
+    model.readout_low = readout_lows(case, strobe_cycles)
     model.trig_cycles = set() if periodic or software else {
         cycle - PKG["TRIG_CAPTURE_LATENCY"] for cycle in strobe_cycles}
     model.script = script
@@ -2555,7 +2641,8 @@ def simulate(case, overrides, origin=0, script=None):
         if lane.state in (RUNNING, DRAINING):
             raise ModelError(f"lane {lane.qubit} still runs shot {lane.shot} at the end, cycle {horizon}")
     # The trace carries every scripted fault, also one that comes after the last activity
-    quiet = max([t.port for t in model.triggers] + [w.last + 40 for w in model.windows]
+    quiet = max([t.port for t in model.triggers] + [t.port + 2 for t in model.depletions]
+                + [w.last + 40 for w in model.windows]
                 + [r.cycle for r in model.records] + [e for _, e in model.shot_ends] + [base]
                 + [c + 2 for _, c, _ in model.overrange] + [c + 2 for _, c in model.invalid])
     model.length = quiet + 200
@@ -2566,6 +2653,17 @@ def simulate(case, overrides, origin=0, script=None):
     if model.tracking:
         run_trackers(model)
     return model
+
+
+def readout_lows(case, strobe_cycles):
+    """Cycles of low readout ready: [qubit, shot, cycle after the strobe] for one cycle, or with a
+    fourth entry for that many cycles from there."""
+    low = set()
+    for entry in case.get("readout", {}).get("low", []):
+        qubit, shot, offset, *span = (int(v) for v in entry)
+        first = strobe_cycles[shot] + offset
+        low.update((qubit, cycle) for cycle in range(first, first + (span[0] if span else 1)))
+    return low
 
 
 # Active set of a qubit out of reset: tracking off, references and coefficients 0
@@ -2630,6 +2728,7 @@ def simulate_checked(case, origin=0, script=None):
             problems.append(f"qubit {w.qubit} window at {w.first}: ADC fault {w.adc_fault},"
                             f" predicted {predicted}")
     problems += check_expectations(case, model) + tracking_expectations(case, model)
+    problems += depletion_expectations(case, model)
     try:
         problems += track_timed.expectations(case, model)
     except track_timed.TimedError as error:
@@ -2738,6 +2837,45 @@ def check_expectations(case, model):
         for shot in want.get("shots", []):
             if int(shot) not in shots:
                 problems.append(f"lane {qubit} never branches in shot {shot}")
+    return problems
+
+
+def depletion_expectations(case, model):
+    """Depletion triggers and shot ends that a case gives by hand, in cycles after the strobe of
+    its shot: `ports` lists the port cycles of the qubit's triggers from that shot's windows,
+    `dropped` those of them that meet a low ready, `pulses` their pulse IDs, `shot_end` the cycle
+    of the lane's shot end and `pending` the most triggers of the qubit between their window's
+    last word and their port cycle at once."""
+    problems = []
+    for want in case.get("expect_depletion", []):
+        qubit = int(want["qubit"])
+        shot = int(want.get("shot", 0))
+        strobe = model.strobe_cycles[shot]
+        own = sorted((t for t in model.depletions if t.qubit == qubit and t.window.shot == shot),
+                     key=lambda t: t.port)
+        where = f"depletion triggers of qubit {qubit} in shot {shot}"
+        if "ports" in want:
+            ports = [t.port - strobe for t in own]
+            if ports != [int(v) for v in want["ports"]]:
+                problems.append(f"{where}: ports {ports}, the case says {want['ports']}")
+        if "dropped" in want:
+            dropped = [t.port - strobe for t in own if not t.taken]
+            if dropped != [int(v) for v in want["dropped"]]:
+                problems.append(f"{where}: dropped {dropped}, the case says {want['dropped']}")
+        if "pulses" in want:
+            pulses = sorted({t.pulse for t in own})
+            if pulses != sorted(int(v) for v in want["pulses"]):
+                problems.append(f"{where}: pulses {pulses}, the case says {want['pulses']}")
+        if "pending" in want:
+            most = max((sum(1 for t in own if t.window.last < cycle <= t.port)
+                        for cycle in {t.port for t in own}), default=0)
+            if most != int(want["pending"]):
+                problems.append(f"{where}: at most {most} pending, the case says {want['pending']}")
+        if "shot_end" in want:
+            ends = sorted(c - strobe for q, c in model.shot_ends if q == qubit and c >= strobe)
+            if not ends or ends[0] != int(want["shot_end"]):
+                problems.append(f"qubit {qubit}: shot {shot} ends at {ends[:1]}, the case says"
+                                f" {want['shot_end']}")
     return problems
 
 
@@ -2871,6 +3009,7 @@ def generate(case_path, out_dir):
     (out / "drive.txt").write_text("".join(
         f"{t.port} {t.qubit} {t.pulse} {t.phase_reset} {t.conditional}\n"
         for t in sorted(triggers, key=lambda t: (t.port, t.qubit)) if not t.dropped))
+    write_readout(out, phases, case, length, count)
 
     # With the consumer paused, records past what the ring holds may drop. Records of bursts in
     # flight sit in the ring and the record FIFO at once, so the FIFO adds no sure room
@@ -2929,6 +3068,28 @@ def generate(case_path, out_dir):
     for number, phase in enumerate(phases):
         summary(phase, out, f" (run {number + 1} of {len(phases)})" if len(phases) > 1 else "")
     return phases
+
+
+def write_readout(out, phases, case, length, count):
+    """Readout ready of every cycle, and each depletion trigger on the port as its cycle, qubit,
+    pulse and whether the ready of that cycle takes it."""
+    depletions = sorted((t for phase in phases for t in phase.depletions if t.port < phase.cut),
+                        key=lambda t: (t.port, t.qubit))
+    low = set().union(*(phase.readout_low for phase in phases))
+    percent = case.get("readout", {}).get("ready_percent", 100)
+    ports = {(t.qubit, t.port) for t in depletions}
+    draws = np.random.default_rng(int(case["seed"]) + 11).integers(0, 100, size=(length, count))
+    lines = []
+    for cycle in range(length):
+        value = 0
+        for q in range(count):
+            chance = int(per_qubit(percent, q, 100) if isinstance(percent, dict) else percent)
+            high = (draws[cycle, q] < chance or (q, cycle) in ports) and (q, cycle) not in low
+            value |= int(high) << q
+        lines.append(hex_word(value, (count + 3) // 4))
+    (out / "readout.mem").write_text("\n".join(lines) + "\n")
+    (out / "readout.txt").write_text("".join(f"{t.port} {t.qubit} {t.pulse} {int(t.taken)}\n"
+                                             for t in depletions))
 
 
 def decided_windows(phase):
@@ -3100,6 +3261,8 @@ def write_records(path, records, full):
 def summary(model, out, label=""):
     kinds = ["measure", "reset", "shot error", "halt"]
     counts = {k: sum(1 for r in model.records if r.kind == n) for n, k in enumerate(kinds)}
+    if model.depletions:
+        counts["depletion"] = len(model.depletions)
     lookups = [k for k in model.lookups if k.cancelled is None]
     if lookups:
         counts["lookup hit"] = sum(k.hit for k in lookups)

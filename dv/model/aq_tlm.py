@@ -1173,6 +1173,7 @@ class Lane:
                     and not self.model.drive_busy(self.qubit, now) and self.pending is None):
                 self.model.at(now + 1, 1, lambda: self.engine.shot_end(now + 1))
                 self.model.shot_ends.append((self.qubit, now + 1))
+                self.model.shot_end_of.setdefault((self.qubit, self.shot), []).append(now + 1)
                 if self.wait_stops:
                     self.state = STOPPED
                     self.stopped_from = now + 2
@@ -1602,6 +1603,7 @@ class Model:
         self.readout_spans = {q: [] for q in range(self.count)}
         self.readout_low = set()
         self.shot_ends = []
+        self.shot_end_of = {}
         self.halts = []
         self.restart_flushes = []
         self.resets = []
@@ -2872,9 +2874,12 @@ def depletion_expectations(case, model):
             if most != int(want["pending"]):
                 problems.append(f"{where}: at most {most} pending, the case says {want['pending']}")
         if "shot_end" in want:
-            ends = sorted(c - strobe for q, c in model.shot_ends if q == qubit and c >= strobe)
-            if not ends or ends[0] != int(want["shot_end"]):
-                problems.append(f"qubit {qubit}: shot {shot} ends at {ends[:1]}, the case says"
+            # A run starts with a shot end of its own, before the first strobe
+            end = min((c for c in model.shot_end_of.get((qubit, shot), []) if c > strobe),
+                      default=None)
+            if end is None or end - strobe != int(want["shot_end"]):
+                seen = None if end is None else end - strobe
+                problems.append(f"qubit {qubit}: shot {shot} ends at {seen}, the case says"
                                 f" {want['shot_end']}")
     return problems
 

@@ -736,6 +736,44 @@ bin                                 taken from     hit by
 A read taken while a TRACK_SNAP write is on its way counts for no snapshot bin, because it may see
 either snapshot.
 
+Depletion cases
+~~~~~~~~~~~~~~~
+
+The top-level testbench checks the readout ports with a channel model of its own. It drives
+``readout_ready_i`` from the case, high in every port cycle that the case does not list as low and
+random elsewhere, and compares every cycle in which ``readout_valid_o`` is high with the model's
+list of depletion triggers by cycle and pulse. A trigger the model does not have, a missing one, an
+unknown valid or pulse and a valid in reset all fail the case. The faults reach the records and the
+sticky ERROR bits, which the testbench checks as for every other cause. Each case also states the
+port cycles of its triggers as numbers worked out from E + depletion_delay, and the model checks
+them before the case runs, so the cases do not only compare the design with the model.
+
+======================== ================================================================================
+case                     what it shows
+======================== ================================================================================
+``depl_plain``           plain measures and conditional resets with two heralds at delays 0, 1 and 255,
+                         a trigger after every window of the measure, and none for measures without
+                         the flag
+``depl_back_to_back``    80 back-to-back windows of 4 words at delay 255 and 72 at delay 254, 64
+                         triggers pending at once on one qubit, every one in its cycle
+``depl_ready_low``       triggers dropped by a low ready, with cause channel in the window's own record
+                         at delay 2 and in a later record or the shot error record at delay 200, resets
+                         that give up on an earlier window's fault, on their first window's and on a
+                         herald's, and a low ready next to the port cycle that marks nothing
+``depl_halt``            a group halt and a restart with triggers pending, which cancel the later
+                         triggers and let the one in the flush cycle out without a report, a fault
+                         before the halt in the halt record, other groups untouched, and a clean shot
+                         after the run
+``depl_drain``           a WAIT and a stop right after a measure at delay 255 end the shot in A + 267
+                         (the example of Halts and draining), a strobe held meanwhile, and a WAIT
+                         after a reset that drains for its last herald trigger
+``depl_lru``             the flag with the LRU flag, with both ports in E + 23, a heralded LRU reset
+                         with a trigger per window, a readout fault in the LRU record's cycle, and
+                         drive and readout faults in one cycle
+``small_depl``           the 1 x 4 build with plain, reset and LRU measures and two dropped triggers
+``illegal_causes``       MEASURE bit 14 runs as the flag, bit 13 (SHELVE) still halts
+======================== ================================================================================
+
 Mutants
 ~~~~~~~
 

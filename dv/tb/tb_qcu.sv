@@ -52,6 +52,9 @@ module tb_qcu #(
   logic [NumQubits-1:0][PULSE_ID_WIDTH-1:0] drive_pulse;
   logic [NumQubits-1:0] drive_phase_reset;
   logic [NumQubits-1:0] drive_ready;
+  logic [NumQubits-1:0] readout_valid;
+  logic [NumQubits-1:0][PULSE_ID_WIDTH-1:0] readout_pulse;
+  logic [NumQubits-1:0] readout_ready;
   logic m_axi_awvalid;
   logic m_axi_awready;
   logic [AXI_ID_WIDTH-1:0] m_axi_awid;
@@ -77,6 +80,9 @@ module tb_qcu #(
   int memory_bursts;
   int drive_errors;
   int drive_seen;
+  int readout_errors;
+  int readout_seen;
+  int readout_dropped;
   int qubit_checked;
   int port_errors = 0;
 
@@ -117,6 +123,9 @@ module tb_qcu #(
       .drive_pulse_o(drive_pulse),
       .drive_phase_reset_o(drive_phase_reset),
       .drive_ready_i(drive_ready),
+      .readout_valid_o(readout_valid),
+      .readout_pulse_o(readout_pulse),
+      .readout_ready_i(readout_ready),
       .m_axi_awvalid_o(m_axi_awvalid),
       .m_axi_awready_i(m_axi_awready),
       .m_axi_awid_o(m_axi_awid),
@@ -181,6 +190,20 @@ module tb_qcu #(
       .trig_o(trig),
       .errors_o(drive_errors),
       .seen_o(drive_seen)
+  );
+
+  tb_readout #(
+      .NumQubits(NumQubits),
+      .Depth(TraceDepth)
+  ) u_readout (
+      .clk_i(clk),
+      .cycle_i(cycle),
+      .valid_i(readout_valid),
+      .pulse_i(readout_pulse),
+      .ready_o(readout_ready),
+      .errors_o(readout_errors),
+      .seen_o(readout_seen),
+      .dropped_o(readout_dropped)
   );
 
   tb_qubit #(
@@ -310,21 +333,23 @@ module tb_qcu #(
       logic [5:0] outputs;
       outputs = {s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
                  m_axi_awvalid};
-      if (outputs !== '0 || m_axi_wvalid !== 1'b0 || drive_valid !== '0 || irq !== 1'b0) begin
+      if (outputs !== '0 || m_axi_wvalid !== 1'b0 || drive_valid !== '0 || readout_valid !== '0
+          || irq !== 1'b0) begin
         port_errors++;
-        $display("ERROR: ports active in reset at cycle %0d: axil %b awvalid/wvalid %b%b drive %h irq %b",
-                 cycle, outputs[5:1], m_axi_awvalid, m_axi_wvalid, drive_valid, irq);
+        $display("ERROR: ports active in reset at cycle %0d: axil %b awvalid/wvalid %b%b drive %h readout %h irq %b",
+                 cycle, outputs[5:1], m_axi_awvalid, m_axi_wvalid, drive_valid, readout_valid, irq);
       end
     end
 `ifdef NETLIST
     // Control outputs known from the first cycle out of reset
     if (!in_reset && $isunknown({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
-                                 s_axil_rvalid, m_axi_awvalid, m_axi_wvalid, m_axi_bready, drive_valid, irq})) begin
+                                 s_axil_rvalid, m_axi_awvalid, m_axi_wvalid, m_axi_bready, drive_valid,
+                                 readout_valid, irq})) begin
       port_errors++;
       if (port_errors <= 20)
-        $display("ERROR: unknown control output at cycle %0d: axil %b%b%b%b%b axi %b%b%b drive %b irq %b",
+        $display("ERROR: unknown control output at cycle %0d: axil %b%b%b%b%b axi %b%b%b drive %b readout %b irq %b",
                  cycle, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
-                 m_axi_awvalid, m_axi_wvalid, m_axi_bready, drive_valid, irq);
+                 m_axi_awvalid, m_axi_wvalid, m_axi_bready, drive_valid, readout_valid, irq);
     end
 `endif
   end
@@ -387,23 +412,25 @@ module tb_qcu #(
     traces_requested = 1;
     wait (&traces_loaded);
     u_drive.load(case_dir);
+    u_readout.load(case_dir);
     u_qubit.load(case_dir);
     u_feedforward.load(case_dir);
     u_host.run_script(case_dir);
     if (u_host.gap_check) u_host.consumer_overflow_check();
     repeat (drain_cycles) @(posedge clk);
 
-    errors = u_drive.missing() + u_host.consumer_report();
+    errors = u_drive.missing() + u_readout.missing() + u_host.consumer_report();
     if (u_mem.most_in_flight > MaxBursts) begin
       errors++;
       $display("ERROR: %0d bursts in flight, at most %0d allowed", u_mem.most_in_flight, MaxBursts);
     end
     u_qubit.report();
     u_feedforward.report();
-    errors += host_errors + memory_errors + drive_errors + u_qubit.errors + u_feedforward.errors
-        + port_errors;
+    errors += host_errors + memory_errors + drive_errors + readout_errors + u_qubit.errors
+        + u_feedforward.errors + port_errors;
     $display("case %s: %0d cycles, %0d triggers, %0d conditional checks, %0d bursts, %0d records",
              case_dir, cycle, drive_seen, qubit_checked, memory_bursts, u_host.records_checked);
+    $display("readout: %0d depletion triggers, %0d met a low ready", readout_seen, readout_dropped);
     $display("stream: worst FIFO occupancy %0d, most bursts in flight %0d", fifo_worst,
              u_mem.most_in_flight);
     $display("stream: worst delivery %0d cycles (qubit %0d, shot %0d)", u_host.worst_delivery,

@@ -633,6 +633,7 @@ class Trigger:
     lru: bool = False
     dropped: bool = False
     lookup: object = None
+    unreported: bool = False
 
 
 @dataclass
@@ -678,6 +679,12 @@ class Engine:
         if not self.flushed(cycle):
             self.causes.append((cycle, CAUSE[name]))
 
+    def add_fault(self, cycle):
+        # A channel's fault report in the flush cycle itself belongs to a port cycle before the
+        # flush, so it counts and the halt record carries it
+        if self.halted_at is None or cycle <= self.halted_at:
+            self.causes.append((cycle, CAUSE["channel"]))
+
     def flushed(self, cycle):
         return self.halted_at is not None and cycle >= self.halted_at
 
@@ -707,6 +714,9 @@ class Engine:
                 w.abandoned = True
         model.triggers = [t for t in model.triggers
                           if t.qubit != self.qubit or t.port <= cycle]
+        for t in model.triggers:
+            if t.qubit == self.qubit and t.port == cycle:
+                t.unreported = True
         model.flush_readout(self.qubit, cycle)
         for lookup in model.lookups:
             if lookup.qubit == self.qubit and lookup.port >= cycle and lookup.cancelled is None:
@@ -1897,11 +1907,13 @@ class Model:
     def port_fault(self, qubit, port):
         """One fault report for a port cycle whose ready is low or whose lane trigger was dropped."""
         present = [t for t in self.triggers if t.qubit == qubit and t.port == port]
+        if any(t.unreported for t in present):
+            return False
         return bool(present) and ((qubit, port) in self.ready_low or any(t.dropped for t in present))
 
     def report_fault(self, qubit, port):
         if self.port_fault(qubit, port):
-            self.engines[qubit].add_cause(port + 1, "channel")
+            self.engines[qubit].add_fault(port + 1)
 
     def drive_busy(self, qubit, now):
         return any(start <= now <= end for start, end in self.drive_spans[qubit]) or \
@@ -1925,9 +1937,8 @@ class Model:
         self.at(port + 1, 0, lambda: self.report_readout(trigger))
 
     def report_readout(self, trigger):
-        # A fault goes to the engine like a drive fault, so a flush in the report cycle drops it
         if trigger in self.depletions and not trigger.taken and not trigger.unreported:
-            self.engines[trigger.qubit].add_cause(trigger.port + 1, "channel")
+            self.engines[trigger.qubit].add_fault(trigger.port + 1)
 
     def flush_readout(self, qubit, cycle):
         """A halt or restart flush in `cycle`: later port cycles are cancelled, and a trigger on

@@ -761,9 +761,9 @@ case                     what it shows
                          that give up on an earlier window's fault, on their first window's and on a
                          herald's, and a low ready next to the port cycle that marks nothing
 ``depl_halt``            a group halt and a restart with triggers pending, which cancel the later
-                         triggers and let the one in the flush cycle out without a report, a fault
-                         before the halt in the halt record, other groups untouched, and a clean shot
-                         after the run
+                         triggers and let the one in the flush cycle out without a report, faults
+                         reported before and in the flush cycle in the halt record, other groups
+                         untouched, and a clean shot after the run
 ``depl_drain``           a WAIT and a stop right after a measure at delay 255 end the shot in A + 267
                          (the example of Halts and draining), a strobe held meanwhile, and a WAIT
                          after a reset that drains for its last herald trigger

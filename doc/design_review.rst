@@ -236,13 +236,15 @@ the same way before their design, and their findings join the table as each feat
      - A record carries every cause found before the cycle in which it appears. The depletion
        section gives the delays whose fault reaches the window's own record (18 for a plain measure,
        23 with the LRU flag).
-     - Top case ``depl_ready_low`` (delays on both sides of the cut-off).
+     - Top case ``depl_cutoff`` (dropped triggers at delays 18 and 19 of plain measures and 23 and
+       24 with the LRU flag, each cause in the record or shot error record that the rule names).
    * - 27
      - A trigger in 1999 met a low ready and its fault came in 2000, the cycle of a restart's flush.
        It was open whether the halt record carries the channel cause.
      - medium
      - A cause found in the halt cycle goes into the halt record, for both channels.
-     - Top case ``depl_halt``.
+     - Top case ``depl_halt`` (a trigger dropped in the cycle before a halt and one before a
+       restart, the cause in the halt record).
    * - 28
      - With back-to-back 4-word windows at a delay of 255, 66 triggers are outstanding between their
        window's request and their port cycle, so a store sized for the 64 between window end and port

@@ -27,6 +27,7 @@ bind aq_qcu aq_qcu_props #(
     .meas_ready         (meas_ready),
     .win_req            (win_req),
     .win_req_data       (win_req_data),
+    .win_deplete        (win_deplete),
     .m_axi_wvalid_o     (m_axi_wvalid_o),
     .m_axi_wready_i     (m_axi_wready_i),
     .wdata_sequence     (m_axi_wdata_o[aq_pkg::SEQ_WIDTH-1:0]),
@@ -51,7 +52,11 @@ bind aq_qcu aq_qcu_props #(
     .drive_pulse_o      (drive_pulse_o),
     .drive_phase_reset_o(drive_phase_reset_o),
     .drive_ready_i      (drive_ready_i),
-    .drive_fault        (drive_fault)
+    .drive_fault        (drive_fault),
+    .readout_valid_o    (readout_valid_o),
+    .readout_pulse_o    (readout_pulse_o),
+    .readout_ready_i    (readout_ready_i),
+    .readout_fault      (readout_fault)
 );
 
 // The read strobe is the boundary unit's own read input, which the tracker drives in the slot of

@@ -31,6 +31,7 @@ module aq_qcu_props
     input logic            [NUM_QUBITS-1:0]                meas_ready,
     input logic            [NUM_QUBITS-1:0]                win_req,
     input window_req_t     [NUM_QUBITS-1:0]                win_req_data,
+    input logic            [NUM_QUBITS-1:0]                win_deplete,
     input logic                                            m_axi_wvalid_o,
     input logic                                            m_axi_wready_i,
     input logic            [ SEQ_WIDTH-1:0]                wdata_sequence,
@@ -56,7 +57,12 @@ module aq_qcu_props
     input pulse_id_t       [NUM_QUBITS-1:0]                drive_pulse_o,
     input logic            [NUM_QUBITS-1:0]                drive_phase_reset_o,
     input logic            [NUM_QUBITS-1:0]                drive_ready_i,
-    input logic            [NUM_QUBITS-1:0]                drive_fault
+    input logic            [NUM_QUBITS-1:0]                drive_fault,
+    // depletion triggers
+    input logic            [NUM_QUBITS-1:0]                readout_valid_o,
+    input pulse_id_t       [NUM_QUBITS-1:0]                readout_pulse_o,
+    input logic            [NUM_QUBITS-1:0]                readout_ready_i,
+    input logic            [NUM_QUBITS-1:0]                readout_fault
 );
 
 `ifdef AQ_ASSERTIONS_ON
@@ -363,6 +369,79 @@ module aq_qcu_props
                && (record[q].kind == REC_MEASURE || record[q].kind == REC_RESET)
                |-> record[q].causes.exhausted && record[q].discard,
                clk_i, rst_n)
+  end
+
+  // Property 5 for depletion triggers: a window with the flag requested in c ends in
+  // E = c + WINDOW_LEAD + length - 1, and its trigger is on the readout port in E + depletion_delay
+  // with the depletion pulse, unless a flush comes before that cycle. The delay is read at E. Windows
+  // of a qubit never overlap, so their ends are kept in a list by request and their port cycles in a
+  // line of one bit per cycle.
+  localparam int unsigned EndListDepth = 4;
+  localparam int unsigned EndListWidth = $clog2(EndListDepth);
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_depletion
+    logic [                     31:0] end_q       [EndListDepth];
+    logic [         EndListWidth-1:0] end_read_q;
+    logic [         EndListWidth-1:0] end_write_q;
+    logic [           EndListWidth:0] end_count_q;
+    logic                             push;
+    logic                             window_end;
+    logic [DEPLETION_DELAY_WIDTH-1:0] delay;
+    logic [    DEPLETION_DELAY_MAX:0] port_q;
+    logic                             port_due;
+    logic                             dropped_q;
+
+    assign push = win_req[q] && win_deplete[q] && !member_halt[q];
+    assign window_end = end_count_q != '0 && end_q[end_read_q] == cycle_q;
+    assign delay = qubit_cfg[q].depletion_delay;
+    assign port_due = port_q[0] || (window_end && delay == '0);
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        end_read_q <= '0;
+        end_write_q <= '0;
+        end_count_q <= '0;
+        port_q <= '0;
+        dropped_q <= 1'b0;
+      end else begin
+        dropped_q <= readout_valid_o[q] && !readout_ready_i[q] && !member_halt[q];
+        // a flush in h keeps the trigger of h and drops every later one
+        if (member_halt[q]) begin
+          end_read_q <= '0;
+          end_write_q <= '0;
+          end_count_q <= '0;
+          port_q <= '0;
+        end else begin
+          end_write_q <= end_write_q + EndListWidth'(push);
+          end_read_q <= end_read_q + EndListWidth'(window_end);
+          end_count_q <= end_count_q + (EndListWidth + 1)'(push) - (EndListWidth + 1)'(window_end);
+          port_q <= port_q >> 1;
+          if (window_end && delay != '0) begin
+            port_q[delay-1] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        end_q[end_write_q] <= cycle_q + 32'(WINDOW_LEAD) + 32'(win_req_data[q].length) - 32'd1;
+      end
+    end
+
+    `AQ_ASSERT(a_depletion_list_room, push |-> 32'(end_count_q) < EndListDepth || window_end, clk_i,
+               rst_n)
+    `AQ_ASSERT(a_depletion_end_order, end_count_q != '0 |-> end_q[end_read_q] >= cycle_q, clk_i,
+               rst_n)
+    `AQ_ASSERT(a_depletion_apart, window_end |-> (delay == '0) ? !port_q[0] : !port_q[delay], clk_i,
+               rst_n)
+    `AQ_ASSERT(a_depletion_port, readout_valid_o[q] == port_due, clk_i, rst_n)
+    `AQ_ASSERT(a_depletion_pulse,
+               readout_valid_o[q] |-> readout_pulse_o[q] == qubit_cfg[q].depletion_pulse, clk_i,
+               rst_n)
+    `AQ_ASSERT(a_depletion_fault, readout_fault[q] == dropped_q, clk_i, rst_n)
+    `AQ_COVER(c_depletion_taken, readout_valid_o[q] && readout_ready_i[q], clk_i, rst_n)
+    `AQ_COVER(c_depletion_dropped, readout_valid_o[q] && !readout_ready_i[q], clk_i, rst_n)
   end
 
   // Property 7: every lane trigger is at the port PLAY_LATENCY after its act. Lookups and plays

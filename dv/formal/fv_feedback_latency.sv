@@ -1,38 +1,43 @@
-// Trigger latency of resets and LRU slots through the feedback network and drive channel
+// Trigger latency of resets and LRU slots through the feedback network and drive channel, and of
+// depletion triggers through the readout channel
 
 module fv_feedback_latency
   import aq_pkg::*;
 (
-    input logic                             clk_i,
+    input logic                                  clk_i,
     // lane side
-    input logic                             meas_valid_i,
-    input logic      [                 2:0] meas_length_i,
-    input logic                             meas_reset_i,
-    input logic                             meas_lru_i,
-    input logic      [MEAS_INDEX_WIDTH-1:0] meas_index_i,
-    input logic                             shot_start_i,
-    input logic                             shot_end_i,
-    input logic      [                 3:0] shot_i,
-    input logic                             lane_late_i,
-    input logic                             lane_timeout_i,
-    input logic                             halt_i,
-    input logic                             restart_i,
-    input logic                             release_i,
+    input logic                                  meas_valid_i,
+    input logic      [                      2:0] meas_length_i,
+    input logic                                  meas_reset_i,
+    input logic                                  meas_lru_i,
+    input logic                                  meas_deplete_i,
+    input logic      [     MEAS_INDEX_WIDTH-1:0] meas_index_i,
+    input logic                                  shot_start_i,
+    input logic                                  shot_end_i,
+    input logic      [                      3:0] shot_i,
+    input logic                                  lane_late_i,
+    input logic                                  lane_timeout_i,
+    input logic                                  halt_i,
+    input logic                                  restart_i,
+    input logic                                  release_i,
     // abstract signal path
-    input qstate_e                          result_state_i,
-    input logic                             result_adc_i,
-    input logic                             result_lost_i,
-    // drive port
-    input logic                             drive_ready_i,
+    input qstate_e                               result_state_i,
+    input logic                                  result_adc_i,
+    input logic                                  result_lost_i,
+    // drive and readout ports
+    input logic                                  drive_ready_i,
+    input logic                                  readout_ready_i,
     // configuration, constant over the run
-    input logic      [                 1:0] pulse_slot_i,
-    input logic      [                 1:0] settle_i,
-    input logic      [                 1:0] herald_extra_i,
-    input logic      [                 1:0] retry_limit_i,
-    input logic                             herald_enable_i,
-    input pulse_id_t                        pi_pulse_i,
-    input pulse_id_t                        identity_pulse_i,
-    input pulse_id_t                        lru_pulse_i
+    input logic      [                      1:0] pulse_slot_i,
+    input logic      [                      1:0] settle_i,
+    input logic      [                      1:0] herald_extra_i,
+    input logic      [                      1:0] retry_limit_i,
+    input logic                                  herald_enable_i,
+    input pulse_id_t                             pi_pulse_i,
+    input pulse_id_t                             identity_pulse_i,
+    input pulse_id_t                             lru_pulse_i,
+    input pulse_id_t                             depletion_pulse_i,
+    input logic      [DEPLETION_DELAY_WIDTH-1:0] depletion_delay_i
 );
 
   // Result at the feedback input this many cycles after the window's last word
@@ -73,6 +78,8 @@ module fv_feedback_latency
     cfg.pi_pulse = pi_pulse_i;
     cfg.identity_pulse = identity_pulse_i;
     cfg.lru_pulse = lru_pulse_i;
+    cfg.depletion_pulse = depletion_pulse_i;
+    cfg.depletion_delay = depletion_delay_i;
   end
 
   qubit_cfg_t cfg_q;
@@ -88,6 +95,7 @@ module fv_feedback_latency
   cause_t          lane_cause;
   logic            win_req;
   window_req_t     win_req_data;
+  logic            win_deplete;
   logic            own_valid;
   result_t         own_result;
   logic            trig_valid;
@@ -110,12 +118,17 @@ module fv_feedback_latency
   logic            window_busy;
   logic            entry_valid;
   feedback_entry_t entry;
+  logic            readout_valid;
+  pulse_id_t       readout_pulse;
+  logic            readout_fault;
+  logic            readout_busy;
 
   always_comb begin
     meas = '0;
     meas.length = window_len_t'(MIN_WINDOW) + window_len_t'(meas_length_i);
     meas.mode = meas_reset_i ? MEAS_RESET : MEAS_PLAIN;
     meas.lru = meas_lru_i;
+    meas.deplete = meas_deplete_i;
     meas.index = meas_index_i;
     lane_cause = '0;
     lane_cause.late = lane_late_i;
@@ -125,35 +138,37 @@ module fv_feedback_latency
   aq_reset_engine #(
       .QUBIT(0)
   ) u_engine (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .now_i         (time_t'(now_q)),
-      .cfg_i         (cfg),
-      .meas_valid_i  (meas_valid_i),
-      .meas_i        (meas),
-      .meas_ready_o  (meas_ready),
-      .busy_o        (busy),
-      .shot_start_i  (shot_start_i),
-      .shot_i        (shot_t'(shot_i)),
-      .shot_end_i    (shot_end_i),
-      .lane_cause_i  (lane_cause),
-      .win_req_o     (win_req),
-      .win_req_data_o(win_req_data),
-      .window_busy_i (window_busy),
-      .own_valid_i   (own_valid),
-      .own_result_i  (own_result),
-      .trig_valid_o  (trig_valid),
-      .trig_o        (trig),
-      .drive_fault_i (drive_fault),
-      .drive_played_i(drive_played),
-      .arrive_o      (arrive),
-      .release_i     (release_i),
-      .halt_i        (halt_i),
-      .restart_i     (restart_i),
-      .record_valid_o(record_valid),
-      .record_o      (record),
-      .counter_o     (counter),
-      .cause_event_o (cause_event)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .now_i          (time_t'(now_q)),
+      .cfg_i          (cfg),
+      .meas_valid_i   (meas_valid_i),
+      .meas_i         (meas),
+      .meas_ready_o   (meas_ready),
+      .busy_o         (busy),
+      .shot_start_i   (shot_start_i),
+      .shot_i         (shot_t'(shot_i)),
+      .shot_end_i     (shot_end_i),
+      .lane_cause_i   (lane_cause),
+      .win_req_o      (win_req),
+      .win_req_data_o (win_req_data),
+      .win_deplete_o  (win_deplete),
+      .window_busy_i  (window_busy),
+      .own_valid_i    (own_valid),
+      .own_result_i   (own_result),
+      .trig_valid_o   (trig_valid),
+      .trig_o         (trig),
+      .drive_fault_i  (drive_fault),
+      .drive_played_i (drive_played),
+      .readout_fault_i(readout_fault),
+      .arrive_o       (arrive),
+      .release_i      (release_i),
+      .halt_i         (halt_i),
+      .restart_i      (restart_i),
+      .record_valid_o (record_valid),
+      .record_o       (record),
+      .counter_o      (counter),
+      .cause_event_o  (cause_event)
   );
 
   aq_feedback #(
@@ -197,6 +212,25 @@ module fv_feedback_latency
       .busy_o             (drive_busy)
   );
 
+  aq_readout_if #(
+      .NUM_QUBITS(1)
+  ) u_readout (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .now_i          (time_t'(now_q)),
+      .win_req_i      (win_req),
+      .win_req_data_i (win_req_data),
+      .win_deplete_i  (win_deplete),
+      .delay_i        (depletion_delay_i),
+      .pulse_i        (depletion_pulse_i),
+      .flush_i        (halt_i),
+      .readout_valid_o(readout_valid),
+      .readout_pulse_o(readout_pulse),
+      .readout_ready_i(readout_ready_i),
+      .fault_o        (readout_fault),
+      .busy_o         (readout_busy)
+  );
+
   // Lane and host behaviour
   logic      meas_wait_q;
   meas_req_t meas_q;
@@ -226,6 +260,9 @@ module fv_feedback_latency
       assume (pulse_slot_i == '0 && settle_i == '0 && herald_extra_i == '0);
       assume (retry_limit_i <= 2'd1);
       assume (meas_length_i == '0);
+      // the shortest delays, where the insert stage meets the port, and the last line position
+      assume (depletion_delay_i <= DEPLETION_DELAY_WIDTH'(3)
+              || depletion_delay_i == DEPLETION_DELAY_WIDTH'(DEPLETION_DELAY_MAX));
       if (meas_wait_q) begin
         assume (meas_valid_i && meas == meas_q);
       end
@@ -248,12 +285,14 @@ module fv_feedback_latency
     logic valid;
     kind_e kind;
     logic lru;
+    logic deplete;
     meas_tag_t tag;
   } scheduled_t;
 
   scheduled_t [        ScheduleDepth-1:0] schedule_q;
   logic                                   accepted_reset_q;
   logic                                   accepted_lru_q;
+  logic                                   accepted_deplete_q;
   kind_e                                  issue_kind;
   logic       [$clog2(ScheduleDepth)-1:0] insert_at;
   scheduled_t                             due;
@@ -288,17 +327,20 @@ module fv_feedback_latency
         schedule_q[insert_at].valid <= 1'b1;
         schedule_q[insert_at].kind <= issue_kind;
         schedule_q[insert_at].lru <= accepted_lru_q;
+        schedule_q[insert_at].deplete <= win_deplete;
         schedule_q[insert_at].tag <= win_req_data.tag;
         busy_line_q <= '1;
       end
     end
-    // a herald takes the flag of its reset, the last measure accepted
+    // a herald takes the flags of its reset, the last measure accepted
     if (!rst_ni) begin
-      accepted_reset_q <= 1'b0;
-      accepted_lru_q   <= 1'b0;
+      accepted_reset_q   <= 1'b0;
+      accepted_lru_q     <= 1'b0;
+      accepted_deplete_q <= 1'b0;
     end else if (meas_valid_i && meas_ready) begin
-      accepted_reset_q <= meas.mode == MEAS_RESET;
-      accepted_lru_q   <= meas.lru;
+      accepted_reset_q   <= meas.mode == MEAS_RESET;
+      accepted_lru_q     <= meas.lru;
+      accepted_deplete_q <= meas.deplete;
     end
   end
 
@@ -359,7 +401,8 @@ module fv_feedback_latency
     end
   end
 
-  assign error_now = lane_late_i || lane_timeout_i || drive_fault || result_fault_q[0];
+  assign error_now = lane_late_i || lane_timeout_i || drive_fault || readout_fault
+      || result_fault_q[0];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || halt_i || restart_i) begin
@@ -437,6 +480,52 @@ module fv_feedback_latency
       if (at_port.valid && at_port.expect_fire && (at_port.plain || !dirty_q[0])) begin
         a_trigger_sent : assert (drive_valid);
       end
+    end
+  end
+
+  // Depletion triggers. Bit k of port_line_q is a trigger due on the readout port k cycles from
+  // now, placed at the request in E + depletion_delay with E the window's last word. A flush in h
+  // keeps the trigger of h and drops all later ones.
+  localparam int unsigned PortLine = WINDOW_LEAD + MaxLength - 1 + DEPLETION_DELAY_MAX;
+
+  logic [        PortLine-1:0] port_line_q;
+  logic [$clog2(PortLine)-1:0] port_at;
+  logic [        PortLine-1:0] port_line_later;
+  logic                        flagged;
+  logic                        report_q;
+
+  assign flagged = win_req && win_deplete && !halt_i;
+  assign port_at = $bits(port_at)'(WINDOW_LEAD) + $bits(port_at)'(win_req_data.length)
+      - $bits(port_at)'(2) + $bits(port_at)'(depletion_delay_i);
+  assign port_line_later = port_line_q >> port_at;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || halt_i) begin
+      port_line_q <= '0;
+    end else begin
+      port_line_q <= port_line_q >> 1;
+      if (flagged) begin
+        port_line_q[port_at] <= 1'b1;
+      end
+    end
+    report_q <= rst_ni && readout_valid && !readout_ready_i && !halt_i;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // every window of a measure with the flag asks for a trigger, heralds included
+      if (win_req) begin
+        a_deplete_flag : assert (win_deplete == accepted_deplete_q);
+      end
+      // no two windows of the qubit share a port cycle, so the line holds every trigger
+      if (flagged) begin
+        a_depletion_distinct : assert (!port_line_later[1]);
+      end
+      a_depletion_port : assert (readout_valid == port_line_q[0]);
+      if (readout_valid) begin
+        a_depletion_pulse : assert (readout_pulse == depletion_pulse_i);
+      end
+      a_depletion_fault : assert (readout_fault == report_q);
     end
   end
 
@@ -707,12 +796,93 @@ module fv_feedback_latency
       end
     end
   end
+
+  // A queue entry of the readout channel is due two cycles before its window's last word, and
+  // its window sits in the schedule at the entry's distance plus QueueBase. The insert stage holds
+  // the window whose last word comes next cycle. Beyond the delay the model's line holds the insert
+  // stage and then the queue by distance.
+  localparam int unsigned QueueBase = PathDelay + 2;
+  localparam int unsigned QueueSlots = 2;
+  localparam int unsigned Beyond = MaxLength + 2;
+
+  logic [        11:0] queue_offset [QueueSlots];
+  logic [QueueSlots-1:0] queued;
+  logic [    Beyond-1:0] beyond;
+  logic [  PortLine-1:0] expected_line;
+  logic                  read_slot;
+
+  always_comb begin
+    read_slot = u_readout.g_qubit[0].read_pointer_q;
+    beyond = '0;
+    beyond[0] = u_readout.g_qubit[0].insert_q;
+    for (int e = 0; e < QueueSlots; e++) begin
+      queued[e] = u_readout.g_qubit[0].entry_valid_q[e];
+      queue_offset[e] = u_readout.g_qubit[0].entry_due_q[e] - now_q;
+      if (queued[e] && 32'(queue_offset[e]) <= MaxLength) begin
+        beyond[32'(queue_offset[e])+1] = 1'b1;
+      end
+    end
+    expected_line = PortLine'(u_readout.g_qubit[0].line_q)
+        | (PortLine'(beyond) << (32'(depletion_delay_i) + 1));
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      h_line : assert (port_line_q == expected_line);
+      h_line_range : assert ((u_readout.g_qubit[0].line_q >> depletion_delay_i) <= 1);
+      if (u_readout.g_qubit[0].insert_q) begin
+        h_insert_delay : assert (u_readout.g_qubit[0].insert_delay_q == depletion_delay_i);
+      end
+      h_insert : assert (u_readout.g_qubit[0].insert_q
+                         == (schedule_q[QueueBase-1].valid && schedule_q[QueueBase-1].deplete));
+      for (int e = 0; e < QueueSlots; e++) begin
+        if (queued[e]) begin
+          assert (32'(queue_offset[e]) <= MaxLength
+                  && schedule_q[32'(queue_offset[e])+QueueBase].valid
+                  && schedule_q[32'(queue_offset[e])+QueueBase].deplete);
+        end
+      end
+      for (int d = QueueBase; d < ScheduleDepth; d++) begin
+        if (schedule_q[d].valid && schedule_q[d].deplete) begin
+          assert ((queued[0] && 32'(queue_offset[0]) + QueueBase == d)
+                  || (queued[1] && 32'(queue_offset[1]) + QueueBase == d));
+        end
+      end
+      // valid entries start at the read pointer and end before the write pointer
+      if (queued[!read_slot]) begin
+        h_queue_full : assert (queued[read_slot]
+                               && u_readout.g_qubit[0].write_pointer_q == read_slot
+                               && queue_offset[read_slot] < queue_offset[!read_slot]);
+      end else if (queued[read_slot]) begin
+        h_queue_one : assert (u_readout.g_qubit[0].write_pointer_q != read_slot);
+      end else begin
+        h_queue_empty : assert (u_readout.g_qubit[0].write_pointer_q == read_slot);
+      end
+      if (u_readout.g_qubit[0].line_q[0]) begin
+        h_port_pulse : assert (u_readout.g_qubit[0].pulse_q == depletion_pulse_i);
+      end
+      // windows in flight carry the flag of their measure
+      for (int d = 0; d < ScheduleDepth; d++) begin
+        if (schedule_q[d].valid && schedule_q[d].kind != KIND_PLAIN) begin
+          assert (schedule_q[d].deplete == accepted_deplete_q);
+        end
+      end
+      if (u_engine.reset_active_q) begin
+        h_reset_deplete : assert (u_engine.reset_deplete_q == accepted_deplete_q);
+      end
+    end
+  end
 `endif
 
   // Reach: the trigger of a herald round, a first round with the identity pulse, the lru pulse of a
-  // herald round and both pulses of plain slots
+  // herald round and both pulses of plain slots, and depletion triggers of a herald window, dropped
+  // by a low ready, on the port in a halt's cycle and two at once in the line
   always_comb begin
     if (rst_ni) begin
+      c_depletion_herald : cover (win_req && win_deplete && win_req_data.tag.herald);
+      c_depletion_dropped : cover (readout_valid && !readout_ready_i);
+      c_depletion_flush_port : cover (readout_valid && halt_i);
+      c_depletion_two : cover ((port_line_q & (port_line_q - 1'b1)) != '0);
       c_retry : cover (drive_valid && rounds_q == 3'd2 && drive_pulse == pi_pulse_i);
       c_identity : cover (drive_valid && !at_port.plain && drive_pulse == identity_pulse_i);
       c_lru_retry : cover (drive_valid && rounds_q == 3'd2 && drive_pulse == lru_pulse_i);

@@ -121,6 +121,7 @@ PROPERTIES = {
         "task": "prove",
         "bug_task": "bug",
         "files": [PKG] + ENGINE + ["rtl/ctrl/aq_feedback.sv", "rtl/ctrl/aq_drive_if.sv",
+                                   "rtl/ctrl/aq_readout_if.sv",
                                    "dv/formal/fv_feedback_latency.sv"],
         "bugs": [{
             "key": "excited_early",
@@ -134,6 +135,18 @@ PROPERTIES = {
             "what": "a plain measure's LRU slot reaches the port one cycle late",
             "old": "      trig_valid_o <= fire_q && !clear;",
             "new": "      trig_valid_o <= ((fire_q && !fire_slot_q) || trig_slot_q) && !clear;",
+        }, {
+            "key": "depletion_late",
+            "file": "rtl/ctrl/aq_readout_if.sv",
+            "what": "a depletion trigger is placed one position too far into the delay line",
+            "old": "assign line_insert = insert_q ? LineLength'(1) << insert_delay_q : '0;",
+            "new": "assign line_insert = insert_q ? LineLength'(2) << insert_delay_q : '0;",
+        }, {
+            "key": "depletion_flush",
+            "file": "rtl/ctrl/aq_readout_if.sv",
+            "what": "a flush leaves the depletion triggers in the delay line",
+            "old": "assign line_d = flush_i[q] ? '0 : line_shifted | line_insert;",
+            "new": "assign line_d = line_shifted | line_insert;",
         }],
     },
     "feedforward": {

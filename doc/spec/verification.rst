@@ -3,11 +3,11 @@ Verification notes
 
 Eight properties carry the promises of this specification that a test can only sample: the group
 completion bound, the release of a group only once all of it is done, the discard bit, contiguous
-sequence numbers in the ring, the fixed feedback latency, the fixed latency of the signal path, the
-fixed latency of lane triggers and feedforward corrections, and the rule that a tracked boundary set
-reaches the discriminator only at a shot start of its qubit and only with the qubit's current
-generation. Each is proved with SymbiYosys on the RTL as it is, in the smallest composition of units
-that carries it. Properties 1 to 5 and 7 are also checked by concurrent assertions that are bound into
+sequence numbers in the ring, the fixed latency of feedback and depletion triggers, the fixed latency
+of the signal path, the fixed latency of lane triggers and feedforward corrections, and the rule that a
+tracked boundary set reaches the discriminator only at a shot start of its qubit and only with the
+qubit's current generation. Each is proved with SymbiYosys on the RTL as it is, in the smallest
+composition of units that carries it. Properties 1 to 5 and 7 are also checked by concurrent assertions that are bound into
 ``aq_qcu`` for the top-level tests, and the tracker's own assertions check the timing of property 8. ``make formal`` runs the proofs in parallel and prints one line per property. ``make formal-bugs``
 runs every property again, once for each of its deliberate test bugs on a copy of the RTL that carries
 that bug, and reports whether it failed.
@@ -89,10 +89,10 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
      - 22
      - up to step 22, which holds an error, restart and resend (21)
    * - 5 fixed feedback latency
-     - ``aq_reset_engine``, ``aq_feedback`` and ``aq_drive_if`` (1 qubit)
+     - ``aq_reset_engine``, ``aq_feedback``, ``aq_drive_if`` and ``aq_readout_if`` (1 qubit)
      - smtbmc bitwuzla
      - k = 2
-     - all
+     - all, with a depletion delay of 0 to 3 or 255
    * - 6 signal path latency
      - ``aq_adc_if`` (1 feedline, 2 qubits), ``aq_ddc_bank``, ``aq_integrator``, ``aq_discriminator``
        and ``aq_feedback``
@@ -111,10 +111,11 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
      - all
 
 ``make formal`` runs all eight proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
-property 4 or 5. With FORMAL_JOBS=2 on an 8-core machine shared with other jobs (load 7 to 28) the run
-took 8.9 minutes, and the proofs took 110, 108, 24, 271, 266, 149, 59 and 19 seconds in the order of
-the table. ``make formal-bugs`` took 9.4 minutes in the same way, eight of them for the three bugs of
-property 8, which run one after the other in one job.
+property 4 or 5. With FORMAL_JOBS=2 on an 8-core machine shared with other jobs (load 10 to 30) the run
+took 8.3 minutes, and the proofs took 123, 117, 29, 243, 186, 162, 44 and 14 seconds in the order of
+the table. ``make formal-bugs`` took 10.2 minutes in the same way, eight of them for the three bugs of
+property 8, which run one after the other in one job, and the four bugs of property 5 took 34, 35, 13
+and 14 seconds.
 Each proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided
 fails the run.
 
@@ -336,15 +337,28 @@ Fixed feedback latency
 ^^^^^^^^^^^^^^^^^^^^^^
 
 The engine takes plain measures and conditional resets from a lane stub, each with or without the LRU
-flag, and its triggers go through ``aq_drive_if`` with a free ``drive_ready``. The channel's played
-report goes back to the engine as in ``aq_qcu``. The harness asserts that:
+flag and the DEPLETE flag. Its triggers go through ``aq_drive_if`` with a free ``drive_ready``, and its
+window requests go to ``aq_readout_if`` with a free ``readout_ready``. The played report of the drive
+channel and the fault reports of both channels go back to the engine as in ``aq_qcu``. The harness
+asserts that:
 
 * every trigger at the drive port comes exactly FEEDBACK_LATENCY after the last word of a window whose
   result may trigger, with phase reset 0 and the pulse below,
 * every plain measure with the LRU flag has its trigger at the port in that cycle unless a halt flushed
   it, whatever its result and whatever errors the shot has seen,
 * every round that the decision model fires, and that meets no shot error, halt or restart up to its port
-  cycle, has its trigger at the port in that cycle.
+  cycle, has its trigger at the port in that cycle,
+* every window request carries the DEPLETE flag of its measure, and a herald window that of its reset,
+* ``readout_valid`` is high in exactly the cycles E + depletion_delay of the windows requested with the
+  flag, where E is the window's last word at the ADC port, except those cancelled by a halt in an earlier
+  cycle, and then with ``depletion_pulse``. No two of these windows share a port cycle,
+* the readout channel reports a fault in the cycle after each port cycle in which ``readout_ready`` was
+  low and no halt came, and in no other cycle.
+
+A window requested in cycle c ends in E = c + WINDOW_LEAD + L - 1. The harness keeps its own line of
+port cycles, one bit per cycle, and sets the bit of E + depletion_delay at the request. A halt empties
+the line after its own cycle has been checked, so the trigger of the halt's cycle still has to be on the
+port and every later one has to be missing.
 
 ======================================= ======================================= =================
 window                                  result that triggers                    pulse
@@ -361,7 +375,8 @@ The assumptions are:
 * pulse slot and settle are 0, the herald and measure windows are 4 cycles, the retry limit is 0 or 1,
   heralding is free, and the pi, identity and lru pulses differ from each other, all constant over the
   run,
-* the LRU flag of every measure is free, and a herald window takes the flag of its reset,
+* the LRU and DEPLETE flags of every measure are free,
+* the depletion delay is 0, 1, 2, 3 or 255 and the depletion pulse is free, both constant over the run,
 * a measure is held until accepted and dropped only by a halt, shots start and end only while the engine
   is not busy, a restart comes only after a halt, and no lane plays on the channel.
 
@@ -379,8 +394,22 @@ harness presented at its input, and the harness's record of each decision, with 
 After the decision they tie the engine's fire stage (and whether it holds a plain slot), its trigger
 register and the drive channel's first stage to the record of the same round or slot, and a round that
 is still expected to fire has a clean reset, whose attempts equal the model's rounds less the round in
-the network. The windows of a reset in the schedule carry the LRU flag that the engine keeps for the
-reset.
+the network. The windows of a reset in the schedule carry the LRU and DEPLETE flags that the engine
+keeps for the reset.
+
+For the readout channel the helper invariants tie each of its two queue entries to a window with the
+flag in the schedule. An entry is due two cycles before its window's last word, every such window that
+has not reached that cycle has its entry, and the valid entries lie from the read pointer on in the
+order of their due cycles. The insert stage holds the window that ends in the next cycle, with the
+delay. The channel's line holds no trigger beyond the delay, and the harness's line equals the
+channel's line with the insert stage and the queue entries placed beyond the delay at their distance.
+
+The delay is limited to 0 to 3 and 255. Below MIN_WINDOW a trigger reaches the port before the next
+window of the qubit ends, a delay of 0 puts the insert stage straight onto the port, and 255 is the
+last position of the line, where a trigger passes the most windows. The same harness also closes with
+every delay from 0 to 255, but that took 383 to 456 seconds of CPU time on the loaded machine against
+243 to 266 for this choice and for the harness before the readout channel, and 0 to 7 and 255 took 326.
+In the ``make formal`` run above the proof took 186 seconds.
 
 The deliberate test bugs run as bounded checks of depth 62 without the helper invariants. The cover
 ``c_retry`` reaches the herald round's trigger in step 61, ``c_lru_retry`` the lru pulse of a herald
@@ -388,7 +417,11 @@ round in step 61, ``c_identity`` a first round with the identity pulse in step 3
 ``c_lru_plain`` and ``c_lru_plain_identity`` the two pulses of a plain slot in step 33. So that depth
 holds both triggers of a reset accepted in the first possible cycle, for both limits, with heralding on
 or off and with or without the LRU flag, and a plain slot that comes before them. The bug of the plain
-slot fails ``a_trigger_sent`` in step 33.
+slot fails ``a_trigger_sent`` in step 33. Both bugs of the readout channel fail ``a_depletion_port`` in
+step 10, the port cycle of a window requested in the first possible cycle with a delay of 0. The covers
+``c_depletion_two`` (two triggers waiting at once) in step 8, ``c_depletion_dropped`` and
+``c_depletion_flush_port`` (a trigger on the port in a halt's cycle) in step 10 and
+``c_depletion_herald`` (a herald window requested with the flag) in step 31 show the readout side.
 
 Signal path latency
 ^^^^^^^^^^^^^^^^^^^
@@ -578,8 +611,8 @@ Deliberate test bugs
 
 The bugs below are deliberate test bugs. Each is applied by ``make formal-bugs`` as a text replacement
 in a copy of one RTL file in the build folder, never in the product RTL, and each must make a bounded
-check of its property fail with a trace. Properties 5 and 7 have two each and property 8 has three,
-each in a copy of its own. For the
+check of its property fail with a trace. Property 5 has four, property 7 has two and property 8 has
+three, each in a copy of its own. For the
 unbounded proofs that check leaves out the helper invariants and runs to the depth given in the
 property's section.
 
@@ -592,6 +625,8 @@ property                         file                     deliberate test bug
 4 contiguous sequence numbers    ``aq_stream_writer.sv``  the FIFO frees a burst's records on any response
 5 fixed feedback latency         ``aq_reset_engine.sv``   an excited result raises its trigger one cycle early
 5 fixed feedback latency         ``aq_reset_engine.sv``   a plain measure's LRU slot reaches the port one cycle late
+5 fixed feedback latency         ``aq_readout_if.sv``     a depletion trigger is placed one position too far into the delay line
+5 fixed feedback latency         ``aq_readout_if.sv``     a flush leaves the depletion triggers in the delay line
 6 signal path latency            ``aq_ddc_channel.sv``    the down-converter passes its tags one cycle early
 7 feedforward latency            ``aq_feedforward.sv``    a lookup accepts a source entry of another shot
 7 feedforward latency            ``aq_drive_if.sv``       a lane play leaves the delay line one cycle early
@@ -628,7 +663,13 @@ property                         assertion
                                  The engine's result of that window allows it, and its pulse is the
                                  one that the result, the mode and the LRU flag call for (see Fixed
                                  feedback latency above). A plain measure with the LRU flag always
-                                 has its trigger request in that cycle
+                                 has its trigger request in that cycle. A window requested with the
+                                 DEPLETE flag has its trigger on the readout port in E + depletion_delay,
+                                 with the delay read in E, and with ``depletion_pulse``, unless the
+                                 qubit is flushed in an earlier cycle, and the readout port carries no
+                                 other trigger. No two of them share a cycle, and a low readout ready
+                                 in a port cycle without a flush, and only that, gives a readout fault
+                                 in the next cycle
 7 feedforward latency            the tables answer a hit with a trigger request FEEDFORWARD_DEPTH
                                  after the lane presents the lookup, and mark a miss with a timeout
                                  and a hit with a faulty source with adc in the cycle after the port

@@ -736,6 +736,70 @@ bin                                 taken from     hit by
 A read taken while a TRACK_SNAP write is on its way counts for no snapshot bin, because it may see
 either snapshot.
 
+The depletion bins take the delay of a qubit as the host last applied it, and a trigger's window
+ends that many cycles before its port cycle. A record names the first word of its window but not its
+length, so the window bins try every length of the program's measures with the DEPLETE flag, as the
+LRU bins do. The bins are:
+
+=================================== ============== ===================================================
+bin                                 taken from     hit by
+=================================== ============== ===================================================
+``depletion_delays``: ``zero``,     readout port   a trigger of a qubit whose delay is 0, 1, 2 to 254
+``one``, ``between``, ``longest``                  or 255
+``depletion_readies``: ``low``,     readout port   a trigger that meets a low or a high ready
+``high``
+``depletion_windows``: ``plain``    records        a trigger whose window ends where the window of a
+                                                   plain record would end with one of those lengths
+``depletion_windows``: ``first``    records        the same for the first window of a reset record,
+                                                   where a reset that sent a trigger must also have
+                                                   it at the drive port FEEDBACK_LATENCY after that
+                                                   end
+``depletion_windows``: ``herald``   records        a trigger whose window ends k rounds of R after
+                                                   that first window, for k from 1 to the record's
+                                                   attempts, in a heralded reset record
+``depletion_pendings``: ``single``, readout port   the count of windows of one qubit whose last word
+``several``, ``most``                              has passed and whose trigger has not, in the port
+                                                   cycle of a trigger: 1, 2 to 63, or
+                                                   DEPLETION_PENDING (64)
+``depletion_events``:               model          ``depletion_halt_pending``: a halt or restart
+``halt_pending``                                   flush that cancelled the trigger of a window whose
+                                                   last word had passed
+=================================== ============== ===================================================
+
+A port cycle's count is final once the delay has passed it, because any later trigger then belongs to
+a window that ended after it. With a delay of 0 no trigger is ever pending, so those qubits count for
+no pending bin.
+
+Random cases
+~~~~~~~~~~~~
+
+``dv/model/aq_random.py`` writes a case from a seed. The features that came after release 1.0 draw
+from random streams of their own, seeded from the seed and the feature's name, so a new feature
+leaves the draws of the earlier ones as they were wherever its own choices do not move a timestamp or
+a shot's length. ``--features`` lists what a case holds, and ``--tracking`` and ``--depletion`` run
+the model on it and count what the feature did.
+
+Depletion is drawn in most cases. About 60% of the qubits get a delay and a pulse, and about half of
+their plain measures and 60% of their resets carry the flag. The delays are drawn as follows:
+
+========== ====== ===========================================
+delay      share  why
+========== ====== ===========================================
+0          15%    the trigger in the window's last port cycle
+1          10%    the fault report before the record of the window
+2 to 12    20%    short delays, where the record carries the fault
+255        20%    the longest delay, where the triggers of many windows are pending
+0 to 255   35%    any other delay
+========== ====== ===========================================
+
+A lane with the flag drains until the fault report of its last trigger, so the generator adds the
+delay to the time a shot takes. About one case in three ends a shot of one qubit with a burst of
+back-to-back 4-word windows at a long delay, and half of those bursts have 64 to 70 windows at a delay
+of 255, which keeps DEPLETION_PENDING triggers pending at once. A restart that the generator draws
+moves, in 60% of the cases, into a span in which a trigger of its group is pending, and an illegal
+word that halts a group follows a measure with the flag just as often, so that the halt comes after
+the window's last word and before its port cycle.
+
 Mutants
 ~~~~~~~
 

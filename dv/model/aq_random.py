@@ -49,9 +49,11 @@ DEPTH = PKG["INSTR_DEPTH"]
 # Time the software recovery of a failed stream burst may take after shot 0, kept free of timed writes
 RECOVERY_SPAN = 3000
 
-# Operand bits of each opcode that must be 0. MEASURE bits 13 and 14 belong to features this
-# release does not build. The table form of ADVANCE and FEEDFORWARD have reserved bits of their own
-RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: range(13, 21), 5: range(0, 21), 6: range(13, 21)}
+# Operand bits of each opcode that must be 0. MEASURE bit 13 belongs to a feature this release
+# does not build. The table form of ADVANCE and FEEDFORWARD have reserved bits of their own
+MEASURE_DEPLETE_BIT = PKG["MEASURE_DEPLETE_BIT"]
+RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: (13, *range(MEASURE_DEPLETE_BIT + 1, 21)),
+                 5: range(0, 21), 6: range(13, 21)}
 ADVANCE_TABLE_RESERVED = (2, 3)
 FEEDFORWARD_RESERVED = (2, 3, *range(8, 18))
 MEASURE_LRU_BIT = PKG["MEASURE_LRU_BIT"]
@@ -127,6 +129,26 @@ TIGHT_LIMIT = 6.0
 TIMED_GUARD = 60
 SNAP_READS = 15
 
+# Chances of the depletion draws, from a stream of their own like the tracking draws
+DEPLETION_CASE_CHANCE = 0.85
+DEPLETION_QUBIT_CHANCE = 0.6
+DEPLETE_PLAIN_CHANCE = 0.5
+DEPLETE_RESET_CHANCE = 0.6
+DEPLETION_BURST_CHANCE = 0.35
+DEPLETION_FULL_BURST_CHANCE = 0.5
+DEPLETION_HALT_CHANCE = 0.6
+DEPLETION_READY_LOW_CHANCE = 0.25
+
+# Delays by kind: 0, 1, a few cycles, the longest and any
+DEPLETION_DELAYS = (("zero", 0.15), ("one", 0.1), ("small", 0.2), ("longest", 0.2), ("any", 0.35))
+DEPLETION_SMALL = (2, 12)
+
+# Back-to-back windows of MIN_WINDOW words at the longest delay keep DEPLETION_PENDING triggers
+# pending at once. A burst of a few more than that reaches the full count, the shorter ones less
+MIN_WINDOW = PKG["MIN_WINDOW"]
+DEPLETION_PENDING = PKG["DEPLETION_PENDING"]
+DEPLETION_DELAY_MAX = PKG["DEPLETION_DELAY_MAX"]
+
 
 class Qubit:
     """Fixed settings of one qubit for the whole case."""
@@ -152,14 +174,22 @@ class Qubit:
         engine = {0x80 + index, 0x40 + index, 0xC0 + index, self.lru_pulse}
         self.ff_pulses = ff.sample([p for p in range(256) if p not in engine], 3)
         self.identity_pulse = 0x40 + index
+        self.delay = None
+        self.readout_pulse = None
+
+    def round_length(self):
+        return FEEDBACK_LATENCY + max(1, self.pulse_slot + self.settle) + self.herald_length
 
     def reset_span(self, length):
         """Longest time from a reset measure's act cycle to its member's arrival."""
+        return self.last_window(length) + RESULT_LATENCY + ENGINE_LATENCY
+
+    def last_window(self, length):
+        """Longest time from a reset measure's act cycle to the last word of its last window."""
         last = MEAS_LEAD - 1 + length
         if self.herald:
-            round_length = FEEDBACK_LATENCY + max(1, self.pulse_slot + self.settle) + self.herald_length
-            last += (self.retry_limit + 1) * round_length
-        return last + RESULT_LATENCY + ENGINE_LATENCY
+            last += (self.retry_limit + 1) * self.round_length()
+        return last
 
     def settings(self):
         fields = {"group": self.group, "shift": self.shift}
@@ -169,6 +199,8 @@ class Qubit:
         if self.herald:
             fields.update(herald=True, retry_limit=self.retry_limit, pulse_slot=self.pulse_slot,
                           settle=self.settle, herald_length=self.herald_length)
+        if self.delay is not None:
+            fields.update(depletion_pulse=self.readout_pulse, depletion_delay=self.delay)
         return fields
 
 
@@ -180,9 +212,10 @@ class LaneWriter:
     instruction can act on time, and `shift` collects the moves of T0 by loops within the
     current segment, so that `start + shift + ts` estimates an act cycle after the strobe."""
 
-    def __init__(self, rng, qubit, ff, tables):
+    def __init__(self, rng, qubit, ff, tables, dp):
         self.rng = rng
         self.ff = ff
+        self.dp = dp
         self.tables = tables
         self.qubit = qubit
         self.words = []
@@ -191,6 +224,7 @@ class LaneWriter:
         self.round = None
         self.lead = None
         self.planned = False
+        self.depleted = None
 
     # Shots and segments
 
@@ -202,6 +236,7 @@ class LaneWriter:
         self.plays = []
         self.lru_ports = []
         self.lookups = []
+        self.deplete_spans = []
         self.busy_until = 0
         self.stop_from = 0
         self.begin_segment(0, STROBE_GAP)
@@ -228,6 +263,27 @@ class LaneWriter:
     def advance_bases(self, sources, count):
         for source in sources:
             self.shot_advance[source] = min(255, self.shot_advance.get(source, 0) + count)
+
+    def deplete(self, reset=False):
+        """Whether a measure of a qubit with depletion settings asks for its triggers."""
+        if self.qubit.delay is None:
+            return False
+        return self.dp.random() < (DEPLETE_RESET_CHANCE if reset else DEPLETE_PLAIN_CHANCE)
+
+    def depletion_trigger(self, ts, last):
+        """The trigger of a window whose last word comes `last` cycles after `ts` acts. The lane
+        drains until its fault report, and while the lane is on the strobe's time the window's
+        end and the port cycle are kept."""
+        end = self.now(ts) + last
+        port = end + self.qubit.delay
+        self.busy_until = max(self.busy_until, port + 3)
+        if self.anchored:
+            self.deplete_spans.append((end, port))
+
+    def emit_measure(self, ts, length, reset=False, lru=False, deplete=False):
+        flags = ["reset" if reset else "plain"] if reset or lru or deplete else []
+        flags += ["lru"] * bool(lru) + ["deplete"] * bool(deplete)
+        self.emit(ts, "measure", length, *flags)
 
     def lane_trigger(self, ts):
         if self.anchored:
@@ -275,10 +331,11 @@ class LaneWriter:
             start = ts
         if lru is None:
             lru = self.rng.random() < LRU_PLAIN_CHANCE
-        if lru:
-            self.emit(ts, "measure", length, "plain", "lru")
-        else:
-            self.emit(ts, "measure", length)
+        deplete = self.deplete()
+        self.emit_measure(ts, length, lru=lru, deplete=deplete)
+        if deplete:
+            self.depletion_trigger(start, MEAS_LEAD - 1 + length)
+            self.depleted = (start, length)
         if self.anchored and start == ts:
             self.anchors.append((self.qubit.index, self.shot_measures, ts, length))
         # The slot of a measure that waits for meas_ready is not known here
@@ -306,6 +363,32 @@ class LaneWriter:
         self.measure(length=first_length, ts=ts, lru=True)
         gap = self.rng.randint(0, 3)
         self.measure(ts=ts + first_length + gap, lru=self.rng.random() < 0.25)
+
+    def depletion_burst(self, count):
+        """Back-to-back windows of MIN_WINDOW words with the flag. At the longest delay, 64 of
+        them keep DEPLETION_PENDING triggers pending at once. The burst comes last in its shot,
+        where no later draw of the lane depends on the measure count."""
+        start = max(self.earliest + self.dp.randint(0, 6), self.measure_free)
+        for number in range(count):
+            ts = start + number * MIN_WINDOW
+            self.emit_measure(ts, MIN_WINDOW, deplete=True)
+            self.depletion_trigger(ts, MEAS_LEAD - 1 + MIN_WINDOW)
+        self.shot_measures += count
+        self.earliest = ts + 1
+        self.measure_free = ts + MIN_WINDOW + 4
+        self.busy_until = max(self.busy_until, self.now(ts) + MIN_WINDOW + RESULT_ARRIVAL + 8)
+
+    def depletion_before_halt(self):
+        """A measure with the flag right before an illegal word, so that the group halts after
+        the window's last word and before its trigger."""
+        length = self.dp.choice(MEASURE_LENGTHS[:3])
+        ts = max(self.earliest, self.measure_free)
+        self.emit_measure(ts, length, deplete=True)
+        self.depletion_trigger(ts, MEAS_LEAD - 1 + length)
+        self.shot_measures += 1
+        self.measure_free = ts + length + 4
+        self.earliest = ts + MEAS_LEAD + length
+        self.busy_until = max(self.busy_until, self.now(ts) + length + RESULT_ARRIVAL + 8)
 
     def branch(self, sources):
         """Branch on a measure of another lane, on time, one cycle early, or well after."""
@@ -358,6 +441,7 @@ class LaneWriter:
         counter = self.rng.randint(0, 3)
         target = len(self.words)
         self.anchored = False
+        self.depleted = None
         measures = 0
         length = 0
         for _ in range(self.rng.randint(1, 3)):
@@ -391,6 +475,14 @@ class LaneWriter:
         self.shift += (iterations - 1) * period
         self.earliest = ts + 1
         self.slots = []
+        self.last_pass_depletion()
+
+    def last_pass_depletion(self):
+        """A measure with the flag in a loop body drains the lane from its last pass on."""
+        if self.depleted:
+            start, length = self.depleted
+            self.depletion_trigger(start, MEAS_LEAD - 1 + length)
+        self.depleted = None
 
     def own_loop(self):
         """Measure, branch on that very measure, advance the base and count back, so every pass
@@ -412,6 +504,7 @@ class LaneWriter:
         if not 0 <= field <= 15:
             return
         self.anchored = False
+        self.depleted = None
         target = len(self.words)
         first, length = self.measure()
         self.shot_measures -= 1
@@ -435,6 +528,7 @@ class LaneWriter:
         self.earliest = ts + 1
         self.busy_until = max(self.busy_until, self.now(ts) + PLAY_LATENCY + 2)
         self.slots = []
+        self.last_pass_depletion()
 
     def lead_measure(self):
         """The lane's measure of a planned round, at its planned timestamp. It holds the lane's
@@ -534,10 +628,9 @@ class LaneWriter:
         length = ff.choice(MEASURE_LENGTHS)
         first = max(self.ff_stamp(), self.measure_free)
         lru = ff.random() < 0.2
-        if lru:
-            self.emit(first, "measure", length, "plain", "lru")
-        else:
-            self.emit(first, "measure", length)
+        deplete = self.deplete()
+        self.emit_measure(first, length, lru=lru, deplete=deplete)
+        self.depleted = (first, length) if deplete else None
         self.earliest = first + 1
         self.measure_free = max(self.measure_free, first + length + 4)
         lookup = max(first + length + RESULT_ARRIVAL + ff.choice((0, 0, 0, 1, 3, -1)), self.earliest)
@@ -554,6 +647,7 @@ class LaneWriter:
         self.earliest = ts + 1
         self.busy_until = max(self.busy_until, self.now(ts) + PLAY_LATENCY + 2)
         self.slots = []
+        self.last_pass_depletion()
 
     def block(self, sources):
         """A few random instructions within one segment, led by the lane's measure of a planned
@@ -595,13 +689,18 @@ class LaneWriter:
             self.anchored = False
             length = self.measure_length()
             ts = max(self.stamp(), self.measure_free)
-            if self.qubit.lru_fits and self.rng.random() < LRU_RESET_CHANCE:
-                self.emit(ts, "measure", length, "reset", "lru")
-                # The first round's trigger, lru on a leakage result
-                if anchored:
-                    self.lru_ports.append(self.now(ts) + length + LRU_SLOT_DELAY)
-            else:
-                self.emit(ts, "measure", length, "reset")
+            lru = self.qubit.lru_fits and self.rng.random() < LRU_RESET_CHANCE
+            deplete = self.deplete(reset=True)
+            self.emit_measure(ts, length, reset=True, lru=lru, deplete=deplete)
+            # The first round's trigger, lru on a leakage result
+            if lru and anchored:
+                self.lru_ports.append(self.now(ts) + length + LRU_SLOT_DELAY)
+            # The first window's trigger on the strobe's time, and the last herald's for the drain
+            if deplete:
+                self.anchored = anchored
+                self.depletion_trigger(ts, MEAS_LEAD - 1 + length)
+                self.anchored = False
+                self.depletion_trigger(ts, self.qubit.last_window(length))
             self.shot_measures += 1
             arrival = self.now(ts) + self.qubit.reset_span(length)
             self.busy_until = max(self.busy_until, arrival + 8)
@@ -655,7 +754,7 @@ def emit_illegal(rng, lane, kind):
         if opcode == 4:
             operands = (rng.randrange(DEPTH) << 12) | rng.randint(0, 3)
         else:
-            operands = 1 << rng.choice(RESERVED_BITS[opcode])
+            operands = 1 << reserved_bit(rng, opcode)
             if opcode == 1:
                 operands |= rng.randint(0, 511)
             elif opcode == 2:
@@ -680,7 +779,7 @@ def emit_illegal(rng, lane, kind):
         operands = length | (rng.randint(0, 1) << 11) | (rng.randint(0, 1) << MEASURE_LRU_BIT)
         # Now and then a reserved bit as well, which the lane checks first
         if rng.random() < 0.2:
-            operands |= 1 << rng.choice(RESERVED_BITS[2])
+            operands |= 1 << reserved_bit(rng, 2)
         lane.emit(ts, "raw", 2, operands)
     else:
         lane.emit(ts, "count", 0, 2, DEPTH - 2)
@@ -688,6 +787,15 @@ def emit_illegal(rng, lane, kind):
                      DEPTH - 1: [ts + rng.randint(1, 3), "play", rng.randint(0, 255)]}
     lane.earliest = ts + 1
     return ts, pc
+
+
+def reserved_bit(rng, opcode):
+    """A reserved bit of the opcode. MEASURE draws from bits 13 to 20 as it did before DEPLETE
+    took bit 14, and gives bit 13 in its place, so that every seed keeps its later draws."""
+    if opcode != 2:
+        return rng.choice(RESERVED_BITS[opcode])
+    bit = rng.choice(range(13, 21))
+    return 13 if bit == MEASURE_DEPLETE_BIT else bit
 
 
 def partition_groups(rng, count):
@@ -703,6 +811,76 @@ def partition_groups(rng, count):
             groups[q] = min(members)
         position += size
     return groups
+
+
+def depletion_delay(dp):
+    kind = dp.choices([name for name, _ in DEPLETION_DELAYS], [weight for _, weight in DEPLETION_DELAYS])[0]
+    if kind == "zero":
+        return 0
+    if kind == "one":
+        return 1
+    if kind == "small":
+        return dp.randint(*DEPLETION_SMALL)
+    if kind == "longest":
+        return DEPLETION_DELAY_MAX
+    return dp.randint(0, DEPLETION_DELAY_MAX)
+
+
+def draw_depletion(dp, qubits, shot_count):
+    """Depletion delays and pulses of some qubits, and now and then a burst of short windows
+    at a long delay. Returns the burst's shot, qubit and window count, or None."""
+    if dp.random() >= DEPLETION_CASE_CHANCE:
+        return None
+    for qubit in qubits:
+        if dp.random() < DEPLETION_QUBIT_CHANCE:
+            qubit.delay = depletion_delay(dp)
+            qubit.readout_pulse = dp.randint(0, 255)
+    if dp.random() >= DEPLETION_BURST_CHANCE:
+        return None
+    qubit = dp.choice(qubits)
+    if qubit.readout_pulse is None:
+        qubit.readout_pulse = dp.randint(0, 255)
+    if dp.random() < DEPLETION_FULL_BURST_CHANCE:
+        qubit.delay = DEPLETION_DELAY_MAX
+        count = dp.randint(DEPLETION_PENDING, DEPLETION_PENDING + 6)
+    else:
+        if qubit.delay is None or qubit.delay < 100:
+            qubit.delay = dp.randint(100, DEPLETION_DELAY_MAX)
+        count = dp.randint(8, 40)
+    return {"shot": dp.randrange(shot_count), "qubit": qubit.index, "count": count}
+
+
+def meet_pending(dp, command, spans, members):
+    """Now and then moves a restart of a group into a span in which a trigger of a member is
+    pending, after its window's last word and well before its port cycle."""
+    pending = [(end, port) for q, shot, end, port in spans
+               if shot == command[0] and q in members and port - end >= 12]
+    if pending and dp.random() < DEPLETION_HALT_CHANCE:
+        end, port = dp.choice(pending)
+        command[1] = dp.randint(end, port - 8)
+
+
+def readout_ready(dp, qubits, spans, durations):
+    """Readout ready of a case with depletion: high throughout, low at random, or low in chosen
+    port cycles of triggers on the strobe's time. A random low is never in a port cycle, so its
+    spans of several cycles are what meets a trigger there. Now and then a chosen low sits next to
+    its port cycle instead, where it marks nothing."""
+    if not any(qubit.delay is not None for qubit in qubits):
+        return None
+    pattern = dp.choices(("high", "random", "chosen"), (0.4, 0.3, 0.3))[0]
+    if pattern == "high":
+        return None
+    low = []
+    if pattern == "random":
+        for shot, duration in enumerate(durations):
+            for _ in range(dp.randint(0, 3)):
+                low.append([dp.choice(qubits).index, shot, dp.randint(10, duration),
+                            dp.randint(2, 40)])
+        return {"ready_percent": dp.randint(50, 95), "low": low}
+    for q, shot, end, port in spans:
+        if dp.random() < DEPLETION_READY_LOW_CHANCE:
+            low.append([q, shot, port + dp.choice((0, 0, 0, 0, -1, 1))])
+    return {"low": low} if low else None
 
 
 def draw_tables(ff, count):
@@ -1035,8 +1213,10 @@ def generate(seed, build=None):
         groups.setdefault(qubit.group, []).append(qubit.index)
 
     tables = draw_tables(ff, count)
-    lanes = [LaneWriter(rng, qubits[q], ff, tables) for q in range(count)]
+    dp = random.Random(f"depletion {seed}")
+    lanes = [LaneWriter(rng, qubits[q], ff, tables, dp) for q in range(count)]
     shot_count = rng.randint(2, 4)
+    burst = draw_depletion(dp, qubits, shot_count)
 
     # Now and then one lane meets an illegal word early in a shot, which halts its group until
     # software patches the word, restarts the group and runs it again
@@ -1048,6 +1228,7 @@ def generate(seed, build=None):
     durations = []
     drive_low = []
     lookups = []
+    spans = []
     for shot in range(shot_count):
         plan, lead = plan_round(ff, tables, count) if ff.random() < FF_ROUND_CHANCE else (None, {})
         for lane in lanes:
@@ -1071,6 +1252,8 @@ def generate(seed, build=None):
                         lane.begin_segment(start, RELEASE_GAP)
                     if illegal and illegal["shot"] == shot and q == illegal["qubit"] \
                             and segment == 0:
+                        if (lane.qubit.delay or 0) >= 24 and dp.random() < DEPLETION_HALT_CHANCE:
+                            lane.depletion_before_halt()
                         illegal["ts"], illegal["pc"] = emit_illegal(rng, lane, illegal["kind"])
                     sources = [a for other in lanes if other is not lane
                                and getattr(other, "written", -1) == shot for a in other.anchors]
@@ -1081,6 +1264,9 @@ def generate(seed, build=None):
                 if segment < syncs:
                     start = max(arrivals) + BARRIER_LATENCY + 2
             for q in members:
+                if burst and burst["shot"] == shot and burst["qubit"] == q \
+                        and len(lanes[q].words) + burst["count"] < DEPTH - 8:
+                    lanes[q].depletion_burst(burst["count"])
                 ends[q] = lanes[q].end_shot(stop=shot == shot_count - 1)
             # Nobody branches on a group that halts in this shot
             if illegal and illegal["shot"] == shot and group == illegal["group"]:
@@ -1100,6 +1286,8 @@ def generate(seed, build=None):
                     drive_low.append([lane.qubit.index, shot, port])
         for _ in range(rng.randint(0, 3)):
             drive_low.append([rng.randrange(count), shot, rng.randint(10, durations[-1])])
+        for lane in lanes:
+            spans.extend([lane.qubit.index, shot, end, port] for end, port in lane.deplete_spans)
 
     offsets = [0]
     for duration in durations[:-1]:
@@ -1130,6 +1318,7 @@ def generate(seed, build=None):
                              if extra < len(offsets) - 1 else durations[shot])
             moved = lambda s: s + 1 if s >= extra else s
             drive_low = [[q, moved(s), port] for q, s, port in drive_low]
+            spans = [[q, moved(s), end, port] for q, s, end, port in spans]
             if illegal:
                 illegal["shot"] = moved(illegal["shot"])
             shot_count += 1
@@ -1235,6 +1424,9 @@ def generate(seed, build=None):
             total = sum(weights)
             case["draw"][qubit] = {name: round(w / total, 3) for name, w in zip(STATES, weights)}
     case["drive"] = {"ready_percent": rng.randint(40, 100), "low": drive_low}
+    readout = readout_ready(dp, qubits, spans, durations)
+    if readout:
+        case["readout"] = readout
 
     # A global reset, after the recovery span when the stream fails. The periodic source is
     # started by a write 4 cycles before the first strobe, and the reset keeps 100 cycles clear of it
@@ -1264,6 +1456,8 @@ def generate(seed, build=None):
             if illegal and group == illegal["group"] or recover and shot == 0:
                 continue
             commands.append([shot, rng.randint(5, durations[shot] - 5), group, name])
+            if name == "restart":
+                meet_pending(dp, commands[-1], spans, groups[group])
 
     # Timed writes keep apart on the bus, soft shots among them, and none comes near the global
     # reset, whose run drops the first run's traffic from the cut on
@@ -1403,8 +1597,13 @@ def features(case):
                 found.add("ff lookup")
             elif entry[1] == "advance_table":
                 found.add("ff advance table")
-            elif entry[1] == "measure" and entry[-1] == "lru":
-                found.add("lru reset" if entry[3] == "reset" else "lru plain")
+            elif entry[1] == "measure":
+                if "lru" in entry[3:]:
+                    found.add("lru reset" if entry[3] == "reset" else "lru plain")
+                if "deplete" in entry[3:]:
+                    found.add("deplete reset" if entry[3] == "reset" else "deplete plain")
+                    if entry[2] == MIN_WINDOW:
+                        found.add("deplete burst")
             elif entry[1] == "count" and entry[4] == DEPTH - 2:
                 found.add("illegal runoff")
     for q, draw in case["draw"].items():
@@ -1462,6 +1661,11 @@ def features(case):
             found.add("track small shift")
     for entry in case.get("apply", []):
         found.add("track apply exact" if entry.get("exact") else "track apply loose")
+
+    # Depletion
+    for q, fields in case["qubits"].items():
+        if fields.get("depletion_delay") in (0, DEPLETION_DELAY_MAX):
+            found.add(f"depletion delay {fields['depletion_delay']}")
     for entry in case.get("host", []):
         if entry[2] in ("snap@", "track_status@"):
             found.add(entry[2].rstrip("@"))

@@ -35,7 +35,9 @@ module tb_cover
     input logic [1:0]                  rresp_i,
     input logic [NumQubits-1:0]        drive_valid_i,
     input logic [NumQubits-1:0][PULSE_ID_WIDTH-1:0] drive_pulse_i,
-    input logic [NumQubits-1:0]        drive_ready_i
+    input logic [NumQubits-1:0]        drive_ready_i,
+    input logic [NumQubits-1:0]        readout_valid_i,
+    input logic [NumQubits-1:0]        readout_ready_i
 );
 
   import "DPI-C" function longint tb_reg_addr(
@@ -56,6 +58,7 @@ module tb_cover
   localparam int OpAdvanceTable = 9;
   localparam logic [20:0] FeedforwardReserved = 21'h03_FF0C;
   localparam logic [20:0] AdvanceTableReserved = 21'h1F_E00C;
+  localparam logic [20:0] MeasureReserved = 21'h1F_A000;
   // Kinds of feedforward register
   localparam int FfNone = 0;
   localparam int FfCtrl = 1;
@@ -95,6 +98,11 @@ module tb_cover
   int track_record;
   int track_gain;
   int track_copy;
+  int depletion_delay;
+  int depletion_window;
+  int depletion_ready;
+  int depletion_pending;
+  int depletion_event;
 
   covergroup opcodes;
     opcode: coverpoint opcode {
@@ -401,6 +409,49 @@ module tb_cover
     }
   endgroup
 
+  // Depletion triggers at the readout port by the delay that their qubit has applied
+  covergroup depletion_delays;
+    delay: coverpoint depletion_delay {
+      bins zero = {0};
+      bins one = {1};
+      bins between = {[2:DEPLETION_DELAY_MAX-1]};
+      bins longest = {DEPLETION_DELAY_MAX};
+    }
+  endgroup
+
+  // Windows whose trigger reached the port, by the record of their measure
+  covergroup depletion_windows;
+    window: coverpoint depletion_window {
+      bins plain = {1};
+      bins first = {2};
+      bins herald = {3};
+    }
+  endgroup
+
+  covergroup depletion_readies;
+    ready: coverpoint depletion_ready {
+      bins low = {0};
+      bins high = {1};
+    }
+  endgroup
+
+  // Triggers of one qubit pending at once: windows whose last word has passed and whose trigger
+  // has not, counted in each port cycle
+  covergroup depletion_pendings;
+    pending: coverpoint depletion_pending {
+      bins single = {1};
+      bins several = {[2:DEPLETION_PENDING-1]};
+      bins most = {DEPLETION_PENDING};
+    }
+  endgroup
+
+  // A halt or restart flush that cancelled a pending trigger, as the model found it
+  covergroup depletion_events;
+    event_id: coverpoint depletion_event {
+      bins halt_pending = {1};
+    }
+  endgroup
+
   opcodes opcodes_seen = new();
   causes_alone causes_alone_seen = new();
   cause_pairs cause_pairs_seen = new();
@@ -426,6 +477,11 @@ module tb_cover
   track_records track_records_seen = new();
   track_gains track_gains_seen = new();
   track_copies track_copies_seen = new();
+  depletion_delays depletion_delays_seen = new();
+  depletion_windows depletion_windows_seen = new();
+  depletion_readies depletion_readies_seen = new();
+  depletion_pendings depletion_pendings_seen = new();
+  depletion_events depletion_events_seen = new();
 
   // Register addresses
   longint retry_addr[NumQubits];
@@ -436,6 +492,8 @@ module tb_cover
   longint instr_addr[NumQubits];
   longint pulse_addr[NumQubits];
   longint lru_counter_addr[NumQubits];
+  longint timing_addr[NumQubits];
+  longint depletion_addr[NumQubits];
   longint command_global_addr;
   longint stream_ctrl_addr;
   longint ring_base_low_addr;
@@ -469,6 +527,8 @@ module tb_cover
       instr_addr[q] = tb_reg_addr("INSTR_LO", q, 0);
       pulse_addr[q] = tb_reg_addr("QCFG_PULSE", q, 0);
       lru_counter_addr[q] = tb_reg_addr("COUNTER_LRU", q, 0);
+      timing_addr[q] = tb_reg_addr("QCFG_TIMING", q, 0);
+      depletion_addr[q] = tb_reg_addr("QCFG_DEPLETION", q, 0);
       ff_pulse_addr[q] = tb_reg_addr("QCFG_FF_PULSE", q, 0);
       track_status_addr[q] = tb_reg_addr("QSTATUS_TRACK", q, 0);
       for (int k = 0; k < int'(NUM_BOUNDARIES); k++) begin
@@ -512,6 +572,22 @@ module tb_cover
   logic [31:0] instr_low[NumQubits][InstrDepth];
   logic [31:0] pulse_shadow[NumQubits];
   logic [31:0] pulse_active[NumQubits];
+  logic [31:0] timing_shadow[NumQubits];
+  logic [31:0] timing_active[NumQubits];
+  logic [31:0] herald_shadow[NumQubits];
+  logic [31:0] herald_active[NumQubits];
+  int delay_shadow[NumQubits];
+  int delay_active[NumQubits];
+  // Measures with the DEPLETE flag of each program by window length, with the length at each PC
+  int deplete_plain_count[NumQubits][MaxWindow+1];
+  int deplete_reset_count[NumQubits][MaxWindow+1];
+  int deplete_plain_at[NumQubits][InstrDepth];
+  int deplete_reset_at[NumQubits][InstrDepth];
+  // Depletion triggers by the last word of their window, the ends that a record of a window with
+  // the flag looks for, and the port cycles whose pending count is still open
+  bit readout_end[NumQubits][longint];
+  int wanted_end[NumQubits][longint];
+  longint pending_ports[NumQubits][$];
   // LRU measures of each program by window length, with the length at each PC
   int lru_plain_count[NumQubits][MaxWindow+1];
   int lru_reset_count[NumQubits][MaxWindow+1];
@@ -560,6 +636,12 @@ module tb_cover
       group_active[q] = q;
       pulse_shadow[q] = '0;
       pulse_active[q] = '0;
+      timing_shadow[q] = '0;
+      timing_active[q] = '0;
+      herald_shadow[q] = '0;
+      herald_active[q] = '0;
+      delay_shadow[q] = 0;
+      delay_active[q] = 0;
       ff_pulse_shadow[q] = '0;
       ff_pulse_active[q] = '0;
     end
@@ -607,6 +689,8 @@ module tb_cover
       for (int pc = 0; pc < InstrDepth; pc++) begin
         lru_plain_at[q][pc] = 0;
         lru_reset_at[q][pc] = 0;
+        deplete_plain_at[q][pc] = 0;
+        deplete_reset_at[q][pc] = 0;
         op_at[q][pc] = -1;
         play_at[q][pc] = -1;
         table_at[q][pc] = -1;
@@ -615,6 +699,8 @@ module tb_cover
       for (int length = 0; length <= MaxWindow; length++) begin
         lru_plain_count[q][length] = 0;
         lru_reset_count[q][length] = 0;
+        deplete_plain_count[q][length] = 0;
+        deplete_reset_count[q][length] = 0;
       end
     end
   end
@@ -625,6 +711,9 @@ module tb_cover
       if (addr == retry_addr[q]) retry_shadow[q] = int'(data[2:0]);
       if (addr == group_addr[q]) group_shadow[q] = int'(data[3:0]);
       if (addr == pulse_addr[q]) pulse_shadow[q] = data;
+      if (addr == timing_addr[q]) timing_shadow[q] = data;
+      if (addr == herald_addr[q]) herald_shadow[q] = data;
+      if (addr == depletion_addr[q]) delay_shadow[q] = int'(data[DEPLETION_DELAY_WIDTH-1:0]);
       if (addr == ff_pulse_addr[q]) ff_pulse_shadow[q] = data;
       for (int k = 0; k < int'(NUM_BOUNDARIES); k++) begin
         if (addr == boundary_ab_addr[q][k]) host_ab[q][k][longint'(data)] = 1'b1;
@@ -639,6 +728,9 @@ module tb_cover
         group_active[q] = group_shadow[q];
         pulse_active[q] = pulse_shadow[q];
         ff_pulse_active[q] = ff_pulse_shadow[q];
+        timing_active[q] = timing_shadow[q];
+        herald_active[q] = herald_shadow[q];
+        delay_active[q] = delay_shadow[q];
       end
       if (addr == lru_counter_addr[q]) begin
         lru_loaded[q] = data;
@@ -666,6 +758,8 @@ module tb_cover
           end
           lru_program(q, int'((addr - instr_addr[q]) / 8), opcode,
                       instr_low[q][(addr-instr_addr[q])/8]);
+          deplete_program(q, int'((addr - instr_addr[q]) / 8), opcode,
+                          instr_low[q][(addr-instr_addr[q])/8]);
           ff_program(q, int'((addr - instr_addr[q]) / 8), opcode,
                      instr_low[q][(addr-instr_addr[q])/8]);
         end
@@ -735,6 +829,26 @@ module tb_cover
     end else begin
       lru_plain_at[q][pc] = length;
       lru_plain_count[q][length]++;
+    end
+  endfunction
+
+  function automatic void deplete_program(input int q, input int pc, input int op,
+                                         input logic [31:0] low);
+    int length;
+    if (deplete_plain_at[q][pc] != 0) deplete_plain_count[q][deplete_plain_at[q][pc]]--;
+    if (deplete_reset_at[q][pc] != 0) deplete_reset_count[q][deplete_reset_at[q][pc]]--;
+    deplete_plain_at[q][pc] = 0;
+    deplete_reset_at[q][pc] = 0;
+    length = int'(low[10:0]);
+    if (op != OP_MEASURE || !low[MEASURE_DEPLETE_BIT] || (low[20:0] & MeasureReserved) != '0 ||
+        length < int'(MIN_WINDOW) || length > int'(MaxWindow))
+      return;
+    if (low[11]) begin
+      deplete_reset_at[q][pc] = length;
+      deplete_reset_count[q][length]++;
+    end else begin
+      deplete_plain_at[q][pc] = length;
+      deplete_plain_count[q][length]++;
     end
   endfunction
 
@@ -889,6 +1003,87 @@ module tb_cover
     end
   end
 
+  // Readout ports: the delay and ready of every depletion trigger and the last word of its window.
+  // A port cycle's pending count is final once the delay has passed it, because a later trigger
+  // then belongs to a window that ended after that cycle.
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < NumQubits; q++) begin
+        readout_end[q].delete();
+        wanted_end[q].delete();
+        pending_ports[q].delete();
+      end
+    end else if (release_count == 2'd2) begin
+      for (int q = 0; q < NumQubits; q++) begin
+        while (pending_ports[q].size() != 0 &&
+               now - longint'(delay_active[q]) >= pending_ports[q][0]) begin
+          if (delay_active[q] != 0) begin
+            depletion_pending = pending_ports[q].size();
+            depletion_pendings_seen.sample();
+          end
+          void'(pending_ports[q].pop_front());
+        end
+        if (readout_valid_i[q] === 1'b1) begin
+          longint last;
+          depletion_delay = delay_active[q];
+          depletion_delays_seen.sample();
+          depletion_ready = int'(readout_ready_i[q] === 1'b1);
+          depletion_readies_seen.sample();
+          pending_ports[q].push_back(now);
+          last = now - longint'(delay_active[q]);
+          readout_end[q][last] = 1'b1;
+          if (wanted_end[q].exists(last)) begin
+            depletion_window = wanted_end[q][last];
+            depletion_windows_seen.sample();
+            wanted_end[q].delete(last);
+          end
+        end
+      end
+    end
+  end
+
+  // A window of a record that may have the flag: the bin counts once its trigger is seen, now or
+  // when it comes
+  function automatic void window_end(input int q, input longint last, input int kind);
+    if (readout_end[q].exists(last)) begin
+      depletion_window = kind;
+      depletion_windows_seen.sample();
+    end else if (last + longint'(delay_active[q]) >= now) begin
+      wanted_end[q][last] = kind;
+    end
+  endfunction
+
+  // Window ends of a plain or reset record for every length of the program's measures with the
+  // flag. A reset's first window must also fit its first engine trigger when it sent one, and its
+  // herald windows follow it a round apart, one for each attempt.
+  function automatic void depletion_record(input logic [AXI_DATA_WIDTH-1:0] beat);
+    int qubit;
+    int kind;
+    int attempts;
+    int slot_settle;
+    longint first;
+    longint round_length;
+    qubit = int'(beat[115:112]);
+    kind = int'(beat[117:116]);
+    attempts = int'(beat[125:122]);
+    first = longint'(beat[111:64]);
+    if (qubit >= int'(NumQubits)) return;
+    slot_settle = int'(timing_active[qubit][15:0]) + int'(timing_active[qubit][31:16]);
+    round_length = longint'(FEEDBACK_LATENCY) + longint'(slot_settle == 0 ? 1 : slot_settle) +
+                   longint'(herald_active[qubit][10:0]);
+    for (int length = int'(MIN_WINDOW); length <= int'(MaxWindow); length++) begin
+      longint last;
+      last = first + longint'(length) - 1;
+      if (kind == int'(REC_MEASURE) && deplete_plain_count[qubit][length] != 0) window_end(qubit, last, 1);
+      if (kind != int'(REC_RESET) || deplete_reset_count[qubit][length] == 0) continue;
+      if (attempts != 0 && !port_log[qubit].exists(last + longint'(FEEDBACK_LATENCY))) continue;
+      window_end(qubit, last, 2);
+      if (beat[31])
+        for (int round = 1; round <= attempts; round++)
+          window_end(qubit, last + longint'(round) * round_length, 3);
+    end
+  endfunction
+
   // A trigger is a lookup's when the lane's program holds a FEEDFORWARD and its pulse is exactly
   // one of the channel's ff pulses, or the identity pulse, that no PLAY of the program and no
   // trigger of the engine can have. The engine triggers only for reset and LRU measures.
@@ -1003,6 +1198,7 @@ module tb_cover
     record_kind = int'(beat[117:116]);
     state_class = int'(beat[119:118]);
     records_seen.sample();
+    depletion_record(beat);
     if ($countones(causes) == 1) begin
       cause_single = causes;
       causes_alone_seen.sample();
@@ -1196,6 +1392,11 @@ module tb_cover
           end
           if (name.substr(0, 5) == "track_") begin
             tracking_corner(name, count);
+            continue;
+          end
+          if (name == "depletion_halt_pending") begin
+            depletion_event = 1;
+            repeat (count) depletion_events_seen.sample();
             continue;
           end
           case (name)

@@ -1686,13 +1686,7 @@ def tracking_outcomes(case):
     and of others while tracking runs, moves, sets read, applied and dropped, alarms by kind,
     copies during the run and those that switch tracking, snapshots, and the decisions that
     differ from the drawn states."""
-    loaded = normalised(case)
-    phases = [aq_tlm.simulate_checked(loaded)]
-    ends = [1 << 40]
-    if "reset" in case:
-        cut = phases[0].strobe_cycles[case["reset"]["shot"]] + case["reset"]["offset"]
-        phases.append(aq_tlm.simulate_checked(loaded, cut + case["reset"]["hold"] + 2))
-        ends = [cut, 1 << 40]
+    phases, ends = model_phases(case)
     names = ("own length", "other length", "moved", "sets", "applied", "dropped", "host wins",
              *aq_track.ALARM_KINDS, "copies", "toggles", "snapshots", "spoiled", "k 0 moved",
              "k 15 moved")
@@ -1731,6 +1725,80 @@ def tracking_outcomes(case):
     return counts
 
 
+def model_phases(case):
+    """The model's runs of a case, with the cycle at which each one ends: a global reset cuts the
+    first run, and the second one runs from the reset on."""
+    loaded = normalised(case)
+    phases = [aq_tlm.simulate_checked(loaded)]
+    ends = [1 << 40]
+    if "reset" in case:
+        cut = phases[0].strobe_cycles[case["reset"]["shot"]] + case["reset"]["offset"]
+        phases.append(aq_tlm.simulate_checked(loaded, cut + case["reset"]["hold"] + 2))
+        ends = [cut, 1 << 40]
+    return phases, ends
+
+
+def depletion_outcomes(case):
+    """What the model's readout channels make of a case, over every run: windows with the flag by
+    kind, triggers at the port, dropped by a low ready or let out by a flush in their port cycle,
+    triggers that a flush cancelled after their window's last word or before it, the flushes that
+    cancelled a pending trigger, shot ends that waited for a trigger's fault report, triggers at
+    delays 0 and 255, and the most triggers of one qubit pending at once."""
+    phases, ends = model_phases(case)
+    names = ("plain", "first", "herald", "triggers", "dropped", "flush cycle", "cancelled",
+             "abandoned", "halts pending", "drains", "delay 0", "delay 255", "most pending")
+    counts = dict.fromkeys(names, 0)
+    for model, end in zip(phases, ends):
+        windows = [w for w in model.windows if w.deplete and w.first < end]
+        triggers = [t for t in model.depletions if t.port < end]
+        for w in windows:
+            counts["herald" if w.herald else "first" if w.reset_first else "plain"] += 1
+        counts["triggers"] += len(triggers)
+        counts["dropped"] += sum(1 for t in triggers if not t.taken)
+        counts["flush cycle"] += sum(1 for t in triggers if t.unreported)
+        for t in triggers:
+            delay = t.port - t.window.last
+            if delay in (0, DEPLETION_DELAY_MAX):
+                counts[f"delay {delay}"] += 1
+
+        # Flush cycles of each qubit, from halts of its lane's group and from restarts
+        flushes = {q: [] for q in range(model.count)}
+        groups = {}
+        for q, setup in enumerate(model.qubits):
+            groups.setdefault(setup.group, []).append(q)
+        for cycle, lane, *_ in model.halts:
+            for q in groups[model.qubits[lane].group]:
+                flushes[q].append(cycle)
+        for cycle, members in model.restart_flushes:
+            for q in members:
+                flushes[q].append(cycle)
+        shown = {id(t.window) for t in triggers}
+        met = set()
+        for w in windows:
+            if id(w) in shown:
+                continue
+            port = w.last + model.setup_for(w.qubit, w.shot).depletion_delay
+            cut = min((h for h in flushes[w.qubit] if w.first - PKG["WINDOW_LEAD"] <= h < port),
+                      default=None)
+            if cut is None or cut >= end:
+                continue
+            if w.last < cut:
+                counts["cancelled"] += 1
+                met.add((w.qubit, cut))
+            else:
+                counts["abandoned"] += 1
+        counts["halts pending"] += len(met)
+
+        ports = {(t.qubit, t.port + 3) for t in triggers}
+        counts["drains"] += sum(1 for q, cycle in model.shot_ends if (q, cycle) in ports and cycle < end)
+        for q in range(model.count):
+            own = [t for t in triggers if t.qubit == q]
+            most = max((sum(1 for t in own if t.window.last < cycle <= t.port)
+                        for cycle in {t.port for t in own}), default=0)
+            counts["most pending"] = max(counts["most pending"], most)
+    return counts
+
+
 def write_case(case, path):
     lines = [f"# Random case of seed {case['seed']}, from aq_random.py"]
     text = yaml.safe_dump(case, default_flow_style=None, sort_keys=False, width=100)
@@ -1746,12 +1814,15 @@ def main(argv=None):
     parser.add_argument("--features", action="store_true", help="list the draws of the case")
     parser.add_argument("--tracking", action="store_true",
                         help="run the model on the case and count what its tracking does")
+    parser.add_argument("--depletion", action="store_true",
+                        help="run the model on the case and count what its readout channels do")
     args = parser.parse_args(argv)
     if args.features:
         print(f"{args.seed}: " + ", ".join(features(generate(args.seed, args.build))))
         return 0
-    if args.tracking:
-        counts = tracking_outcomes(generate(args.seed, args.build))
+    if args.tracking or args.depletion:
+        case = generate(args.seed, args.build)
+        counts = tracking_outcomes(case) if args.tracking else depletion_outcomes(case)
         print(f"{args.seed}: " + ", ".join(f"{name} {count}" for name, count in counts.items()))
         return 0
     if not args.out:

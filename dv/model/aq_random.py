@@ -14,6 +14,7 @@ import yaml
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import aq_tlm  # noqa: E402
+import aq_depletion_corners  # noqa: E402
 import aq_track  # noqa: E402
 from aq_tlm import package_constants  # noqa: E402
 
@@ -1761,30 +1762,11 @@ def depletion_outcomes(case):
             if delay in (0, DEPLETION_DELAY_MAX):
                 counts[f"delay {delay}"] += 1
 
-        # Flush cycles of each qubit, from halts of its lane's group and from restarts
-        flushes = {q: [] for q in range(model.count)}
-        groups = {}
-        for q, setup in enumerate(model.qubits):
-            groups.setdefault(setup.group, []).append(q)
-        for cycle, lane, *_ in model.halts:
-            for q in groups[model.qubits[lane].group]:
-                flushes[q].append(cycle)
-        for cycle, members in model.restart_flushes:
-            for q in members:
-                flushes[q].append(cycle)
-        shown = {id(t.window) for t in triggers}
         met = set()
-        for w in windows:
-            if id(w) in shown:
-                continue
-            port = w.last + model.setup_for(w.qubit, w.shot).depletion_delay
-            cut = min((h for h in flushes[w.qubit] if w.first - PKG["WINDOW_LEAD"] <= h < port),
-                      default=None)
-            if cut is None or cut >= end:
-                continue
-            if w.last < cut:
+        for w, cycle in aq_depletion_corners.cancelled(model, end):
+            if w.last < cycle:
                 counts["cancelled"] += 1
-                met.add((w.qubit, cut))
+                met.add((w.qubit, cycle))
             else:
                 counts["abandoned"] += 1
         counts["halts pending"] += len(met)

@@ -820,23 +820,30 @@ the model on it and count what the feature did.
 Depletion is drawn in most cases. About 60% of the qubits get a delay and a pulse, and about half of
 their plain measures and 60% of their resets carry the flag. The delays are drawn as follows:
 
-========== ====== ===========================================
-delay      share  why
-========== ====== ===========================================
-0          15%    the trigger in the window's last port cycle
-1          10%    the fault report before the record of the window
-2 to 12    20%    short delays, where the record carries the fault
+========== ====== ==================================================================
+delay      share  what it gives
+========== ====== ==================================================================
+0          15%    the trigger in the port cycle of the window's last word
+1          10%    the trigger in the cycle after it
+2 to 12    20%    a fault report that the window's own record carries
 255        20%    the longest delay, where the triggers of many windows are pending
-0 to 255   35%    any other delay
-========== ====== ===========================================
+0 to 255   35%    any delay, most of them past the window's record
+========== ====== ==================================================================
 
 A lane with the flag drains until the fault report of its last trigger, so the generator adds the
 delay to the time a shot takes. About one case in three ends a shot of one qubit with a burst of
 back-to-back 4-word windows at a long delay, and half of those bursts have 64 to 70 windows at a delay
-of 255, which keeps DEPLETION_PENDING triggers pending at once. A restart that the generator draws
-moves, in 60% of the cases, into a span in which a trigger of its group is pending, and an illegal
-word that halts a group follows a measure with the flag just as often, so that the halt comes after
-the window's last word and before its port cycle.
+of 255, which keeps DEPLETION_PENDING triggers pending at once. These windows have no LRU flag, so a
+misdecided one changes only its own record. A restart that the generator draws moves, in 60% of the
+cases, into a span in which a trigger of its group is pending. An illegal word that halts a group
+follows a measure with the flag just as often where the delay is 24 or more, so that the halt comes
+after the window's last word and before its port cycle.
+
+The readout ready of a case with depletion is high throughout in 40% of the cases. In 30% it is low
+on a random share of the cycles, which the testbench keeps out of every port cycle, and in up to
+three spans of 2 to 40 cycles per shot, which can meet a trigger. In the other 30% a quarter of the
+triggers of windows on the strobe's time meet a low ready in their port cycle, and one in three of
+those lows sits in the cycle before or after instead, where it marks nothing.
 
 Mutants
 ~~~~~~~

@@ -854,8 +854,8 @@ values. In both runs ``rst_ni`` falls at 0.5 ns, before the first clock edge. Th
 records and triggers with the model exactly, as it does for the RTL, so a control register that is not
 reset, or a result that depends on a start value, shows up as a mismatch where these cases reach it. On a
 netlist the testbench also requires every AXI4 and AXI4-Lite valid and ready, ``drive_valid_o``,
-``readout_valid_o`` and ``irq_o`` to be known in every cycle from the first cycle out of reset on. The check that the ports stay
-quiet in reset is the same as for the RTL.
+``readout_valid_o`` and ``irq_o`` to be known in every cycle from the first cycle out of reset on. The
+check that the ports stay quiet in reset is the same as for the RTL.
 
 The netlist is read from ``NETLIST``, which defaults to the router's result for the 1 x 4 build, and the
 target fails when it is missing. Before the layout exists, ``make synth-netlist`` writes a synthesized

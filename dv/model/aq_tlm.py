@@ -14,6 +14,7 @@ import numpy as np
 import yaml
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import aq_depletion_corners  # noqa: E402
 import aq_signal as sig  # noqa: E402
 import aq_track as track  # noqa: E402
 import aq_track_corners  # noqa: E402
@@ -3081,6 +3082,7 @@ def generate(case_path, out_dir):
     write_records(out / "records.txt", records, full_mode(case))
     write_corners(out / "corners.txt", phases, records)
     aq_track_corners.append_tracking_corners(out / "corners.txt", phases)
+    aq_depletion_corners.append_depletion_corners(out / "corners.txt", phases)
     for number, phase in enumerate(phases):
         summary(phase, out, f" (run {number + 1} of {len(phases)})" if len(phases) > 1 else "")
     return phases

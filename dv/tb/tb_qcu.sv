@@ -313,7 +313,9 @@ module tb_qcu #(
       .rresp_i(s_axil_rresp),
       .drive_valid_i(drive_valid),
       .drive_pulse_i(drive_pulse),
-      .drive_ready_i(drive_ready)
+      .drive_ready_i(drive_ready),
+      .readout_valid_i(readout_valid),
+      .readout_ready_i(readout_ready)
   );
 
   // Ports stay quiet from reset until the logic is out of it

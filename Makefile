@@ -66,6 +66,7 @@ equiv: equiv-synth equiv-layout equiv-layout-faults
 include dv/tests.mk
 include dv/netlist.mk
 include dv/mutants/mutants.mk
+include dv/bugs/bugs.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 

@@ -54,19 +54,21 @@ def verdict(case, outcome, log):
     if outcome == "no-build":
         return "no-build", ""
     text = log.read_text(errors="replace") if log.exists() else ""
-    ends = lambda found: found and Path(found.group(1)).name == case
+
+    def ends(found):
+        return found is not None and Path(found.group(1)).name == case
+
     errors, watchdog, assertion = ERRORS.search(text), WATCHDOG.search(text), ASSERTION.search(text)
     passed = PASS.search(text)
     if outcome == "passed":
         if ends(passed) and not (errors or watchdog or assertion):
             return "passed", ""
         return "error", "exit 0 without the testbench's PASS line"
-    if ends(errors):
-        return "failed", f"{errors.group(2)} errors"
-    if ends(watchdog):
-        return "failed", "cycle watchdog"
-    if assertion:
-        return "failed", f"assertion {assertion.group(1)}"
+    checks = [f"{errors.group(2)} errors"] if ends(errors) else []
+    checks += ["cycle watchdog"] if ends(watchdog) else []
+    checks += [f"assertion {assertion.group(1)}"] if assertion else []
+    if checks:
+        return "failed", ", ".join(checks)
     return "error", "failed outside the testbench's checks" + ("" if log.exists() else ", no log")
 
 

@@ -37,13 +37,16 @@ def apply_once(target, row):
     return count
 
 
-def copy_is_used(target):
-    """Whether every source of the copy's file lists lies inside the copy."""
+def copy_sources(target):
+    """Sources of the copy's file lists, or None if one of them lies outside the copy."""
+    sources = set()
     for filelist in (target / "rtl").glob("*.f"):
-        for line in filelist.read_text().split():
-            if line.endswith((".sv", ".v", ".f")) and not line.startswith(f"{target}/rtl/"):
-                return False
-    return True
+        for word in filelist.read_text().split():
+            if word.endswith((".sv", ".v", ".f")):
+                if not word.startswith(f"{target}/rtl/"):
+                    return None
+                sources.add(word)
+    return sources
 
 
 def verdict(case, outcome, log):
@@ -76,8 +79,13 @@ def run_case(root, name, row, case, timeout):
     """One run of a case on a copy of the RTL, with the row's change unless row is None."""
     build = root / name
     mutants.copy_rtl(build)
-    if not copy_is_used(build):
+    sources = copy_sources(build)
+    if sources is None:
         return "error", 0.0, "a file list names sources outside the copy"
+
+    # An include file is read from the original folder, so a change there would never be seen
+    if row is not None and str(build / row["file"]) not in sources:
+        return "error", 0.0, f"{row['file']} is not a source of the file lists"
     if row is not None:
         count = apply_once(build, row)
         if count != 1:

@@ -27,14 +27,16 @@ $(addprefix formal-bug-,$(FORMAL_PROPERTIES)): formal-bug-%:
 	TMPDIR=/tmp $(PYTHON) dv/formal/fv_run.py bug --build $(FORMAL_DIR) --timeout $(FORMAL_TIMEOUT) $*
 
 # Cover statements that show a proof's depth reaches the sequence it is meant to hold. The group
-# harness carries the covers of properties 1 and 2.
+# harness carries the covers of properties 1 and 2. The feedback latency harness runs each cover
+# on its own, one after the other, and FORMAL_COVER_TIMEOUT applies to every run.
 FORMAL_COVERS := group_bound discard stream_sequence feedback_latency signal_path feedforward \
   tracker
 FORMAL_COVER_TIMEOUT ?= 1800
 
 .PHONY: formal-cover $(addprefix formal-cover-,$(FORMAL_COVERS))
 formal-cover:
-	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-cover-,$(FORMAL_COVERS))
+	-$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-cover-,$(FORMAL_COVERS))
+	$(PYTHON) dv/formal/fv_run.py cover-table --build $(FORMAL_DIR) $(FORMAL_COVERS)
 
 $(addprefix formal-cover-,$(FORMAL_COVERS)): formal-cover-%:
 	TMPDIR=/tmp $(PYTHON) dv/formal/fv_run.py cover --build $(FORMAL_DIR) --timeout $(FORMAL_COVER_TIMEOUT) $*

@@ -3,7 +3,10 @@
 
 module fv_feedback_latency
   import aq_pkg::*;
-(
+#(
+    // 0 keeps the covers, n > 0 turns the n-th cover into an assertion that it never holds
+    parameter int unsigned REACH = 0
+) (
     input logic                                  clk_i,
     // lane side
     input logic                                  meas_valid_i,
@@ -876,20 +879,33 @@ module fv_feedback_latency
 
   // Reach: the trigger of a herald round, a first round with the identity pulse, the lru pulse of a
   // herald round and both pulses of plain slots, and depletion triggers of a herald window, dropped
-  // by a low ready, on the port in a halt's cycle and two at once in the line
+  // by a low ready, on the port in a halt's cycle and two at once in the line.
+  //
+  // A reach run sets REACH and lets abc's bmc3 find the first step in which the cover holds, one
+  // cover at a time. smtbmc's cover mode needed over half an hour for the herald round covers once
+  // the readout channel joined the harness.
+`define FV_REACH(index, name, condition) \
+  if (REACH == 0) begin \
+    name : cover (condition); \
+  end else if (REACH == index) begin \
+    name``_reach : assert (!(condition)); \
+  end
+
   always_comb begin
     if (rst_ni) begin
-      c_depletion_herald : cover (win_req && win_deplete && win_req_data.tag.herald);
-      c_depletion_dropped : cover (readout_valid && !readout_ready_i);
-      c_depletion_flush_port : cover (readout_valid && halt_i);
-      c_depletion_two : cover ((port_line_q & (port_line_q - 1'b1)) != '0);
-      c_retry : cover (drive_valid && rounds_q == 3'd2 && drive_pulse == pi_pulse_i);
-      c_identity : cover (drive_valid && !at_port.plain && drive_pulse == identity_pulse_i);
-      c_lru_retry : cover (drive_valid && rounds_q == 3'd2 && drive_pulse == lru_pulse_i);
-      c_lru_plain : cover (drive_valid && at_port.plain && drive_pulse == lru_pulse_i);
-      c_lru_plain_identity :
-      cover (drive_valid && at_port.plain && drive_pulse == identity_pulse_i);
+      `FV_REACH(1, c_depletion_herald, win_req && win_deplete && win_req_data.tag.herald)
+      `FV_REACH(2, c_depletion_dropped, readout_valid && !readout_ready_i)
+      `FV_REACH(3, c_depletion_flush_port, readout_valid && halt_i)
+      `FV_REACH(4, c_depletion_two, (port_line_q & (port_line_q - 1'b1)) != '0)
+      `FV_REACH(5, c_retry, drive_valid && rounds_q == 3'd2 && drive_pulse == pi_pulse_i)
+      `FV_REACH(6, c_identity, drive_valid && !at_port.plain && drive_pulse == identity_pulse_i)
+      `FV_REACH(7, c_lru_retry, drive_valid && rounds_q == 3'd2 && drive_pulse == lru_pulse_i)
+      `FV_REACH(8, c_lru_plain, drive_valid && at_port.plain && drive_pulse == lru_pulse_i)
+      `FV_REACH(9, c_lru_plain_identity,
+                drive_valid && at_port.plain && drive_pulse == identity_pulse_i)
     end
   end
+
+`undef FV_REACH
 
 endmodule

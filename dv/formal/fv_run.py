@@ -123,6 +123,10 @@ PROPERTIES = {
         "files": [PKG] + ENGINE + ["rtl/ctrl/aq_feedback.sv", "rtl/ctrl/aq_drive_if.sv",
                                    "rtl/ctrl/aq_readout_if.sv",
                                    "dv/formal/fv_feedback_latency.sv"],
+        # covers in the order of the harness's REACH numbers, each shown by a run of its own
+        "reach": ["c_depletion_herald", "c_depletion_dropped", "c_depletion_flush_port",
+                  "c_depletion_two", "c_retry", "c_identity", "c_lru_retry", "c_lru_plain",
+                  "c_lru_plain_identity"],
         "bugs": [{
             "key": "excited_early",
             "file": "rtl/ctrl/aq_reset_engine.sv",
@@ -306,7 +310,7 @@ def sby_options(sby_text, task):
     return mode, depth, engine
 
 
-def prepare(name, work, bug):
+def prepare(name, work, bug, reach=0):
     prop = PROPERTIES[name]
     if work.exists():
         shutil.rmtree(work)
@@ -330,22 +334,68 @@ def prepare(name, work, bug):
     (work / "files.f").write_text("\n".join(files) + "\n")
     sby = (ROOT / "dv/formal" / prop["sby"]).read_text().replace("@INCLUDE@", str(ROOT / "rtl/include"))
     sby = re.sub(r"@DEPTH:(\w+)@", lambda m: str(depth_of(m.group(1), package_text)), sby)
+    sby = sby.replace("@REACH@", str(reach))
     (work / prop["sby"]).write_text(sby)
     return sby
 
 
-def work_name(name, bug=None, cover=False):
+def work_name(name, bug=None, cover=False, reach=None):
     if bug:
         return f"{name}-bug-{bug['key']}"
+    if reach:
+        return f"{name}-reach-{reach}"
     return name + ("-cover" if cover else "")
 
 
-def run(name, build, timeout, bug=None, cover=False):
-    """Run one proof, one of its bugs (a dict of PROPERTIES) or its covers."""
+def cover_steps(log_text, task_mode, reach):
+    """Covers reached, with their step and the engine's time, and covers left unreached.
+
+    A cover run lists its covers in the summary. A reach run passes only if the one assertion that
+    fails is the cover's own, and its step is the first in which the cover holds.
+    """
+    reached, unreached = {}, []
+    if reach:
+        failed = re.findall(r"summary:\s+failed assertion \S+?\.(\w+) at .* step (\d+)", log_text)
+        for name, step in failed:
+            if name == reach + "_reach":
+                reached[reach] = {"step": int(step)}
+            else:
+                unreached.append(name)
+        if not reached:
+            unreached.append(reach)
+        return reached, unreached
+    for elapsed, step, name in re.findall(
+            r"##\s+(\d+:\d+:\d+)\s+Reached cover statement in step (\d+) at \S+: (\w+)", log_text):
+        hours, minutes, seconds = (int(x) for x in elapsed.split(":"))
+        reached[name] = {"step": int(step), "seconds": hours * 3600 + minutes * 60 + seconds}
+    summary = re.findall(r"summary:\s+reached cover statement \S+?\.(\w+) at .* step (\d+)",
+                         log_text)
+    for name, step in summary:
+        reached.setdefault(name, {})["step"] = int(step)
+    in_list = False
+    for line in log_text.splitlines():
+        if "summary: unreached cover statements:" in line:
+            in_list = True
+            continue
+        match = re.search(r"summary:\s+\S+?\.(\w+) at ", line)
+        if in_list and match:
+            unreached.append(match.group(1))
+        else:
+            in_list = False
+    return reached, unreached
+
+
+def run(name, build, timeout, bug=None, cover=False, reach=None):
+    """Run one proof, one of its bugs (a dict of PROPERTIES), its covers or one reach run."""
     prop = PROPERTIES[name]
-    task = "cover" if cover else prop.get("bug_task", prop["task"]) if bug else prop["task"]
-    work = pathlib.Path(build).resolve() / work_name(name, bug, cover)
-    sby = prepare(name, work, bug)
+    if reach:
+        task = "reach"
+    elif cover:
+        task = "cover"
+    else:
+        task = prop.get("bug_task", prop["task"]) if bug else prop["task"]
+    work = pathlib.Path(build).resolve() / work_name(name, bug, cover, reach)
+    sby = prepare(name, work, bug, prop["reach"].index(reach) + 1 if reach else 0)
     mode, depth, engine = sby_options(sby, task)
     start = time.time()
     log = work / "sby.log"
@@ -367,6 +417,13 @@ def run(name, build, timeout, bug=None, cover=False):
             else f"induction ({engine})"
     else:
         kind = f"{'cover' if mode == 'cover' else 'bounded'} ({engine})"
+    if cover or reach:
+        reached, unreached = cover_steps(log.read_text(errors="replace"), mode, reach)
+        # a reach run passes when its cover's negation fails, and nothing else does
+        if reach:
+            status = "PASS" if status == "FAIL" and not unreached else \
+                "UNREACHED" if status == "PASS" else status
+            kind = f"reach ({engine})"
     result = {
         "name": name,
         "title": prop["title"],
@@ -376,6 +433,9 @@ def run(name, build, timeout, bug=None, cover=False):
         "seconds": round(elapsed),
         "bug": bug["what"] if bug else "",
     }
+    if cover or reach:
+        result["reached"] = reached
+        result["unreached"] = unreached
     (work / "result.json").write_text(json.dumps(result))
     return result
 
@@ -409,9 +469,44 @@ def table(names, build, bug):
     return 1 if failed else 0
 
 
+def cover_table(names, build):
+    failed = False
+    rows = [("harness", "cover", "step", "time", "run", "result")]
+    for name in names:
+        prop = PROPERTIES[name]
+        title = prop.get("cover_title", prop["title"])
+        for reach in prop.get("reach", [None]):
+            path = pathlib.Path(build) / work_name(name, None, True, reach) / "result.json"
+            if not path.exists():
+                rows.append((title, reach or "", "", "", "", "NOT RUN"))
+                failed = True
+                continue
+            result = json.loads(path.read_text())
+            if "reached" not in result:
+                rows.append((title, reach or "", "", "", "", "NO STEPS"))
+                failed = True
+                continue
+            failed |= result["status"] != "PASS"
+            run_time = f"{result['seconds']} s"
+            covers = sorted(result["reached"].items(), key=lambda item: item[1].get("step", 0))
+            for cover, where in covers:
+                seconds = where.get("seconds", result["seconds"])
+                rows.append((title, cover, str(where.get("step", "")), f"{seconds} s", run_time,
+                             "reached"))
+            for cover in result["unreached"]:
+                rows.append((title, cover, "", "", run_time, "UNREACHED"))
+            if result["status"] != "PASS" and not result["unreached"]:
+                rows.append((title, reach or "(rest)", "", "", run_time, result["status"]))
+    widths = [max(len(row[i]) for row in rows) for i in range(len(rows[0]))]
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("action", choices=["prove", "bug", "cover", "table", "bug-table"])
+    parser.add_argument("action",
+                        choices=["prove", "bug", "cover", "table", "bug-table", "cover-table"])
     parser.add_argument("names", nargs="+", choices=sorted(PROPERTIES))
     parser.add_argument("--build", required=True)
     parser.add_argument("--timeout", type=int, default=900)
@@ -427,12 +522,16 @@ def main():
         # every cover statement of the harness must be reached within the cover depth
         status = 0
         for name in args.names:
-            result = run(name, args.build, args.timeout, cover=True)
-            title = PROPERTIES[name].get("cover_title", result["title"])
-            print(f"{title} covers: {result['status']} within depth {result['depth']}, "
-                  f"{result['seconds']} s")
-            status |= result["status"] != "PASS"
+            title = PROPERTIES[name].get("cover_title", PROPERTIES[name]["title"])
+            for reach in PROPERTIES[name].get("reach", [None]):
+                result = run(name, args.build, args.timeout, cover=not reach, reach=reach)
+                what = f"{reach}" if reach else "covers"
+                print(f"{title} {what}: {result['status']} within depth {result['depth']}, "
+                      f"{result['seconds']} s")
+                status |= result["status"] != "PASS"
         return status
+    if args.action == "cover-table":
+        return cover_table(args.names, args.build)
     return table(args.names, args.build, args.action == "bug-table")
 
 

@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 22
+prove: depth 23
 cover: mode cover
-cover: depth 22
+cover: depth 23
 
 [engines]
 prove: smtbmc bitwuzla

@@ -86,8 +86,8 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
    * - 4 contiguous sequence numbers
      - ``aq_result_stream`` (2 qubits) with an abstract AXI memory
      - smtbmc bitwuzla
-     - 22
-     - up to step 22, which holds an error, restart and resend (21)
+     - 23
+     - up to step 23, which holds an error, restart and resend (22)
    * - 5 fixed feedback latency
      - ``aq_reset_engine``, ``aq_feedback``, ``aq_drive_if`` and ``aq_readout_if`` (1 qubit)
      - smtbmc bitwuzla
@@ -111,11 +111,12 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
      - all
 
 ``make formal`` runs all eight proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
-property 4 or 5. With FORMAL_JOBS=2 on an 8-core machine shared with other jobs (load 10 to 30) the run
-took 8.3 minutes, and the proofs took 123, 117, 29, 243, 186, 162, 44 and 14 seconds in the order of
-the table. ``make formal-bugs`` took 10.2 minutes in the same way, eight of them for the three bugs of
-property 8, which run one after the other in one job, and the four bugs of property 5 took 34, 35, 13
-and 14 seconds.
+property 4. With FORMAL_JOBS=1 on an 8-core machine shared with other jobs (load 9 to 15) the run took
+17.1 minutes, and the proofs took 116, 97, 19, 435, 169, 138, 37 and 8 seconds in the order of the
+table. Property 4 took 243 seconds at its earlier depth of 22, and its last step alone now takes about
+four minutes. ``make formal-bugs`` took 10.8 minutes in the same way, 7.5 of them for the three bugs of
+property 8, which run one after the other in one job, and the four bugs of property 5 took 27, 29, 9
+and 10 seconds.
 Each proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided
 fails the run.
 
@@ -127,7 +128,7 @@ are dropped and earlier records wait in the FIFO or the writer, for example whil
 many records in 128 cycles, so the check is false on long traces and no invariant can make it
 inductive. A copy of the harness that compares 3 bits fails the bounded check in 15 cycles: the record
 numbered 2 leaves after 7 drops, and its step of 1 is compared with a budget of 8, which is 0 in 3 bits.
-Within 22 cycles at most 44 drops are counted, so the bounded proof is not affected.
+Within 23 cycles at most 46 drops are counted, so the bounded proof is not affected.
 
 An unbounded proof needs the check restated as an equality in 8 bits, which stays exact when the
 numbers wrap. The step between two records in the chain would equal 1 plus the drops counted between
@@ -141,8 +142,41 @@ the step at k = 4 within 10 minutes on the loaded machine, so property 4 keeps i
 
 The abstract memory of this harness takes the smaller of its address and data counts, which are 5 bits
 wide and free running. After 32 bursts one of them can wrap before the other, and the memory would then
-answer a burst whose last beat it has not taken. Within 22 cycles fewer than 32 bursts are sent, so the
+answer a burst whose last beat it has not taken. Within 23 cycles fewer than 32 bursts are sent, so the
 bounded proof is not affected, but an unbounded proof must compare the counts modulo 32.
+
+Covers
+~~~~~~
+
+``make formal-cover`` runs the covers of every harness without the helper invariants and prints each
+cover with the step in which it is first reached and the time of its run. Every run has a limit of 30
+minutes (FORMAL_COVER_TIMEOUT), and a cover that is not reached, a timeout or an error fails the target.
+The covers of a harness share one run of smtbmc with yices in cover mode.
+
+The feedback latency harness is the exception. Its herald round covers lie in step 61, and once the
+readout channel had joined the harness smtbmc needed more than the limit for them (step 60 after 30
+minutes), most of it spent showing that they cannot be reached in steps 34 to 60. Each of its nine
+covers therefore has a bounded run of its own. The harness parameter REACH turns the chosen cover into
+an assertion that it never holds, every other assertion is removed, and ABC's bmc3 searches the steps in
+order. The run passes only when it fails on that assertion, and the step of its trace is the first step
+in which the cover holds. The removed assertions hold on every trace (the proof shows it), so a reach
+run sees the same traces as the cover mode. The nine runs reach the same steps as the cover mode did,
+in 5 to 44 seconds each.
+
+With FORMAL_JOBS=1 on the shared machine (load 6 to 14) the target took 20.6 minutes and every cover was
+reached. The runs took:
+
+======================= ======= ===================== ==============================
+harness                 covers  engine                time
+======================= ======= ===================== ==============================
+group (properties 1, 2) 3       smtbmc yices, cover   664 s
+discard bit             5       smtbmc yices, cover   342 s
+sequence numbers        1       smtbmc yices, cover   6 s
+feedback latency        9       abc bmc3, one each    136 s in all, 44 s the longest
+signal path             4       smtbmc yices, cover   30 s
+feedforward             5       smtbmc yices, cover   17 s
+tracker                 6       smtbmc yices, cover   36 s
+======================= ======= ===================== ==============================
 
 Depths and constants
 ~~~~~~~~~~~~~~~~~~~~
@@ -329,9 +363,11 @@ The assumptions are:
 * descriptors carry only their qubit, and a response comes only for a burst whose address and last beat
   were taken.
 
-Within 22 cycles numbers stay below 128, so the harness compares their low 8 bits. A cover of the same
-harness (``make formal-cover``) reaches, in 21 cycles, a failed response with two bursts outstanding, the
-restart and an OKAY for a burst that was sent again, so a depth of 22 holds that whole sequence.
+Within 23 cycles numbers stay below 128, so the harness compares their low 8 bits. A cover of the same
+harness (``make formal-cover``) reaches, in step 22, a failed response with two bursts outstanding, the
+restart and an OKAY for a burst that was sent again, so a depth of 23 holds that whole sequence. The
+register slice of the W beats and the registered write response moved this cover from step 21 to 22,
+and the depth followed.
 
 Fixed feedback latency
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -41,8 +41,6 @@ export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SYN_DIR)/dont_use.tcl
 # Repair every violating endpoint, not only the worst few
 export TNS_END_PERCENT = 100
 
-# Hold is repaired with 30 ps to spare at the clock tree and after global route, because routed
-# wires took up to 20 ps of hold slack at the fast corner from the macros' data pins
 # Hold repair margin. The 1 x 4 build's own clock tree is shorter than the full build's, whose
 # insertion delay the output clock carries, and detailed routing took up to 50 ps of hold slack from
 # its outputs, which no step repairs afterwards. Its repair therefore keeps 70 ps, while the full

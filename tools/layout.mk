@@ -72,8 +72,9 @@ $(PNR_NETLIST): $(PNR_SOURCES) $(RTL_SYN) $(PNR_SDC)
 	grep -E '^(Note|Warning): \[FLOW-04[0-9]\]' $(@D)/synth.log || true
 
 # The flow starts from the netlist and SDC placed as its own synthesis results. A new netlist,
-# SDC or configuration clears the earlier stages, because -o keeps make from redoing them.
-$(PNR_RESULTS)/1_2_yosys.v: $(PNR_NETLIST) $(PNR_SDC) $(PNR_CONFIG) syn/corners.tcl syn/dont_use.tcl
+# SDC, configuration or flow script clears the earlier stages, because -o keeps make from redoing
+# them.
+$(PNR_RESULTS)/1_2_yosys.v: $(PNR_NETLIST) $(PNR_SDC) $(PNR_CONFIG) $(wildcard syn/*.tcl)
 	rm -rf $(foreach folder,results logs reports objects,$(PNR_DIR)/$(folder))
 	mkdir -p $(@D)
 	cp -p $(PNR_NETLIST) $@

@@ -33,6 +33,9 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 10 10
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# The record FIFO's register files are placed by hand with their pins between routing tracks
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+
 # The stock floorplan and post-place repair steps set no dont-use cells of their own, and the
 # repair at the floorplan put about 23,000 of them in
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/dont_use.tcl

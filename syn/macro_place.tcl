@@ -1,0 +1,67 @@
+# Record FIFO register files, placed ahead of the macro placer
+
+# Every signal pin of fakeregfile_128x64 is a 24 nm square on one edge in M4, and the macro's own M4
+# power straps begin 24 nm inside it, where wide metal asks 72 nm. Where an M3 or M5 track crosses a
+# pin, the router lands a via in it and the via's M4 pad breaks that spacing, so each pin edge is
+# put where no such track passes within 5 nm of its pins. A pin edge between tracks is reached from
+# the side and routes clean.
+#
+# We stack the three register files on the left of the core, mirrored (MY) so that their pins face
+# open rows instead of the core's edge or the back of the next macro, and lock them so that the
+# macro placer works around them.
+
+set block [ord::get_db_block]
+set tech [ord::get_db_tech]
+set dbu [$block getDefUnits]
+set core [$block getCoreArea]
+
+proc track_positions {block tech layer} {
+  set grid [$block findTrackGrid [$tech findLayer $layer]]
+  if {$grid eq "NULL"} {
+    error "no tracks on $layer"
+  }
+  return [$grid getGridX]
+}
+
+set vertical_tracks [lsort -integer -unique [concat \
+  [track_positions $block $tech M3] [track_positions $block $tech M5]]]
+
+# True if no vertical track lies within margin of the span from low to high
+proc span_is_clear {tracks low high margin} {
+  foreach track $tracks {
+    if {$track >= $low - $margin && $track <= $high + $margin} {
+      return 0
+    }
+  }
+  return 1
+}
+
+# The pin edge sits about halfway between two pairs of M5 power stripes (5.4 um apart, 0.3 um
+# wide), and every origin lies on a row and on the M4 track grid (2.16 um is a multiple of both).
+set pin_width [expr {round(0.024 * $dbu)}]
+set clearance [expr {round(0.005 * $dbu)}]
+set pin_edge [expr {[$core xMin] + round((3 * 5.4 + 3.0) * $dbu)}]
+set row_steps {6 28 50}
+
+foreach column {0 1 2} {
+  set inst [$block findInst "u_result_stream/u_fifo.u_ram.g_regfile128x64.g_column\\\[$column\\\].u_macro"]
+  if {$inst eq "NULL"} {
+    error "register file $column of the record FIFO not found"
+  }
+  set width [[$inst getMaster] getWidth]
+
+  # Step the pin edge right, one nanometre at a time, to the first place between tracks
+  set edge $pin_edge
+  while {![span_is_clear $vertical_tracks [expr {$edge - $pin_width}] $edge $clearance]} {
+    incr edge
+    if {$edge - $pin_edge > 1000} {
+      error "no place between tracks for the pins of register file $column"
+    }
+  }
+
+  set x [expr {($edge - $width) / double($dbu)}]
+  set y [expr {([$core yMin] + [lindex $row_steps $column] * round(2.16 * $dbu)) / double($dbu)}]
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation MY -exact
+  $inst setPlacementStatus LOCKED
+  puts "register file $column at $x $y MY, pins from [expr {($edge - $pin_width) / double($dbu)}] to [expr {$edge / double($dbu)}]"
+}

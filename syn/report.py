@@ -173,6 +173,12 @@ def main():
         if drc != 0:
             failures.append(f"{drc} DRC errors after detailed route")
 
+        # The router's own list of the violations left by its last pass
+        listed = read_text(reports / "5_route_drc.rpt").count("violation type:")
+        rows.append(("violations listed in 5_route_drc.rpt", f"{listed}"))
+        if listed != 0:
+            failures.append(f"{listed} violations listed in 5_route_drc.rpt")
+
         # Size of the finished design
         final_path = logs / "6_report.json"
         final = json.loads(read_text(final_path))
@@ -185,6 +191,12 @@ def main():
         rows.append(("cell area (um^2)", f"{area:.1f}"))
         rows.append(("utilization (%)", f"{100 * utilization:.1f}"))
 
+        # The routed timing above counts only on extracted parasitics
+        spef = results / "6_final.spef"
+        if not spef.is_file() or spef.stat().st_size == 0:
+            raise Missing(f"{spef}: no extracted parasitics, so the final timing is not the routed one")
+        rows.append(("parasitics of the final timing", spef.name))
+
         # Platform dont-use cells left in the routed netlist
         patterns = dont_use_patterns(reports / "dont_use_cells.txt")
         cells = cell_counts(results / "6_final.v")
@@ -195,6 +207,13 @@ def main():
         if total:
             commonest = ", ".join(f"{name} {number}" for name, number in barred.most_common(4))
             failures.append(f"{total} dont-use cells in the routed netlist ({commonest})")
+
+        # Wall time of each step
+        total = 0.0
+        for step, seconds, memory in stage_times(logs, "6_report"):
+            total += seconds
+            rows.append((f"{step} wall time (min), peak memory (GB)", f"{seconds / 60:.1f}, {memory:.1f}"))
+        rows.append(("floorplan to finish, wall time (min)", f"{total / 60:.1f}"))
     except (Missing, json.JSONDecodeError) as error:
         print(f"layout report incomplete: {error}", file=sys.stderr)
         return 2

@@ -54,8 +54,8 @@ else
 export HOLD_SLACK_MARGIN = 70
 endif
 
-# Hold is repaired again after global route with a higher buffer limit
-export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/grt_hold.tcl
+# Hold is repaired again after the clock tree with a higher buffer limit, as in the full build
+export POST_CTS_TCL = $(SYN_DIR)/cts_corners.tcl
 
 # Timing at each corner after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corners.tcl

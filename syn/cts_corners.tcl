@@ -1,9 +1,9 @@
 # Timing at each corner after the clock tree and its timing repair, run by the flow's CTS step
 
-# The stock repair stops adding hold buffers at a fifth of the instance count. The full build
-# reaches that limit before every register that holds its value through its own enable select
-# meets the hold margin, so hold is repaired once more with a higher limit and the new cells are
-# placed legally.
+# The stock repair stops adding hold buffers at a fifth of the instance count. Both builds reach
+# that limit before every register that holds its value through its own enable select meets the
+# hold margin, so hold is repaired once more with a higher limit and the new cells are placed
+# legally.
 repair_timing -hold -setup_margin $::env(SETUP_SLACK_MARGIN) -hold_margin $::env(HOLD_SLACK_MARGIN) \
   -max_buffer_percent 40 -verbose
 detailed_placement

@@ -33,7 +33,7 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 10 10
 export PLACE_DENSITY_LB_ADDON = 0.10
 
-# The record FIFO's register files are placed by hand with their pins between routing tracks
+# The record FIFO's register files are stacked by hand with their pins facing open rows
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
 
 # The stock floorplan and post-place repair steps set no dont-use cells of their own, and the

@@ -1,16 +1,14 @@
 # Record FIFO register files, placed ahead of the macro placer
 
 # Every signal pin of fakeregfile_128x64 is a 24 nm square on one M4 edge, 144 nm from the next,
-# and the macro's own M4 power straps begin 24 nm inside that edge, where wide metal needs 72 nm.
-# Where the macro placer put them, the first register file had an M3 and an M5 track through its
-# pins and kept 253 router faults there, while the other two, whose pins lay between tracks, routed
-# clean. The RAM macros route
-# clean with tracks through their pins, which are 288 nm or more apart. Each pin edge is therefore
-# put where no M3 or M5 track passes within 5 nm of its pins.
+# and the macro's own wide M4 power straps begin 24 nm inside that edge. Left to the macro placer,
+# the first register file faced the core's edge with an M3 and an M5 track through its pins and
+# kept 253 router faults there. We stack the three register files on the left of the core,
+# mirrored (MY) so that their pins face open rows, and lock them so that the macro placer works
+# around them.
 #
-# We stack the three register files on the left of the core, mirrored (MY) so that their pins face
-# open rows instead of the core's edge or the back of the next macro, and lock them so that the
-# macro placer works around them.
+# Each pin edge is also put where no M3 or M5 track passes within 5 nm of its pins. The router
+# settles these pins sooner then, although a stack with a track through every pin routed clean too.
 
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]

@@ -7,8 +7,9 @@
 # mirrored (MY) so that their pins face open rows, and lock them so that the macro placer works
 # around them.
 #
-# Each pin edge is also put where no M3 or M5 track passes within 5 nm of its pins. The router
-# settles these pins sooner then, although a stack with a track through every pin routed clean too.
+# Each pin edge is also put where no M3 or M5 track passes within 5 nm of its pins, as on the two
+# register files that routed clean under the macro placer. This is a precaution only, because a
+# stack with a track through every pin routed clean as well.
 
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]

@@ -33,6 +33,9 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 10 10
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# The record FIFO's register files are stacked by hand with their pins facing open rows
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+
 # The stock floorplan and post-place repair steps set no dont-use cells of their own, and the
 # repair at the floorplan put about 23,000 of them in
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/dont_use.tcl
@@ -41,8 +44,6 @@ export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SYN_DIR)/dont_use.tcl
 # Repair every violating endpoint, not only the worst few
 export TNS_END_PERCENT = 100
 
-# Hold is repaired with 30 ps to spare at the clock tree and after global route, because routed
-# wires took up to 20 ps of hold slack at the fast corner from the macros' data pins
 # Hold repair margin. The 1 x 4 build's own clock tree is shorter than the full build's, whose
 # insertion delay the output clock carries, and detailed routing took up to 50 ps of hold slack from
 # its outputs, which no step repairs afterwards. Its repair therefore keeps 70 ps, while the full
@@ -52,6 +53,9 @@ export HOLD_SLACK_MARGIN = 30
 else
 export HOLD_SLACK_MARGIN = 70
 endif
+
+# Hold is repaired again after the clock tree with a higher buffer limit, as in the full build
+export POST_CTS_TCL = $(SYN_DIR)/cts_corners.tcl
 
 # Timing at each corner after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corners.tcl

@@ -33,8 +33,13 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 10 10
 export PLACE_DENSITY_LB_ADDON = 0.10
 
-# The record FIFO's register files are stacked by hand with their pins facing open rows
+# The record FIFO's register files are stacked by hand with their pins facing open rows in the
+# 1 x 4 build, whose layout is routed. The full build keeps the macro placer's placement, because
+# with the stack one of its integrator RAMs faced the register files' pins and its clock tree step
+# missed setup at the slow corner by 4.15 ps.
+ifneq ($(PNR_BUILD),2x8)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+endif
 
 # The stock floorplan and post-place repair steps set no dont-use cells of their own, and the
 # repair at the floorplan put about 23,000 of them in

@@ -192,7 +192,7 @@ test: test-top
 # Random cases: the generator writes a case per seed, the model its expectations, and the case
 # runs on the build it names. SEEDS="..." picks other seeds. Seeds that fail are known issues of
 # the README and run apart
-RANDOM_SEEDS := 3 4 8 9 11 12 15 28 35 40 42 65 66 85 94 217 222
+RANDOM_SEEDS := 3 4 8 9 11 12 15 16 22 28 35 40 42 60 65 66 85 94 175 217 222
 RANDOM_KNOWN_FAILING :=
 SEEDS ?= $(RANDOM_SEEDS)
 RANDOM_DIR := $(TESTS_DIR)/random

@@ -6,7 +6,9 @@ FLOW_HOME ?= /opt/orfs/flow
 
 # Simulator: compiles and runs in one step, exits 1 on $error or a failed assertion
 SIM ?= poppy sim
-SIM_FLAGS ?= -Irtl/include --timescale 1ns/1ps
+# One thread for the run and one for the build, because a top-level case took a quarter less CPU
+# time and less wall time this way than with the default threads
+SIM_FLAGS ?= -Irtl/include --timescale 1ns/1ps --threads 1 --build-threads 1
 # sim_run(top, seed, file lists and sources, plusargs)
 sim_run = $(SIM) $(SIM_FLAGS) $(3) --top $(1) --seed $(2) $(4)
 # sim_param(name, value): a top-level parameter of the simulated testbench

@@ -19,8 +19,11 @@ feedlines = $(word 1,$(subst x, ,$(1)))
 qubits = $(word 2,$(subst x, ,$(1)))
 
 VERILATOR ?= verilator
-VERILATOR_BUILD_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-  -Irtl/include --timescale 1ns/1ps --build-jobs 4 -CFLAGS -O0
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+  -Irtl/include --timescale 1ns/1ps --build-jobs 4
+VERILATOR_BUILD_FLAGS := $(VERILATOR_FLAGS) -CFLAGS -O0
+# The top-level testbench runs long enough that -O1 pays for its slower compile several times over
+VERILATOR_TOP_FLAGS := $(VERILATOR_FLAGS) -CFLAGS -O1
 SLANG ?= slang
 
 .PHONY: ci lint elab test synth doc clean

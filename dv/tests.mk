@@ -148,7 +148,7 @@ gen-top:
 define top_binary_rules
 $(call top_binary,$(1)): $(TOP_SOURCES)
 	rm -rf $(VL_DIR)/top-$(1) && mkdir -p $(VL_DIR)/top-$(1)
-	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) $(TOP_FILES) --top-module tb_qcu $(call top_params,$(1)) \
+	$(VERILATOR) $(VERILATOR_TOP_FLAGS) $(TOP_FILES) --top-module tb_qcu $(call top_params,$(1)) \
 	  --Mdir $(VL_DIR)/top-$(1) -o tb_qcu > $(VL_DIR)/top-$(1)/build.log 2>&1 \
 	  || { tail -40 $(VL_DIR)/top-$(1)/build.log; exit 1; }
 endef

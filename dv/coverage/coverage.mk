@@ -43,7 +43,7 @@ cov_top_binary = $(COV_VL)/top-$(1)/tb_qcu
 define cov_top_binary_rules
 $(call cov_top_binary,$(1)): $(TOP_SOURCES)
 	rm -rf $(COV_VL)/top-$(1) && mkdir -p $(COV_VL)/top-$(1)
-	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) $(COV_FLAGS) $(TOP_FILES) --top-module tb_qcu \
+	$(VERILATOR) $(VERILATOR_TOP_FLAGS) $(COV_FLAGS) $(TOP_FILES) --top-module tb_qcu \
 	  $(call top_params,$(1)) --Mdir $(COV_VL)/top-$(1) -o tb_qcu > $(COV_VL)/top-$(1)/build.log 2>&1 \
 	  || { tail -40 $(COV_VL)/top-$(1)/build.log; exit 1; }
 endef

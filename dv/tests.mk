@@ -122,8 +122,8 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call test_rules,$(t))))
 
 test: $(addprefix test-,$(UNIT_TESTS))
 
-# Top level: one model run writes every case, one Verilator build per shipped build runs them all.
-# A case runs on the 2 x 8 build unless its file names another one (build: 1x4)
+# Top level: the model writes each case on its own, one Verilator build per shipped build runs them
+# all. A case runs on the 2 x 8 build unless its file names another one (build: 1x4)
 TOP_CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.yaml)))
 TOP_CASE_DIR := $(TESTS_DIR)/top/cases
 TOP_FILES := -f $(RTL_SIM) -f dv/tb/tb.f dv/tb/tb_dpi.c
@@ -137,12 +137,13 @@ top_sim_params = $(call sim_param,NumFeedlines,$(call feedlines,$(1))) \
 top_binary = $(VL_DIR)/top-$(1)/tb_qcu
 TOP_SOURCES := $(RTL_SIM) $(RTL_SYN) $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/include/*) $(wildcard dv/tb/* dv/props/*)
 
-.PHONY: gen-top test-top $(addprefix test-top-,$(TOP_CASES))
+.PHONY: gen-top test-top $(addprefix test-top-,$(TOP_CASES)) $(addprefix gen-top-,$(TOP_CASES))
 
-gen-top:
-	rm -rf $(TOP_CASE_DIR) && mkdir -p $(TOP_CASE_DIR)
-	$(PYTHON) dv/model/aq_tlm.py $(addprefix dv/tests/cases/,$(addsuffix .yaml,$(TOP_CASES))) \
-	  --out $(TOP_CASE_DIR) > $(TESTS_DIR)/top/gen.log
+gen-top: $(addprefix gen-top-,$(TOP_CASES))
+
+$(addprefix gen-top-,$(TOP_CASES)): gen-top-%:
+	rm -rf $(TOP_CASE_DIR)/$* && mkdir -p $(TOP_CASE_DIR) $(TESTS_DIR)/top/gen
+	$(PYTHON) dv/model/aq_tlm.py dv/tests/cases/$*.yaml --out $(TOP_CASE_DIR) > $(TESTS_DIR)/top/gen/$*.log
 
 # top_binary_rules(build)
 define top_binary_rules
@@ -172,7 +173,7 @@ test-top-$(1)-vl: $(3) $(call top_binary,$(4))
 test-top-$(1): test-top-$(1)-sim test-top-$(1)-vl
 endef
 
-$(foreach c,$(TOP_CASES),$(eval $(call top_rules,$(c),$(TOP_CASE_DIR),gen-top,$(TOP_BUILD_$(c)))))
+$(foreach c,$(TOP_CASES),$(eval $(call top_rules,$(c),$(TOP_CASE_DIR),gen-top-$(c),$(TOP_BUILD_$(c)))))
 
 # Cases listed as known issues in the README run apart and do not fail the suite
 TOP_KNOWN_FAILING := accuracy_range
@@ -181,7 +182,7 @@ TOP_PASSING := $(filter-out $(TOP_KNOWN_FAILING),$(TOP_CASES))
 .PHONY: test-known
 test-top: $(addprefix test-top-,$(TOP_PASSING))
 
-test-known: gen-top $(foreach b,$(BUILDS),$(call top_binary,$(b)))
+test-known: $(addprefix gen-top-,$(TOP_KNOWN_FAILING)) $(foreach b,$(BUILDS),$(call top_binary,$(b)))
 	@for c in $(TOP_KNOWN_FAILING); do \
 	  if $(MAKE) -s test-top-$$c >/dev/null 2>&1; then echo "known issue $$c: passes now"; \
 	  else echo "known issue $$c: fails (see $(TESTS_DIR)/top/sim/$$c.log)"; fi; \

@@ -55,7 +55,7 @@ $(foreach b,$(BUILDS),$(eval $(call cov_top_binary_rules,$(b))))
 define cov_top_rules
 .PHONY: cov-top-$(1)
 
-cov-top-$(1): gen-top $(call cov_top_binary,$(2))
+cov-top-$(1): gen-top-$(1) $(call cov_top_binary,$(2))
 	mkdir -p $(COV_DIR)/top $(COV_DATA) && rm -f $(COV_DATA)/top_$(1).dat
 	$(call cov_top_binary,$(2)) $(call COV_RUN_FLAGS,top_$(1)) +case=$(TOP_CASE_DIR)/$(1) \
 	  > $(COV_DIR)/top/$(1).log 2>&1 || { tail -40 $(COV_DIR)/top/$(1).log; \

@@ -145,7 +145,9 @@ def sim_log(build, test):
 
 
 def gen_target(test):
-    return "gen-top" if test.startswith("test-top-") else "gen-" + re.match(r"test-(\w+)-sim$", test).group(1)
+    if top_case(test):
+        return "gen-top-" + top_case(test)
+    return "gen-" + re.match(r"test-(\w+)-sim$", test).group(1)
 
 
 def gen_dir(build, test):

@@ -1,4 +1,4 @@
-# Mutation check: each row of dv/mutants/table.tsv against its own test, rows in parallel, after the
+# Mutation check: each row of dv/mutants/table.tsv against its own test, rows in parallel, beside the
 # equivalence proofs of the survivors that the table calls equivalent
 
 MUTANTS_JOBS ?= $(shell nproc)
@@ -46,10 +46,12 @@ EQUIV_M78_COMPARE := $(EQUIV_M82_COMPARE)
 MUTANTS_FV := M55
 MUTANTS_FV_SBY_M55 := dv/mutants/equiv/inflight_due.sby
 
-.PHONY: mutants mutants-equiv mutants-draw-list
+.PHONY: mutants mutants-rows mutants-equiv mutants-draw-list
 
-# The proofs first, then every row of the table
-mutants: mutants-equiv
+mutants: mutants-rows mutants-equiv
+
+# Under make -j the rows take their job slots from make, MUTANTS_JOBS at most
+mutants-rows:
 	$(PYTHON) dv/mutants/run.py --build $(MUTANTS_DIR) -j $(MUTANTS_JOBS) --timeout $(MUTANTS_TIMEOUT)
 
 mutants-equiv: $(addprefix mutants-equiv-,$(MUTANTS_EQUIV)) $(addprefix mutants-prove-,$(MUTANTS_PROVE)) \

@@ -24,6 +24,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -35,6 +36,57 @@ SEARCH_WINDOW = 80
 TIMEOUT_S = 600
 COMPILE_ERROR = re.compile(r"^\S+:\d+(:\d+)?: error: ", re.MULTILINE)
 PASSING = {"killed", "waived", "equivalent"}
+
+
+class JobSlots:
+    """Job slots for the tests. Under make -j, the slots are those of make's job server, so the
+    rows share the machine with the targets that run beside them. Otherwise a fixed number of slots."""
+
+    def __init__(self, jobs):
+        self.fd = None
+        self.limit = threading.Semaphore(jobs)
+        # the slot that make gave this script is ours without a token
+        self.implicit = threading.Lock()
+        auth = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if auth is None:
+            return
+        if auth.group(1).startswith("fifo:"):
+            self.fd = os.open(auth.group(1)[len("fifo:"):], os.O_RDWR)
+        else:
+            read_fd, write_fd = (int(n) for n in auth.group(1).split(","))
+            try:
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+            except OSError:
+                sys.exit("make's job server is not open to this script: run it from a recipe line "
+                         "that make knows to be recursive (+)")
+            self.fd = (read_fd, write_fd)
+
+    def acquire(self):
+        self.limit.acquire()
+        if self.fd is None or self.implicit.acquire(blocking=False):
+            return None
+        read_fd = self.fd if isinstance(self.fd, int) else self.fd[0]
+        while True:
+            try:
+                return os.read(read_fd, 1)
+            except InterruptedError:
+                continue
+
+    def release(self, token):
+        if self.fd is not None:
+            if token is None:
+                self.implicit.release()
+            else:
+                os.write(self.fd if isinstance(self.fd, int) else self.fd[1], token)
+        self.limit.release()
+
+    def run(self, function, *args):
+        token = self.acquire()
+        try:
+            return function(*args)
+        finally:
+            self.release(token)
 
 
 def read_table(path):
@@ -270,14 +322,17 @@ def main():
     root.mkdir(parents=True, exist_ok=True)
     tests = sorted({r["test"] for r in selected})
 
-    # stimulus once per test, then the baselines and the rows side by side
+    # stimulus once per test, then the baselines and the rows side by side, the top-level tests
+    # first because they take longest
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        generated = dict(zip(tests, pool.map(lambda test: generate(root, test), tests)))
-        ready = [t for t in tests if generated[t]]
-        baselines = [pool.submit(run_baseline, root, t, args.timeout) for t in ready]
+        generated = dict(zip(tests, pool.map(lambda test: slots.run(generate, root, test), tests)))
+        ready = sorted((t for t in tests if generated[t]), key=lambda t: top_case(t) is None)
+        baselines = [pool.submit(slots.run, run_baseline, root, t, args.timeout) for t in ready]
         revs = drawn_revs(header)
-        futures = [pool.submit(run_row, root, r, rev_of(revs, r["id"]), args.timeout)
-                   for r in selected if generated[r["test"]]]
+        futures = [pool.submit(slots.run, run_row, root, r, rev_of(revs, r["id"]), args.timeout)
+                   for r in sorted(selected, key=lambda r: top_case(r["test"]) is None)
+                   if generated[r["test"]]]
         baseline = {t: ("no-stimulus", f"see {root / 'gen' / t / 'gen.log'}") for t in tests if not generated[t]}
         for future in baselines:
             test, outcome, seconds, detail = future.result()

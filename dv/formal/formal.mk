@@ -10,10 +10,14 @@ FORMAL_PROPERTIES := group_bound group_release discard stream_sequence feedback_
   $(addprefix formal-bug-,$(FORMAL_PROPERTIES))
 
 # Every proof must pass, and the table is printed even when one does not. The proofs run in parallel
-# even without -j, FORMAL_JOBS at a time.
+# even without -j, FORMAL_JOBS at a time. Under make -j they take their slots from make instead,
+# because a forced -j in the sub-make would run them on top of the jobs already running.
+formal_table = $(PYTHON) dv/formal/fv_run.py table --build $(FORMAL_DIR) $(FORMAL_PROPERTIES)
+
 formal:
-	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-run-,$(FORMAL_PROPERTIES))
-	$(PYTHON) dv/formal/fv_run.py table --build $(FORMAL_DIR) $(FORMAL_PROPERTIES)
+	$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) \
+	  $(addprefix formal-run-,$(FORMAL_PROPERTIES)) || { $(formal_table); exit 1; }
+	$(formal_table)
 
 $(addprefix formal-run-,$(FORMAL_PROPERTIES)): formal-run-%:
 	TMPDIR=/tmp $(PYTHON) dv/formal/fv_run.py prove --build $(FORMAL_DIR) --timeout $(FORMAL_TIMEOUT) $*

@@ -28,8 +28,6 @@ SLANG ?= slang
 
 .PHONY: ci lint elab test synth doc clean
 
-ci: lint elab doc test coverage mutants formal
-
 # Lint: Verilator and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -71,6 +69,11 @@ include dv/netlist.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+
+# The top-level testbench builds gate most of the runs, and the proofs and mutant rows are the
+# longest chains, so make starts those first
+ci: $(foreach b,$(BUILDS),$(call top_binary,$(b)) $(call cov_top_binary,$(b))) formal mutants \
+  lint elab doc test coverage
 
 clean:
 	rm -rf $(BUILD)

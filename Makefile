@@ -22,8 +22,10 @@ VERILATOR ?= verilator
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
   -Irtl/include --timescale 1ns/1ps --build-jobs 4
 VERILATOR_BUILD_FLAGS := $(VERILATOR_FLAGS) -CFLAGS -O0
-# The top-level testbench runs long enough that -O1 pays for its slower compile several times over
-VERILATOR_TOP_FLAGS := $(VERILATOR_FLAGS) -CFLAGS -O1
+# The top-level testbench runs long enough that -O1 pays for its slower compile several times over.
+# We optimize only the per-cycle code (OPT_FAST) and leave the start-up code at -O0, because at -O1
+# the coverage build's largest start-up file took over 20 minutes to compile on its own.
+VERILATOR_TOP_FLAGS := $(VERILATOR_FLAGS) -MAKEFLAGS OPT_FAST=-O1
 SLANG ?= slang
 
 .PHONY: ci lint elab test synth doc clean

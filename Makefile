@@ -19,13 +19,16 @@ feedlines = $(word 1,$(subst x, ,$(1)))
 qubits = $(word 2,$(subst x, ,$(1)))
 
 VERILATOR ?= verilator
-VERILATOR_BUILD_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-  -Irtl/include --timescale 1ns/1ps --build-jobs 4 -CFLAGS -O0
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+  -Irtl/include --timescale 1ns/1ps --build-jobs 4
+VERILATOR_BUILD_FLAGS := $(VERILATOR_FLAGS) -CFLAGS -O0
+# The top-level testbench runs long enough that -O1 pays for its slower compile several times over.
+# We optimize only the per-cycle code (OPT_FAST) and leave the start-up code at -O0, because at -O1
+# the coverage build's largest start-up file took over 20 minutes to compile on its own.
+VERILATOR_TOP_FLAGS := $(VERILATOR_FLAGS) -MAKEFLAGS OPT_FAST=-O1
 SLANG ?= slang
 
 .PHONY: ci lint elab test synth doc clean
-
-ci: lint elab doc test coverage mutants formal
 
 # Lint: Verilator and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))
@@ -69,6 +72,11 @@ include dv/mutants/mutants.mk
 include dv/bugs/bugs.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+
+# The top-level testbench builds gate most of the runs, and the proofs and mutant rows are the
+# longest chains, so make starts those first
+ci: $(foreach b,$(BUILDS),$(call top_binary,$(b)) $(call cov_top_binary,$(b))) formal mutants \
+  lint elab doc test coverage
 
 clean:
 	rm -rf $(BUILD)

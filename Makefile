@@ -75,7 +75,7 @@ include dv/coverage/coverage.mk
 
 # The top-level testbench builds gate most of the runs, and the proofs and mutant rows are the
 # longest chains, so make starts those first
-ci: $(foreach b,$(BUILDS),$(call top_binary,$(b)) $(call cov_top_binary,$(b))) formal mutants \
+ci: $(foreach b,$(BUILDS),$(call top_binary,$(b)) $(call cov_top_binary,$(b))) formal mutants test-bugs \
   lint elab doc test coverage
 
 clean:

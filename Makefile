@@ -73,10 +73,13 @@ include dv/bugs/bugs.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-# The top-level testbench builds gate most of the runs, and the proofs and mutant rows are the
-# longest chains, so make starts those first
-ci: $(foreach b,$(BUILDS),$(call top_binary,$(b)) $(call cov_top_binary,$(b))) formal mutants test-bugs \
-  lint elab doc test coverage
+# The top-level testbench builds gate most of the runs, the feedforward and engine unit builds
+# take up to ten minutes each, and the proofs and mutant rows are the longest chains, so make
+# starts those first
+CI_LONG_UNITS := feedforward engine
+ci: $(foreach b,$(BUILDS),$(call top_binary,$(b)) $(call cov_top_binary,$(b))) \
+  $(foreach t,$(CI_LONG_UNITS),$(COV_VL)/$(t)/$(TEST_$(t)_TOP) $(VL_DIR)/$(t)/$(TEST_$(t)_TOP)) \
+  formal mutants test-bugs lint elab doc test coverage
 
 clean:
 	rm -rf $(BUILD)

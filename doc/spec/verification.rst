@@ -991,6 +991,19 @@ engine's busy output now also covers the records that wait for an LRU slot, and 
 table it leaves the table. Of the other 58 rows, 53 are killed and 5 proved equivalent, and none is
 waived.
 
+Deliberate simulation test bugs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some faults slip past every case although the specification rules them out at the ports. For each
+such fault we write a case that shows it, and keep the fault as a deliberate test bug in
+``dv/bugs/table.tsv``, applied only to a copy of the RTL. ``make test-bugs`` runs every row's case on
+an unchanged copy, which must pass, and on the copy with the fault, which must fail by the testbench's
+own checks. A build error or a wall-clock time-out fails the target. The first row removes the
+shot comparison of a feedforward lookup, which only ``ff_shot_behind`` catches, because a source's
+entry is cleared when its lane takes the next strobe. In that case the target group is a shot behind
+its source, and the source has already written its next shot's result under the same measure index
+when the target looks it up.
+
 Netlist runs
 ~~~~~~~~~~~~
 

@@ -18,6 +18,7 @@ NO_PATHS = "No paths found."
 INSTANCE_LINE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 NOT_CELLS = {"module", "input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1",
              "tri"}
+LATENCY_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+latency\s*$")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
@@ -66,6 +67,14 @@ def dont_use_patterns(path):
     return patterns
 
 
+def insertion_delay(path):
+    """Earliest and latest rising clock arrival at the registers and macros."""
+    for line in read_text(path).splitlines():
+        if match := LATENCY_LINE.match(line):
+            return float(match.group(1)), float(match.group(2))
+    raise Missing(f"{path}: no latency line")
+
+
 def metric(metrics, path, key):
     if key not in metrics:
         raise Missing(f"{path}: no metric {key}")
@@ -110,6 +119,11 @@ def cts_summary(reports, logs):
     rows = []
     negative = []
     corner_rows(reports, 4, rows, negative)
+
+    # The port clocks carry a fixed insertion delay, so the tree is shown beside it
+    for corner in CORNERS:
+        earliest, latest = insertion_delay(reports / f"4_clock_latency_{corner}.rpt")
+        rows.append((f"clock insertion delay {corner} (ps)", f"{earliest:.1f} to {latest:.1f}"))
 
     cts_path = logs / "4_1_cts.json"
     cts = json.loads(read_text(cts_path))

@@ -2,7 +2,8 @@
 """Summary of a layout, read from the flow's reports, metrics and logs.
 
 After the finish stage (the default) every figure is held against its target. After the clock tree
-(--stage cts) the figures are reported without a target, because routing still changes them."""
+(--stage cts) only setup at the slow corner and hold at the fast one are held against theirs: no
+negative setup slack, and hold with the margin that the repair aimed at."""
 
 import argparse
 import fnmatch
@@ -19,6 +20,7 @@ INSTANCE_LINE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\
 NOT_CELLS = {"module", "input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1",
              "tri"}
 LATENCY_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+latency\s*$")
+HOLD_MARGIN = re.compile(r"^repair_timing .*-hold_margin (-?\d+(?:\.\d+)?)")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
@@ -75,6 +77,14 @@ def insertion_delay(path):
     raise Missing(f"{path}: no latency line")
 
 
+def hold_margin(path):
+    """Hold margin of the first timing repair that the step's log echoes."""
+    for line in read_text(path).splitlines():
+        if match := HOLD_MARGIN.match(line):
+            return float(match.group(1))
+    raise Missing(f"{path}: no repair_timing with a hold margin")
+
+
 def metric(metrics, path, key):
     if key not in metrics:
         raise Missing(f"{path}: no metric {key}")
@@ -119,6 +129,13 @@ def cts_summary(reports, logs):
     rows = []
     negative = []
     corner_rows(reports, 4, rows, negative)
+
+    # Hold at the fast corner must keep the repair's margin, as printed in the report
+    margin = hold_margin(logs / "4_1_cts.log")
+    hold = round(worst_slack(reports / "4_hold_BC_worst.rpt"), 2)
+    rows.append(("hold margin of the repair (ps)", f"{margin:.2f}"))
+    if 0 <= hold < margin:
+        negative.append(f"hold slack at BC is {hold:.2f} ps, under the margin of {margin:.2f} ps")
 
     # The port clocks carry a fixed insertion delay, so the tree is shown beside it
     for corner in CORNERS:
@@ -166,8 +183,8 @@ def main():
         for name, value in rows:
             print(f"{name:<{width}}  {value}")
         for item in negative:
-            print(f"negative after the clock tree: {item}")
-        return 0
+            print(f"target missed after the clock tree: {item}")
+        return 1 if negative else 0
 
     try:
         # Timing at each corner

@@ -43,6 +43,9 @@ drive_ready_i[q]             in     1          channel q can take a trigger in t
 readout_valid_o[q]           out    1          depletion trigger of readout channel q
 readout_pulse_o[q]           out    8          pulse ID
 readout_ready_i[q]           in     1          readout channel q can take a trigger in this cycle
+dec_tvalid_o                 out    1          decoder stream beat valid (see Decoder port)
+dec_tready_i                 in     1          decoder takes the beat
+dec_tdata_o                  out    128        decoder stream beat
 m_axi_aw*                    out/in            AXI4 write address (40 bits, one ID, INCR, 16-byte beats)
 m_axi_w*                     out/in            AXI4 write data (128 bits)
 m_axi_b*                     in/out            AXI4 write response
@@ -82,7 +85,8 @@ constant              cycles  meaning
 ===================== ======= =====================================================================
 WINDOW_LEAD           4       window request to the port cycle of the window's first word
 MEAS_LEAD             6       act cycle of a measure to the port cycle of its window's first word
-PLAY_LATENCY          6       act cycle of a lane trigger (PLAY or FEEDFORWARD) to the drive port
+PLAY_LATENCY          6       act cycle of a lane trigger (PLAY, FEEDFORWARD or a measure's shelve)
+                              to the drive port
 RESULT_LATENCY        19      port cycle of a window's last word to the result at the feedback network
 FEEDBACK_LATENCY      23      port cycle of a first window's last word to the conditional trigger
 FEEDFORWARD_LATENCY   25      port cycle of the last source window's last word to the correction,
@@ -92,6 +96,8 @@ STROBE_GAP            2       cycle a lane takes a shot strobe to its earliest n
 RELEASE_GAP           2       barrier release to the earliest next act cycle
 TRIG_CAPTURE_LATENCY  2       cycle trig_i rises to the shot strobe
 BARRIER_LATENCY       2       last arrival at a barrier to the release, at most
+DECODER_LATENCY       3       result at the feedback network to its beat on the decoder port, with
+                              the port's queue and FIFO empty and TREADY high
 ===================== ======= =====================================================================
 
 FEEDBACK_LATENCY is the specification's limit of 32 cycles or less, and it is the same for every qubit and
@@ -112,6 +118,10 @@ this table from the design's package, never from a copy.
 .. include:: spec/tracking.rst
 
 .. include:: spec/depletion.rst
+
+.. include:: spec/shelving.rst
+
+.. include:: spec/decoder_port.rst
 
 .. include:: spec/records.rst
 

@@ -10,11 +10,12 @@ drive channels put the plays of the lanes and the triggers of the engines on the
 Measurement tags
 ~~~~~~~~~~~~~~~~
 
-Every window carries a 13-bit tag from its request to its result:
+Every window carries a 14-bit tag from its request to its result:
 
 ========= ====== ===============================================================
 field     bits   meaning
 ========= ====== ===============================================================
+shelved   1      1 for a window of a shelved measure (see Excited-state shelving)
 herald    1      1 for a herald window of a conditional reset, 0 otherwise
 shot      4      bits 3:0 of the shot number latched at the shot's start
 index     8      the measure's count within the shot, from the lane, which stops

@@ -60,7 +60,7 @@ word   bits    field
 0      31:0    I, two's complement
 1      31:0    Q, two's complement
 2      3:0     LRU pulses taken at the drive port for this record (0 to 8)
-2      4       shelved, reserved (0)
+2      4       shelved (see Excited-state shelving)
 2      7:5     reserved, 0
 2      15:8    boundary epoch (see Centroid tracking)
 2      16      tracking alarm active

@@ -99,6 +99,7 @@ SLVERR   STREAM_CTRL write that changes FULL_MODE while the stream is enabled
 SLVERR   STREAM_CTRL write that enables the stream while RING_BASE is not aligned to RING_SIZE
 SLVERR   RING_BASE_LO, RING_BASE_HI or RING_SIZE write while the stream is enabled
 SLVERR   RING_SIZE value outside 12 to 24
+SLVERR   SHELVE write with a shelve lead below SHELVE_LEAD_MIN
 DECERR   no register at the address, or a qubit or group index the build does not have
 ======== =======================================================================================
 
@@ -157,6 +158,8 @@ offset  name             type   reset        fields
 0x0CC   INT_ENABLE       RW     0            one enable per INT_STATUS bit
 0x0D0   GROUP_HALTED     RO     input        [g] group g is halted
 0x0D4   QUBIT_IDLE       RO     input        [q] qubit q is idle
+0x0E0   DEC_CTRL ...     RW/RO               decoder port settings, counter and status, 0x0E0 to
+                                             0x0F4 (see Decoder port)
 ======= ================ ====== ============ ====================================================
 
 TB_SOURCE, TB_PERIOD and TB_REPEAT drive the timebase configuration directly, and the timebase defines
@@ -281,6 +284,8 @@ offset  name               type   reset   fields
 0x68    REF_LEAKAGE_I      RW     0       reference centroid of leakage, I
 0x6C    REF_LEAKAGE_Q      RW     0       reference centroid of leakage, Q
 0x70    DEPLETION          RW     0       [7:0] depletion delay, 0 to 255 cycles
+0x74    SHELVE             RW     below   [7:0] shelve pulse ID, [15:8] shelved_pi pulse ID,
+                                          [23:16] shelve lead, [31:24] shelved class map
 ======= ================== ====== ======= =========================================================
 
 The active set resets to the same values as the shadows: every field 0 except the group, which is the
@@ -289,7 +294,8 @@ coefficients 0, and each qubit is a group of its own. FF_PULSE holds the pulses 
 codes 1 to 3 select, in ``ff_pulse[0]`` to ``ff_pulse[2]``. TRACK_CTRL to REF_LEAKAGE_Q hold the
 tracking settings of the Centroid tracking section (``track_*`` fields, references in ``track_ref[j]``
 for class j). Every copy also reloads the qubit's tracking one cycle later. PULSE bits 31:24 and
-DEPLETION hold ``depletion_pulse`` and ``depletion_delay`` (see Resonator depletion).
+DEPLETION hold ``depletion_pulse`` and ``depletion_delay`` (see Resonator depletion). SHELVE resets to
+0xD4010000 and refuses a lead below SHELVE_LEAD_MIN with SLVERR (see Excited-state shelving).
 
 Software writes the shadows in any order and then sets APPLY. The whole set is copied to the active set
 in one cycle. A busy qubit takes it at the start of its next shot and an idle qubit takes it at once (by

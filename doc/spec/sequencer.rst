@@ -36,7 +36,8 @@ opcode   name        bits      operand
 2        MEASURE     10:0      window length, 4 to 1,024
                      11        mode: 0 plain, 1 conditional reset
                      12        LRU: leakage-reduction pulse (see Leakage-reduction pulses)
-                     13        SHELVE, reserved (not built)
+                     13        SHELVE: shelve pulse before each window (see Excited-state
+                               shelving)
                      14        DEPLETE: depletion triggers (see Resonator depletion)
                      20:15     reserved
 3        BRANCH      3:0       source qubit
@@ -67,9 +68,8 @@ opcode   name        bits      operand
 7        EXT         20:18     sub-opcode 1 to 7, undefined
 ======== =========== ========= ============================================================
 
-Reserved bits must be 0. The SHELVE flag of MEASURE belongs to a feature that this release does not
-contain, so it is a reserved bit and halts the group with HALT_RESERVED, and an EXT instruction
-with a sub-opcode other than 0 halts it with HALT_OPCODE. A program therefore never runs with an
+Reserved bits must be 0, and a reserved bit that is set halts the group with HALT_RESERVED. An EXT
+instruction with a sub-opcode other than 0 halts it with HALT_OPCODE. A program therefore never runs with an
 instruction that the lane does not carry out. The state numbers of a state set are those of
 ``qstate_e`` (0 ground, 1 excited, 2 leakage, 3 ambiguous), so a state set of 0010 branches on an
 excited result. For example, PLAY of pulse 0x11 at ts 10 is 0x2000_0140_0011, a BRANCH at ts 10 on

@@ -103,6 +103,17 @@ package aq_pkg;
   // shortest windows
   localparam int unsigned DEPLETION_PENDING = (DEPLETION_DELAY_MAX + 1) / MIN_WINDOW;
 
+  // Shelving
+  localparam int unsigned SHELVE_LEAD_WIDTH = 8;
+
+  // Decoder port
+  localparam int unsigned DECODER_DATA_WIDTH = 128;
+  localparam int unsigned DECODER_SEQ_WIDTH = 16;
+  localparam int unsigned DECODER_QUEUE_DEPTH = 2;
+  localparam int unsigned DECODER_FIFO_DEPTH = 32;
+  localparam int unsigned DECODER_LATENCY = 3;
+  localparam int unsigned DECODER_LATENCY_LIMIT = 4;
+
   // Host side
   localparam int unsigned REG_ADDR_WIDTH = 18;
   localparam int unsigned REG_DATA_WIDTH = 32;
@@ -152,6 +163,9 @@ package aq_pkg;
   localparam int unsigned PLAY_LATENCY_LIMIT = 8;
   localparam int unsigned FEEDFORWARD_LATENCY = RESULT_LATENCY + PLAY_LATENCY;
   localparam int unsigned MEAS_LEAD = LANE_ISSUE_DEPTH + ENGINE_REQ_DEPTH + WINDOW_LEAD;
+  // The shelve plays PLAY_LATENCY after the act, and the window must not open before A + MEAS_LEAD
+  localparam int unsigned SHELVE_LEAD_MIN =
+      (MEAS_LEAD > PLAY_LATENCY + 1) ? MEAS_LEAD - PLAY_LATENCY : 1;
   localparam int unsigned FEEDBACK_LIMIT = 32;
   localparam int unsigned GROUP_MARGIN_LIMIT = 32;
 
@@ -204,6 +218,7 @@ package aq_pkg;
 
   // Identity of a measurement, carried from window request to result
   typedef struct packed {
+    logic shelved;
     logic herald;
     logic [SHOT_TAG_WIDTH-1:0] shot;
     logic [MEAS_INDEX_WIDTH-1:0] index;
@@ -348,6 +363,7 @@ package aq_pkg;
     window_len_t length;
     meas_mode_e mode;
     logic lru;
+    logic shelve;
     logic deplete;
     logic [MEAS_INDEX_WIDTH-1:0] index;
   } meas_req_t;
@@ -422,6 +438,7 @@ package aq_pkg;
     iq_t i;
     iq_t q;
     logic [LRU_COUNT_WIDTH-1:0] lru_count;
+    logic shelved;
     track_epoch_t epoch;
     logic track_alarm;
   } record_desc_t;
@@ -449,6 +466,10 @@ package aq_pkg;
     pulse_id_t lru_pulse;
     pulse_id_t depletion_pulse;
     logic [DEPLETION_DELAY_WIDTH-1:0] depletion_delay;
+    pulse_id_t shelve_pulse;
+    pulse_id_t shelved_pi_pulse;
+    logic [SHELVE_LEAD_WIDTH-1:0] shelve_lead;
+    qstate_e [2**$bits(qstate_e)-1:0] shelve_map;
     pulse_id_t [FF_PULSES-1:0] ff_pulse;
     logic [SLOT_WIDTH-1:0] pulse_slot;
     logic [SLOT_WIDTH-1:0] settle;
@@ -492,6 +513,29 @@ package aq_pkg;
     logic [31:0] tail;
   } stream_cfg_t;
 
+  // Decoder port settings, as the registers hold them
+  typedef struct packed {
+    logic enable;
+    logic [MAX_QUBITS-1:0] mask;
+    logic [MAX_QUBITS-1:0] herald;
+  } decoder_cfg_t;
+
+  // One decoder beat, in the bit order of the port
+  typedef struct packed {
+    logic [DECODER_SEQ_WIDTH-1:0] seq;
+    logic [6:0] reserved;
+    logic halt;
+    cause_t causes;
+    logic shelved;
+    logic herald;
+    logic adc_fault;
+    qstate_e state;
+    logic [MEAS_INDEX_WIDTH-1:0] index;
+    qubit_id_t qubit;
+    shot_t shot;
+    time_t timestamp;
+  } decoder_beat_t;
+
   // Latency rules of the plan, checked wherever aq_qcu elaborates
   function automatic bit latency_budget_ok();
     return (FEEDBACK_LATENCY <= FEEDBACK_LIMIT)
@@ -499,6 +543,9 @@ package aq_pkg;
         && (BARRIER_LATENCY <= 2)
         && (RESULT_LATENCY + PLAY_LATENCY <= FEEDBACK_LIMIT)
         && (PLAY_LATENCY <= PLAY_LATENCY_LIMIT)
+        && (PLAY_LATENCY + SHELVE_LEAD_MIN >= MEAS_LEAD)
+        && (DECODER_LATENCY <= DECODER_LATENCY_LIMIT)
+        && ($bits(decoder_beat_t) == DECODER_DATA_WIDTH)
         && (TRACK_SLOT * MAX_QUBITS <= TRACK_PERIOD)
         && (TRACK_SET_LATENCY < TRACK_SLOT)
         && (TRACK_UPDATE_DEPTH <= MIN_WINDOW);

@@ -1,0 +1,127 @@
+Decoder port
+------------
+
+An error-correcting experiment needs the syndrome results in an external decoder while the shots still
+run, long before the host reads the ring. The decoder port is an AXI4-Stream master that sends one beat
+for every result of a lane-requested window of the qubits it serves, with enough of the shot's state
+that the decoder never takes a result of a marked shot for a clean one. It runs beside the result
+stream and takes nothing from it: records, triggers and the timeline are the same whatever the decoder
+does with TREADY.
+
+Port
+~~~~
+
+============================ ====== ========== ==================================================
+port                         dir    width      function
+============================ ====== ========== ==================================================
+dec_tvalid_o                 out    1          a beat is on dec_tdata_o
+dec_tready_i                 in     1          the decoder takes the beat in this cycle
+dec_tdata_o                  out    128        the beat, laid out below
+============================ ====== ========== ==================================================
+
+A beat is taken in a cycle where ``dec_tvalid_o`` and ``dec_tready_i`` are both high. Once valid, a beat
+stays on the port with its data unchanged until it is taken. ``dec_tvalid_o`` and ``dec_tdata_o`` come
+from registers, and ``dec_tready_i`` keeps the port timing rule of Port timing: it ends in the register
+slice at the output and reaches no FIFO read in its own cycle. In reset and in the first cycle out of
+reset ``dec_tvalid_o`` is low.
+
+Beats
+~~~~~
+
+A result arrives at the feedback network in cycle t = E + 19 (see Feedback network). It gives a beat
+when all of these hold in t:
+
+* the port is enabled (DEC_CTRL bit 0) and the qubit's bit of DEC_MASK is set,
+* the window is the window of a plain measure or the first window of a conditional reset, or it is a
+  herald window and the qubit's bit of DEC_HERALD is set,
+* the result reaches its engine, so a result that a flush drops in t gives none.
+
+The result is in its qubit's queue at the end of t. Each qubit has a queue of two beats, an arbiter
+moves one beat a cycle from the queues into a FIFO of DECODER_FIFO_DEPTH (32) beats, taking the qubits
+in turn from the one after the qubit it moved last, and the FIFO feeds the port. With the queue and the
+FIFO empty and TREADY high, the beat is on the port in t + DECODER_LATENCY (3). Beats of one qubit keep
+their order.
+
+=========== ====== =====================================================================================
+bits        width  field
+=========== ====== =====================================================================================
+47:0        48     timestamp: the port cycle of the window's first word, t - RESULT_LATENCY - L + 1 for
+                   a window of L words, or the halt cycle h for a halt beat
+79:48       32     the lane's shot number in t (as in records)
+83:80       4      qubit
+91:84       8      measure index of the window (255 when the lane's count stopped there)
+93:92       2      reported state (``qstate_e``), 0 in a halt beat
+94          1      ADC fault of the result, 0 in a halt beat
+95          1      herald: the beat belongs to a herald window
+96          1      shelved: the window was shelved (see Excited-state shelving)
+103:97      7      the shot's causes (``cause_t``, bit 97 adc to bit 103 exhausted)
+104         1      halt beat
+111:105     7      reserved, 0
+127:112     16     sequence number
+=========== ====== =====================================================================================
+
+The causes are those the qubit's engine has accumulated in the shot before t, by the cut-off rule of
+Causes: every cause found before the arrival cycle, whether a record has carried it yet or not. The
+result's own ADC fault and state, found in t, are in their own fields and not among the causes. For
+example, lane 3 plays at ts 100 into a drive channel whose ready is low and measures at ts 110 with a
+window of 8 words. In a shot with T0 = 1000 the play's fault is found in 1107, the window covers 1116 to
+1123 and the result arrives in 1142, so its beat has cause channel. A result whose shot is already late
+or timed out carries late or timeout in the same way.
+
+Halt beats
+~~~~~~~~~~
+
+A halt of a group in cycle h, or the flush of a restart of a running group, abandons the windows of its
+qubits. In h + 1, with the halt records, every member whose qubit has an outstanding window sends one
+halt beat, if the port is enabled and the qubit is in the mask in h + 1. A window is outstanding from
+the cycle its measure is accepted (or, for a herald with the qubit's herald bit set, from its round's
+trigger request) up to the cycle before its result arrives. The halt beat carries the halt cycle as its
+timestamp, the lane's shot number, the index of the oldest outstanding window, its herald and shelved
+flags, the causes accumulated before h plus halt, and bit 104 set. It is numbered in the sequence like
+any beat. A member with no window outstanding sends none, and the other groups' qubits are not touched.
+A restart of a stopped or halted group has no window outstanding and sends nothing.
+
+Sequence numbers and drops
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The arbiter finds a full queue when both entries are taken and it does not move one of them in the same
+cycle. A beat that meets a full queue is dropped. The FIFO holds the arbiter off when it is full, so
+beats are lost only at the queues, and no beat is ever sent twice.
+
+The 16-bit sequence counter works like the record stream's. It steps by one for every beat written into
+the FIFO and by one for every drop, so consecutive beats on the port differ by one plus the drops
+between them. A drop in t is counted in t + 2, and when a beat is written and drops are counted in the
+same cycle, the beat takes the counter's value and the drops take the next numbers. Every drop also
+counts in DEC_DROP_COUNT, which stops at 0xFFFFFFFF.
+
+Nothing else waits for the port. With TREADY low for a long time the FIFO and then the queues fill, and
+every later beat is dropped and counted until the decoder takes beats again.
+
+Settings and host access
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port has its registers in the global block:
+
+======= ================ ====== ======= ===========================================================
+offset  name             type   reset   fields
+======= ================ ====== ======= ===========================================================
+0x0E0   DEC_CTRL         RW     0       [0] ENABLE
+0x0E4   DEC_MASK         RW     0       [15:0] qubits served by the port
+0x0E8   DEC_HERALD       RW     0       [15:0] send the herald windows of the qubit
+0x0EC   DEC_DROP_COUNT   RW     0       beats dropped at a full queue, saturating
+0x0F0   DEC_SEQ          RW     0       [15:0] the next sequence number
+0x0F4   DEC_STATUS       RO     input   [0] a beat is waiting on the port, [1] a queue or the FIFO
+                                        holds a beat
+======= ================ ====== ======= ===========================================================
+
+Mask and herald bits of qubits the build does not have read as 0 and ignore writes. DEC_CTRL, DEC_MASK
+and DEC_HERALD reach the port in cycle 3 of their write. A result or halt beat is judged by the settings
+as they are in its own cycle (t, or h + 1 for a halt beat), so one in cycle 2 of the write follows the
+old settings and one in cycle 3 the new ones. A change never touches beats already in a queue, the FIFO
+or on the port: they are all sent. Disabling the port therefore stops new beats, and DEC_STATUS bit 1
+shows when the last queued beat has left.
+
+DEC_DROP_COUNT is loaded by a write and cleared by the COUNTER_CLEAR command like DROP_COUNT, with the
+drops of the same cycle counted on top. A write of DEC_SEQ loads the counter in cycle 3 of the write. A
+beat written into the FIFO in that cycle takes the loaded value, and drops counted in that cycle take the
+numbers after it, so no number is ever given twice since the load.

@@ -520,6 +520,14 @@ package aq_pkg;
     logic [MAX_QUBITS-1:0] herald;
   } decoder_cfg_t;
 
+  // Oldest window of a reset engine that the decoder port would report, for its halt beats
+  typedef struct packed {
+    logic valid;
+    logic herald;
+    logic shelved;
+    logic [MEAS_INDEX_WIDTH-1:0] index;
+  } decoder_pending_t;
+
   // One decoder beat, in the bit order of the port
   typedef struct packed {
     logic [DECODER_SEQ_WIDTH-1:0] seq;

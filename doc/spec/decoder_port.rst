@@ -36,11 +36,19 @@ when all of these hold in t:
   herald window and the qubit's bit of DEC_HERALD is set,
 * the result reaches its engine, so a result that a flush drops in t gives none.
 
-The result is in its qubit's queue at the end of t. Each qubit has a queue of two beats, an arbiter
-moves one beat a cycle from the queues into a FIFO of DECODER_FIFO_DEPTH (32) beats, taking the qubits
-in turn from the one after the qubit it moved last, and the FIFO feeds the port. With the queue and the
-FIFO empty and TREADY high, the beat is on the port in t + DECODER_LATENCY (3). Beats of one qubit keep
-their order.
+The beat is in its qubit's queue at the end of t. Each qubit has a queue of two beats. In every cycle
+in which the FIFO of DECODER_FIFO_DEPTH (32) beats is not full, as it stands at the start of the cycle,
+the arbiter moves the oldest beat of one queue into it. It takes the qubits in turn, starting from the
+qubit after the one it moved last (from qubit 0 after reset), so a beat that enters its queue in t is
+written into the FIFO in t + 1 at the earliest. A FIFO read in the same cycle does not make room for
+that cycle's write.
+
+The FIFO feeds an output slice that holds the beat on the port and one spare. In every cycle in which the
+spare is empty at the start of the cycle and the FIFO holds a beat, the FIFO's oldest beat is read. It
+is on the port from the next cycle if the port holds no beat or its beat is taken in this cycle, and it
+goes into the spare otherwise. The spare's beat moves onto the port in the cycle after the port's beat
+is taken. So with the queue and the FIFO empty and TREADY high, the beat is written into the FIFO in
+t + 1, read in t + 2 and on the port in t + DECODER_LATENCY (3). Beats of one qubit keep their order.
 
 =========== ====== =====================================================================================
 bits        width  field
@@ -72,10 +80,14 @@ Halt beats
 ~~~~~~~~~~
 
 A halt of a group in cycle h, or the flush of a restart of a running group, abandons the windows of its
-qubits. In h + 1, with the halt records, every member whose qubit has an outstanding window sends one
-halt beat, if the port is enabled and the qubit is in the mask in h + 1. A window is outstanding from
-the cycle its measure is accepted (or, for a herald with the qubit's herald bit set, from its round's
-trigger request) up to the cycle before its result arrives. The halt beat carries the halt cycle as its
+qubits. In h + 1, with the halt records, every member whose qubit has an outstanding window in h sends
+one halt beat, if the port is enabled and the qubit is in the mask in h + 1. A lane's window is
+outstanding in h when the lane presented its measure request in or before h and the window's result
+did not reach the engine before h, so a request still waiting for ``meas_ready`` counts, and so does a
+window whose result would arrive in h itself, because the flush drops that result. A herald window is
+outstanding in h, if the qubit's herald bit is set in h + 1, when the result that schedules it (the
+previous result of the reset) reached the engine before h and the herald's own result did not. The halt
+beat carries the halt cycle as its
 timestamp, the lane's shot number, the index of the oldest outstanding window, its herald and shelved
 flags, the causes accumulated before h plus halt, and bit 104 set. It is numbered in the sequence like
 any beat. A member with no window outstanding sends none, and the other groups' qubits are not touched.
@@ -88,11 +100,14 @@ The arbiter finds a full queue when both entries are taken and it does not move 
 cycle. A beat that meets a full queue is dropped. The FIFO holds the arbiter off when it is full, so
 beats are lost only at the queues, and no beat is ever sent twice.
 
-The 16-bit sequence counter works like the record stream's. It steps by one for every beat written into
-the FIFO and by one for every drop, so consecutive beats on the port differ by one plus the drops
-between them. A drop in t is counted in t + 2, and when a beat is written and drops are counted in the
-same cycle, the beat takes the counter's value and the drops take the next numbers. Every drop also
-counts in DEC_DROP_COUNT, which stops at 0xFFFFFFFF.
+The 16-bit sequence counter works like the record stream's, and it is 0 after reset. It steps by one for
+every beat written into the FIFO and by one for every drop, so consecutive beats on the port differ by
+one plus the drops between them, modulo 2\ :sup:`16`. A drop in t is counted in t + 2, and when a beat is
+written and drops are counted in the same cycle, the beat takes the counter's value and the drops take
+the next numbers. For example, with the counter at 41, a drop in 100 and a beat that arrives in 101
+(written in 102), the beat takes 41 and the drop 42. Every drop also counts in DEC_DROP_COUNT, which
+stops at 0xFFFFFFFF and so gives the whole number of drops where the 16-bit gap only gives it modulo
+2\ :sup:`16`.
 
 Nothing else waits for the port. With TREADY low for a long time the FIFO and then the queues fill, and
 every later beat is dropped and counted until the decoder takes beats again.
@@ -121,7 +136,13 @@ old settings and one in cycle 3 the new ones. A change never touches beats alrea
 or on the port: they are all sent. Disabling the port therefore stops new beats, and DEC_STATUS bit 1
 shows when the last queued beat has left.
 
-DEC_DROP_COUNT is loaded by a write and cleared by the COUNTER_CLEAR command like DROP_COUNT, with the
-drops of the same cycle counted on top. A write of DEC_SEQ loads the counter in cycle 3 of the write. A
-beat written into the FIFO in that cycle takes the loaded value, and drops counted in that cycle take the
-numbers after it, so no number is ever given twice since the load.
+The drops counted in a cycle (up to 16) reach the register block as an event input, with the rule of
+Event inputs: drops counted in cycle c act at the end of c + 1, together with a write whose execute
+cycle is c + 1. DEC_DROP_COUNT is loaded by a write and cleared by the COUNTER_CLEAR command like
+DROP_COUNT, with the drops that act in the same cycle added on top, and the sum stops at 0xFFFFFFFF.
+For example, a write of 0 whose execute cycle meets three drops leaves 3.
+
+A write of DEC_SEQ loads the sequence counter in cycle 3 of the write. A beat written into the FIFO in
+that cycle takes the loaded value, and drops counted in that cycle take the numbers after it, so the
+numbers after a load follow on from the loaded value without a gap or a repeat until they wrap.
+DEC_STATUS bit 1 is high while a beat is in a queue, the FIFO or the spare of the output slice.

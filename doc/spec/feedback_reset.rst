@@ -101,8 +101,8 @@ branch times out.
 Measurement control
 ~~~~~~~~~~~~~~~~~~~
 
-A lane hands a measure to its engine with ``meas_valid`` and the request (length, mode, the LRU and
-DEPLETE flags and index), and
+A lane hands a measure to its engine with ``meas_valid`` and the request (length, mode, the LRU, SHELVE
+and DEPLETE flags and index), and
 holds it until ``meas_ready`` is high. ``meas_ready`` is a register. It is high in cycle c when a request
 presented in c is accepted and can open its window on time, which needs all of the following:
 
@@ -577,7 +577,8 @@ Drive channels
 
 Drive channel q takes the lane triggers of lane q and the triggers of engine q and puts them on the
 ports ``drive_valid_o[q]``, ``drive_pulse_o[q]`` and ``drive_phase_reset_o[q]``. A lane trigger is a
-play of a PLAY or the trigger of a FEEDFORWARD that hit (see Syndrome feedforward).
+play of a PLAY, the shelve of a shelved MEASURE (see Excited-state shelving) or the trigger of a
+FEEDFORWARD that hit (see Syndrome feedforward).
 
 A request that enters the channel's stages in cycle c passes two register stages (DRIVE_DEPTH) and is on
 the port in cycle c + 2. The channel takes it if ``drive_ready_i`` is high in that cycle. Every trigger is

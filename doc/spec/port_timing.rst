@@ -53,6 +53,9 @@ input port                   ends in                                          un
 ``m_axi_bvalid_i``           the write response valid register                result stream
 ``m_axi_bresp_i``            the write response code register                 result stream
 ``m_axi_bid_i``              nothing (the ID is always 0)                     result stream
+``dec_tready_i``             the output slice of the decoder port: its valid  decoder port
+                             flags and the load enables of its port and spare
+                             registers
 ``rst_ni``                   the reset synchronizer, asynchronously           top
 ============================ ================================================ =======================
 

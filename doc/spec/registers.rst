@@ -180,7 +180,7 @@ write.
 ========== ========== ==========================================================================
 register   bit        effect
 ========== ========== ==========================================================================
-CMD        0          clears every counter of every qubit and DROP_COUNT
+CMD        0          clears every counter of every qubit, DROP_COUNT and DEC_DROP_COUNT
 CMD        1          clears every per-qubit ERROR bit and ERROR_CAUSE
 TB_CMD     0, 1, 2    ``timebase_cmd_o`` start, stop or soft_shot
 GROUP_CMD  0, 1, 2    ``run_cmd_o``, ``stop_cmd_o`` or ``restart_cmd_o`` of the group
@@ -289,7 +289,7 @@ offset  name               type   reset   fields
 ======= ================== ====== ======= =========================================================
 
 The active set resets to the same values as the shadows: every field 0 except the group, which is the
-qubit's own index. So after reset a qubit has herald off, no retries, pulse IDs 0 and all boundary
+qubit's own index, and the fields of SHELVE, which reset to 0xD4010000. So after reset a qubit has herald off, no retries, pulse IDs 0 and all boundary
 coefficients 0, and each qubit is a group of its own. FF_PULSE holds the pulses that the feedforward
 codes 1 to 3 select, in ``ff_pulse[0]`` to ``ff_pulse[2]``. TRACK_CTRL to REF_LEAKAGE_Q hold the
 tracking settings of the Centroid tracking section (``track_*`` fields, references in ``track_ref[j]``

@@ -113,8 +113,10 @@ FEEDFORWARD ``ff_valid_o``, ``ff_o`` = {table,             on a hit, trigger at 
             ``shot_o``, base(s) + index for each of the    A + PLAY_LATENCY (A + 6), see Syndrome
             16 sources s}                                  feedforward
 MEASURE     ``meas_valid_o``, ``meas_o`` = {length, mode,  first window word at the ADC port in
-            lru, deplete, index}, held until               A + MEAS_LEAD (A + 6) if accepted in A + 1
-            ``meas_ready_i``
+            lru, shelve, deplete, index}, held until       A + MEAS_LEAD (A + 6) if accepted in A + 1
+            ``meas_ready_i``, and with the SHELVE flag     (A + 6 + shelve_lead with the SHELVE flag)
+            ``play_valid_o`` with {shelve_pulse, 0} if     and the shelve at the drive port in A + 6
+            accepted in A + 1
 BRANCH      ``capture_valid_o``, ``capture_o`` = {source,  answer in A + 2
             ``shot_o``, base + index}
 BARRIER     ``arrive_o`` rises                             held until the release
@@ -336,7 +338,7 @@ gives the cause:
 cause             instruction
 ================= ==================================================================================
 HALT_OPCODE       opcode 7 (EXT) with a sub-opcode other than 0, whatever its other bits
-HALT_RESERVED     a reserved bit set (MEASURE bits 20:15 and 13, ADVANCE bits 20:13 and bits 3:2 of its
+HALT_RESERVED     a reserved bit set (MEASURE bits 20:15, ADVANCE bits 20:13 and bits 3:2 of its
                   table form, and FEEDFORWARD bits 17:8 and 3:2 among them), or COUNT with 0 iterations
 HALT_WINDOW       MEASURE with a length below 4 or above 1,024
 HALT_TARGET       BRANCH or COUNT with a target of DEPTH or more, whether it would be taken or not

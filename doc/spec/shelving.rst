@@ -36,10 +36,10 @@ PLAY_LATENCY + SHELVE_LEAD_MIN >= MEAS_LEAD.
 Plain measure
 ~~~~~~~~~~~~~
 
-A shelved measure that acts in A reserves its drive slot in A + 1 like a PLAY, and its shelve trigger is
-on the drive port in A + PLAY_LATENCY with ``shelve_pulse`` and phase reset 0. The lane hands the measure
-to the engine as usual, and the engine holds the window request back by the lead. For a measure accepted
-in c = A + 1 and a lead of D:
+A shelved measure that acts in A and is accepted in A + 1 reserves its drive slot in A + 1 like a PLAY,
+and its shelve trigger is on the drive port in A + PLAY_LATENCY with ``shelve_pulse`` and phase reset 0.
+The lane hands the measure to the engine as usual, and the engine holds the window request back by the
+lead. For a measure accepted in c = A + 1 and a lead of D:
 
 ============================= ======================== =========================
 event                         cycle                    example (A = 1000, D = 30,
@@ -63,13 +63,22 @@ A shelved measure's first port action is its shelve, so it is on time only if th
 A + 6 comes after the last word of the qubit's previous window. The engine's ``meas_ready`` already
 asks exactly that of every request (the window would start at c + 5, after the previous last word), and
 c + 5 is the shelve's port cycle for a shelved request, so one rule serves both. A shelved measure that
-misses it is late like an overlapping window: the lane raises ``cause_o.late`` in A + 2, the shelve still
-plays in A + 6 because its slot was reserved at the act, and the window opens D cycles after c + 5 for
-the cycle c in which the request is finally accepted. For example, a MEASURE of 64 words at ts 10 in a
+misses it is late like an overlapping window, and the lane raises ``cause_o.late`` in A + 2. It reserves
+no drive slot, because a shelve in A + 6 would land in the previous window and corrupt its result and
+the tracker's centroid. When the request is accepted in a later cycle c, its window opens in c + 5 + D
+without a shelve, its result still passes through the map, and its records carry the late cause. For
+example, a MEASURE of 64 words at ts 10 in a
 shot whose T0 is 1000 has its window from 1016 to 1079. A MEASURE SHELVE of 64 words with a lead of 30
-at ts 44 would play its shelve in 1050, inside that window, so it is late. At ts 73 its shelve is in
-1079, the last word, and it is still late. At ts 74 its shelve is in 1080 and the measure is on time,
-with its window from 1110 to 1173.
+at ts 44 would play its shelve in 1050, inside that window, so it is late, plays no shelve, is accepted
+in 1075 and has its window from 1110 to 1173. At ts 73 its shelve would be in 1079, the last word, and it
+is still late. At ts 74 its shelve is in 1080 and the measure is on time, with its window from 1110 to
+1173.
+
+The window of a shelved measure is in flight from the cycle its request is accepted, while the engine
+holds it back, exactly as from its request for a window without the flag. So it counts toward
+MEAS_INFLIGHT, keeps the engine's ``busy`` high (and so the lane's drain at a WAIT or stop and the
+qubit's idle), and a halt or restart in that time abandons it like any window in flight, so its request
+never reaches the ADC interface.
 
 Conditional reset
 ~~~~~~~~~~~~~~~~~
@@ -99,7 +108,9 @@ P + S is at least 1, so a herald's shelve is always at least two cycles after th
 decisions are those of the conditional reset with one change: an excited decision of a shelved window,
 first or herald, plays ``shelved_pi_pulse`` in place of ``pi_pulse``, at the same FEEDBACK_LATENCY as
 every other trigger. Ground still plays ``identity_pulse`` and leakage with the LRU flag ``lru_pulse``.
-The decision is taken on the reported class, as below.
+The decision is taken on the reported class, as below. A herald's shelve is not a conditional trigger:
+it counts neither in the record's attempts nor in the ATTEMPTS counter, which count only the round
+triggers requested in E(k-1) + 21.
 
 A shelved member arrives at its barrier n x R' + 21 cycles after its own E(0), with n the number of
 herald windows it used. The group completion bound uses the shelved round: a group whose members run
@@ -107,10 +118,13 @@ conditional resets is released no later than E0 + (limit + 1) x R'_max + 32, wit
 round of the members, R' for a shelved member and R for one without the flag. The margin of 32 cycles
 is unchanged, because the shelve only lengthens the round.
 
-No engine trigger follows a shot error. The engine withholds a herald's shelve once a shot error of the
-shot has been found (the shot errors listed in Heralding and retries), and the drive channel cancels a
-shelve still in its stages when one is found there. Precisely, a herald's shelve is on the port in H(k)
-only if no shot error was found in any cycle up to H(k) - 1. The herald window is still measured, and
+No herald's shelve follows a shot error that ends the retries. These are the shot errors of Heralding
+and retries, found from the cycle the reset is accepted on. The engine withholds a herald's shelve once
+such an error has been found, and the drive channel cancels a shelve still in its stages when one is
+found there. Precisely, a herald's shelve is on the port in H(k) only if no such error was found in any
+cycle from the reset's acceptance up to H(k) - 1. An error found before the acceptance ends nothing, so
+the reset runs its heralds shelved as usual. The round's own trigger in E(k-1) + 23 follows the rules of
+Heralding and retries unchanged. The herald window is still measured, and
 the member gives up at its result in E(k) + 19, so the round length and the group bound do not move.
 For example, with the round above, round 1's trigger meets a low ready in 1023, the fault is found in
 1024, no shelve is on the port in 1039, the window covers 1059 to 1064 and the member gives up with

@@ -36,6 +36,8 @@ The table is written once. Later draws add rows with --add and a new seed, and n
 remove the rows already there. A later draw can be aimed at the files that earlier draws missed:
 --files keeps the candidate lines of the named files, and --changed-since REV adds every candidate
 line that changed between REV and --rev. The draw line in the table's header records both.
+Two draws made at the same time on different branches keep their row numbers apart with --first,
+which starts the new rows past the numbers that the other draw takes.
 """
 
 import argparse
@@ -630,6 +632,8 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
     parser.add_argument("--files", nargs="+", default=[], help="draw only from these files ...")
     parser.add_argument("--changed-since", metavar="REV", help="... and from lines changed since REV")
+    parser.add_argument("--first", type=int, metavar="N",
+                        help="number of the first new row, past rows that a draw on another branch takes")
     args = parser.parse_args()
 
     rev = git("rev-parse", args.rev).strip()
@@ -651,6 +655,10 @@ def main():
     command = shuf_command(args.count, seed)
     # rows that left the table keep their ids, so a later draw goes on from the highest one
     first = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    if args.first is not None:
+        if args.first < first:
+            sys.exit(f"--first {args.first}: rows up to M{first - 1:02d} are taken")
+        first = args.first
     next_id = first
     if not args.add:
         header.insert(0, "# Mutant table, written by dv/mutants/draw.py. Only the result and reason "
@@ -671,6 +679,8 @@ def main():
         aim += " --files " + " ".join(args.files)
     if since:
         aim += f" --changed-since {since}"
+    if args.first is not None:
+        aim += f" --first {args.first}"
     header.append(f"# draw: dv/mutants/draw.py{' --add ' + seed if args.add else ''} --count {args.count}{aim} "
                   f"--rev {rev} rows M{first:02d}-M{next_id - 1:02d} (each pool: {command})")
     write_table(args.table, header, rows)

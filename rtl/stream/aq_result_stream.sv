@@ -154,6 +154,28 @@ module aq_result_stream
       .m_axi_bresp_i  (m_axi_bresp_i)
   );
 
+  // Descriptors from the engines
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_descriptor_check
+    `AQ_ASSERT(a_qubit_field, record_valid_i[q] |-> record_i[q].qubit == qubit_id_t'(q), clk_i,
+               rst_ni)
+
+`ifdef AQ_ASSERTIONS_ON
+    // A reset plays at most one lru pulse in each of its 2^RETRY_WIDTH rounds, and a plain
+    // measure at most one
+    logic lru_count_legal;
+
+    always_comb begin
+      case (record_i[q].kind)
+        REC_RESET: lru_count_legal = 32'(record_i[q].lru_count) <= 2 ** RETRY_WIDTH;
+        REC_MEASURE: lru_count_legal = record_i[q].lru_count <= LRU_COUNT_WIDTH'(1);
+        default: lru_count_legal = record_i[q].lru_count == '0;
+      endcase
+    end
+
+    `AQ_ASSERT(a_lru_count_legal, record_valid_i[q] |-> lru_count_legal, clk_i, rst_ni)
+`endif
+  end
+
   `AQ_STATIC_ASSERT(s_qubit_count, NUM_QUBITS >= 1 && NUM_QUBITS <= MAX_QUBITS)
   `AQ_ASSERT_KNOWN(a_drop_known, drop_o, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_status_known, {head_o, error_o, tail_error_o, busy_o}, clk_i, rst_ni)

@@ -1,26 +1,28 @@
-// Per-qubit staging queues and the arbiter in front of the record FIFO
+// Per-qubit staging queues and the arbiter in front of a FIFO
 //
 // Each qubit owns a two-entry queue that takes a descriptor in any cycle. A
 // round-robin arbiter moves one record per cycle into a register in front of
 // the FIFO while the FIFO has a free slot. A descriptor that finds its queue
 // full is dropped, unless the arbiter empties a slot of that queue in the same
-// cycle.
+// cycle. The result stream queues record descriptors here and the decoder port
+// its beats.
 
 `include "aq_assert.svh"
 
 module aq_stream_stage
   import aq_pkg::*;
 #(
-    parameter int unsigned NUM_QUBITS = 16
+    parameter int unsigned NUM_QUBITS = 16,
+    parameter type item_t = record_desc_t
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic         [NUM_QUBITS-1:0] record_valid_i,
-    input  record_desc_t [NUM_QUBITS-1:0] record_i,
+    input  item_t        [NUM_QUBITS-1:0] record_i,
     input  logic                          space_i,
     output logic                          grant_o,
     output logic                          move_valid_o,
-    output record_desc_t                  move_record_o,
+    output item_t                         move_record_o,
     output logic         [NUM_QUBITS-1:0] drop_o,
     output logic                          pending_o
 );
@@ -28,11 +30,11 @@ module aq_stream_stage
   logic         [NUM_QUBITS-1:0] nonempty;
   logic         [NUM_QUBITS-1:0] grant;
   logic         [NUM_QUBITS-1:0] drop_d;
-  record_desc_t [NUM_QUBITS-1:0] front;
+  item_t        [NUM_QUBITS-1:0] front;
 
   // Queues
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_queue
-    record_desc_t       slot_q      [2];
+    item_t              slot_q      [2];
     logic         [1:0] count_q;
     logic               read_sel_q;
     logic               write_sel_q;
@@ -71,24 +73,6 @@ module aq_stream_stage
 
     `AQ_ASSERT(a_count_bound, count_q <= 2'd2, clk_i, rst_ni)
     `AQ_ASSERT(a_pop_nonempty, pop |-> count_q != 2'd0, clk_i, rst_ni)
-    `AQ_ASSERT(a_qubit_field, record_valid_i[q] |-> record_i[q].qubit == qubit_id_t'(q), clk_i,
-               rst_ni)
-
-`ifdef AQ_ASSERTIONS_ON
-    // A reset plays at most one lru pulse in each of its 2^RETRY_WIDTH rounds, and a plain
-    // measure at most one
-    logic lru_count_legal;
-
-    always_comb begin
-      case (record_i[q].kind)
-        REC_RESET: lru_count_legal = 32'(record_i[q].lru_count) <= 2 ** RETRY_WIDTH;
-        REC_MEASURE: lru_count_legal = record_i[q].lru_count <= LRU_COUNT_WIDTH'(1);
-        default: lru_count_legal = record_i[q].lru_count == '0;
-      endcase
-    end
-
-    `AQ_ASSERT(a_lru_count_legal, record_valid_i[q] |-> lru_count_legal, clk_i, rst_ni)
-`endif
     `AQ_ASSERT_KNOWN(a_valid_known, record_valid_i[q], clk_i, rst_ni)
   end
 
@@ -109,7 +93,7 @@ module aq_stream_stage
   assign grant_o = space_i && (|nonempty);
 
   // Move register
-  record_desc_t move_record_d;
+  item_t move_record_d;
 
   always_comb begin
     move_record_d = '0;

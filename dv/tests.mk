@@ -79,7 +79,14 @@ TEST_tracker_GEN =
 TEST_tracker_ARGS =
 TEST_tracker_CHECK =
 
-UNIT_TESTS := nco accuracy feedback lane stream regs regs1x4 engine feedforward tracker
+# Decoder port: latency, beat fields, arbitration, drops, sequence loads and halt beats
+TEST_decoder_TOP := decoder_tb
+TEST_decoder_FILES := -f dv/unit/decoder/decoder_tb.f
+TEST_decoder_GEN =
+TEST_decoder_ARGS =
+TEST_decoder_CHECK =
+
+UNIT_TESTS := nco accuracy feedback lane stream regs regs1x4 engine feedforward tracker decoder
 
 # A test takes its sources from dv/unit/<name> unless TEST_<name>_DIR names another folder, and
 # TEST_<name>_PARAMS sets testbench parameters (name=value) in both simulators

@@ -45,4 +45,5 @@ rtl/stream/aq_stream_fifo.sv
 rtl/stream/aq_stream_format.sv
 rtl/stream/aq_stream_writer.sv
 rtl/stream/aq_result_stream.sv
+rtl/stream/aq_decoder_port.sv
 rtl/top/aq_qcu.sv

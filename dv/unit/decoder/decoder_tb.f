@@ -1,0 +1,1 @@
+dv/unit/decoder/decoder_tb.sv

@@ -491,6 +491,7 @@ module engine_tb;
     request.length  = window_len_t'(length);
     request.mode    = mode;
     request.lru     = lru;
+    request.shelve  = 1'b0;
     request.deplete = deplete;
     request.index   = index[MEAS_INDEX_WIDTH-1:0];
     meas_plan[unit].push_back('{from : at, request: request});

@@ -25,6 +25,9 @@ module aq_engine_inflight
     output logic           pop_o,
     output engine_window_t due_window_o,
     output time_t          due_timestamp_o,
+    // oldest window whose result is not due in this cycle
+    output logic           oldest_valid_o,
+    output engine_window_t oldest_window_o,
     // occupancy
     output logic           empty_o,
     output logic           room_o
@@ -167,6 +170,15 @@ module aq_engine_inflight
       due_timestamp_q <= head_timestamp;
     end
   end
+
+  // Oldest waiting window. The head leaves in its pop cycle, and an entry pushed in the previous
+  // cycle is still in the write register.
+  logic [PointerWidth-1:0] oldest_pointer;
+
+  assign oldest_pointer = pop ? next_pointer(read_pointer_q) : read_pointer_q;
+  assign oldest_valid_o = count_q > CountWidth'(pop);
+  assign oldest_window_o = (write_q && write_slot_q == oldest_pointer) ? write_entry_q.window
+      : list_q[oldest_pointer].window;
 
   assign pop_o = due_q;
   assign due_window_o = due_window_q;

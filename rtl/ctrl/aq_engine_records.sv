@@ -46,6 +46,7 @@ module aq_engine_records
     output record_desc_t record_o,
     output logic         discard_event_o,
     output cause_t       cause_event_o,
+    output cause_t       causes_o,
     output logic         pending_o
 );
 
@@ -241,6 +242,7 @@ module aq_engine_records
   end
 
   assign pending_o = queue_count_q != '0;
+  assign causes_o  = accumulated_q;
 
   // Assertions
   `AQ_ASSERT(a_record_sources_exclusive, $onehot0({reset_record_i, slot_due, deferred_due,

@@ -55,7 +55,11 @@ module aq_reset_engine
     output logic           record_valid_o,
     output record_desc_t   record_o,
     output counter_event_t counter_o,
-    output cause_t         cause_event_o
+    output cause_t         cause_event_o,
+    // decoder port
+    output cause_t           causes_o,
+    output decoder_pending_t dec_lane_o,
+    output decoder_pending_t dec_herald_o
 );
 
   // A herald window is issued HeraldOffset + pulse_slot + settle cycles after the result it follows
@@ -158,6 +162,7 @@ module aq_reset_engine
       issue_window.tag.herald = 1'b0;
       issue_window.tag.shot = shot_i[SHOT_TAG_WIDTH-1:0];
       issue_window.tag.index = meas_i.index;
+      issue_window.tag.shelved = meas_i.shelve;
       issue_length = meas_i.length;
     end
   end
@@ -184,6 +189,10 @@ module aq_reset_engine
   time_t          due_timestamp;
   logic           list_empty;
   logic           list_room;
+  logic           oldest_valid;
+  // verilator lint_off UNUSEDSIGNAL // the decoder port takes no LRU flag
+  engine_window_t oldest_window;
+  // verilator lint_on UNUSEDSIGNAL
 
   aq_engine_inflight u_inflight (
       .clk_i          (clk_i),
@@ -196,6 +205,8 @@ module aq_reset_engine
       .pop_o          (pop),
       .due_window_o   (due_window),
       .due_timestamp_o(due_timestamp),
+      .oldest_valid_o (oldest_valid),
+      .oldest_window_o(oldest_window),
       .empty_o        (list_empty),
       .room_o         (list_room)
   );
@@ -553,6 +564,7 @@ module aq_reset_engine
       .record_o           (record_o),
       .discard_event_o    (discard_event),
       .cause_event_o      (cause_event_o),
+      .causes_o           (causes_o),
       .pending_o          (records_pending)
   );
 
@@ -610,6 +622,50 @@ module aq_reset_engine
 
   assign meas_ready_o = meas_ready_q;
   assign busy_o = !list_empty || reset_active_q || records_pending;
+
+  // Outstanding windows for the decoder port. A lane window counts from its acceptance and a herald
+  // from its round's trigger request, each up to the cycle before its result. Herald windows only
+  // follow the first result of a reset, so the list never holds a lane window behind a herald.
+  logic herald_scheduled_q;
+  logic herald_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      herald_scheduled_q <= 1'b0;
+      herald_open_q <= 1'b0;
+    end else if (clear) begin
+      herald_scheduled_q <= 1'b0;
+      herald_open_q <= 1'b0;
+    end else begin
+      herald_scheduled_q <= schedule_herald;
+      if (herald_scheduled_q) begin
+        herald_open_q <= 1'b1;
+      end else if (herald_done) begin
+        herald_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    dec_lane_o = '0;
+    if (oldest_valid && oldest_window.kind != WINDOW_HERALD) begin
+      dec_lane_o.valid = 1'b1;
+      dec_lane_o.shelved = oldest_window.tag.shelved;
+      dec_lane_o.index = oldest_window.tag.index;
+    end else if (accept) begin
+      dec_lane_o.valid = 1'b1;
+      dec_lane_o.shelved = meas_i.shelve;
+      dec_lane_o.index = meas_i.index;
+    end
+  end
+
+  always_comb begin
+    dec_herald_o = '0;
+    dec_herald_o.valid = herald_open_q && !herald_done;
+    dec_herald_o.herald = 1'b1;
+    dec_herald_o.shelved = reset_tag_q.shelved;
+    dec_herald_o.index = reset_tag_q.index;
+  end
 
   // Assertions
   localparam cause_t LaneCauses = '{

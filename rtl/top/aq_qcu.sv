@@ -195,6 +195,9 @@ module aq_qcu
   logic [NumQubits-1:0] readout_busy;
   logic [NumQubits-1:0] lane_arrive;
   logic [NumQubits-1:0] engine_arrive;
+  cause_t [NumQubits-1:0] engine_causes;
+  decoder_pending_t [NumQubits-1:0] dec_lane;
+  decoder_pending_t [NumQubits-1:0] dec_herald;
   logic [NumQubits-1:0] halt_req;
   halt_cause_e [NumQubits-1:0] halt_req_cause;
   pc_t [NumQubits-1:0] halt_req_pc;
@@ -669,7 +672,10 @@ module aq_qcu
         .record_valid_o (record_valid[q]),
         .record_o       (record[q]),
         .counter_o      (counter_event[q]),
-        .cause_event_o  (cause_event[q])
+        .cause_event_o  (cause_event[q]),
+        .causes_o       (engine_causes[q]),
+        .dec_lane_o     (dec_lane[q]),
+        .dec_herald_o   (dec_herald[q])
     );
 
   end
@@ -793,6 +799,10 @@ module aq_qcu
   // Protection attributes of register accesses carry no meaning here
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
+
+  // The engines' view for the decoder port's halt beats
+  logic unused_decoder_view;
+  assign unused_decoder_view = ^{engine_causes, dec_lane, dec_herald};
 
   // Normal-memory write attributes
   assign m_axi_awcache_o = 4'b0011;

@@ -61,6 +61,12 @@ package aq_reg_pkg;
   localparam reg_offset_t REG_INT_ENABLE = 12'h0CC;
   localparam reg_offset_t REG_GROUP_HALTED = 12'h0D0;
   localparam reg_offset_t REG_QUBIT_IDLE = 12'h0D4;
+  localparam reg_offset_t REG_DEC_CTRL = 12'h0E0;
+  localparam reg_offset_t REG_DEC_MASK = 12'h0E4;
+  localparam reg_offset_t REG_DEC_HERALD = 12'h0E8;
+  localparam reg_offset_t REG_DEC_DROP_COUNT = 12'h0EC;
+  localparam reg_offset_t REG_DEC_SEQ = 12'h0F0;
+  localparam reg_offset_t REG_DEC_STATUS = 12'h0F4;
 
   // Per-qubit configuration block
   localparam reg_offset_t QCFG_NCO_FREQ = 12'h000;
@@ -180,6 +186,9 @@ package aq_reg_pkg;
   localparam int unsigned TRACK_SATURATE_BIT = 4;
   localparam int unsigned TRACK_EPOCH_LSB = 8;
   localparam int unsigned TRACK_GENERATION_LSB = 16;
+  localparam int unsigned DEC_ENABLE_BIT = 0;
+  localparam int unsigned DEC_STATUS_WAITING_BIT = 0;
+  localparam int unsigned DEC_STATUS_HELD_BIT = 1;
 
   // Error causes are cause_t with the overflow and tracking alarm bits on top
   localparam int unsigned ERROR_WIDTH = CAUSE_WIDTH + 2;
@@ -223,6 +232,22 @@ package aq_reg_pkg;
       result[4*n+:4] = nibble_carry[n] ? value[4*n+:4] + 4'd1 : value[4*n+:4];
     end
     return (&nibble_full) ? value : result;
+  endfunction
+
+  // Saturating counter that takes up to 255 events a cycle. Only the low byte adds, and its carry
+  // selects the upper bytes stepped by the nibble increment above, whose low byte is then 0.
+  function automatic reg_data_t saturating_add(reg_data_t value, logic [7:0] events);
+    logic [8:0] low_sum;
+    reg_data_t  stepped;
+
+    low_sum = {1'b0, value[7:0]} + {1'b0, events};
+    stepped = saturating_increment({value[REG_DATA_WIDTH-1:8], 8'hFF});
+    if (!low_sum[8]) begin
+      return {value[REG_DATA_WIDTH-1:8], low_sum[7:0]};
+    end else if (&value[REG_DATA_WIDTH-1:8]) begin
+      return '1;
+    end
+    return stepped | reg_data_t'(low_sum[7:0]);
   endfunction
 
   // TRACK_STATUS and SNAP_STATUS
@@ -290,7 +315,8 @@ package aq_reg_pkg;
       REG_STREAM_CTRL, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE,
       REG_STREAM_HEAD, REG_STREAM_TAIL, REG_STREAM_STATUS, REG_DROP_COUNT,
       REG_ERROR_CAUSE, REG_ERROR_QUBIT, REG_INT_STATUS, REG_INT_ENABLE,
-      REG_GROUP_HALTED, REG_QUBIT_IDLE:
+      REG_GROUP_HALTED, REG_QUBIT_IDLE,
+      REG_DEC_CTRL, REG_DEC_MASK, REG_DEC_HERALD, REG_DEC_DROP_COUNT, REG_DEC_SEQ, REG_DEC_STATUS:
       return 1'b1;
       default: return 1'b0;
     endcase

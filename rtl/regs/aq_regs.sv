@@ -48,6 +48,13 @@ module aq_regs
     output timebase_cfg_t                                             timebase_cfg_o,
     output timebase_cmd_t                                             timebase_cmd_o,
     output stream_cfg_t                                               stream_cfg_o,
+    // decoder port
+    output decoder_cfg_t                                              decoder_cfg_o,
+    output logic           [DECODER_SEQ_WIDTH-1:0]                    dec_seq_value_o,
+    output logic                                                      dec_seq_load_o,
+    input  logic           [DECODER_SEQ_WIDTH-1:0]                    dec_seq_i,
+    input  logic           [                  7:0]                    dec_drop_count_i,
+    input  logic           [                  1:0]                    dec_status_i,
     // group commands and watchdogs
     output logic           [       NumGroups-1:0]                     run_cmd_o,
     output logic           [       NumGroups-1:0]                     stop_cmd_o,
@@ -180,6 +187,7 @@ module aq_regs
   logic [NumQubits-1:0] track_alarm_q;
   logic drop_q;
   qubit_id_t drop_qubit_q;
+  logic [7:0] dec_drop_count_q;
   logic [NumQubits-1:0] shot_start_q;
   shot_t [NumQubits-1:0] shot_q;
   logic [NumQubits-1:0] idle_q;
@@ -197,6 +205,7 @@ module aq_regs
       track_alarm_q <= '0;
       drop_q <= 1'b0;
       drop_qubit_q <= '0;
+      dec_drop_count_q <= '0;
       shot_start_q <= '0;
       shot_q <= '0;
       idle_q <= '0;
@@ -212,6 +221,7 @@ module aq_regs
       track_alarm_q <= track_alarm_i;
       drop_q <= drop_i;
       drop_qubit_q <= drop_qubit_i;
+      dec_drop_count_q <= dec_drop_count_i;
       shot_start_q <= shot_start_i;
       for (int unsigned q = 0; q < NumQubits; q++) begin
         if (shot_start_i[q]) begin
@@ -254,6 +264,9 @@ module aq_regs
       .timebase_cfg_o    (timebase_cfg_o),
       .timebase_cmd_o    (timebase_cmd_o),
       .stream_cfg_o      (stream_cfg_o),
+      .decoder_cfg_o     (decoder_cfg_o),
+      .dec_seq_load_o    (dec_seq_load_o),
+      .dec_seq_value_o   (dec_seq_value_o),
       .cause_event_i     (cause_event_q),
       .drop_i            (drop_q),
       .track_alarm_i     (track_alarm_q),
@@ -262,6 +275,9 @@ module aq_regs
       .stream_error_i    (stream_error_q),
       .stream_busy_i     (stream_busy_q),
       .tail_error_i      (tail_error_q),
+      .dec_seq_i         (dec_seq_i),
+      .dec_drop_count_i  (dec_drop_count_q),
+      .dec_status_i      (dec_status_i),
       .group_halted_i    (group_halted_q),
       .qubit_idle_i      (qubit_idle_i),
       .now_i             (now_i),

@@ -1,5 +1,5 @@
-// Global registers: identification, timebase, stream, error summary, the interrupt and the
-// tracking snapshot.
+// Global registers: identification, timebase, stream, decoder port, error summary, the interrupt
+// and the tracking snapshot.
 //
 // Writes arrive on the execute bus and take effect at the end of that cycle, together with any
 // hardware update of the same register. Where both touch one bit, hardware sets win over a
@@ -37,6 +37,9 @@ module aq_regs_global
     output timebase_cfg_t                                         timebase_cfg_o,
     output timebase_cmd_t                                         timebase_cmd_o,
     output stream_cfg_t                                           stream_cfg_o,
+    output decoder_cfg_t                                          decoder_cfg_o,
+    output logic                                                  dec_seq_load_o,
+    output logic          [DECODER_SEQ_WIDTH-1:0]                 dec_seq_value_o,
     // status
     input  cause_t        [    NumQubits-1:0]                     cause_event_i,
     input  logic                                                  drop_i,
@@ -46,6 +49,9 @@ module aq_regs_global
     input  logic                                                  stream_error_i,
     input  logic                                                  stream_busy_i,
     input  logic                                                  tail_error_i,
+    input  logic          [DECODER_SEQ_WIDTH-1:0]                 dec_seq_i,
+    input  logic          [                  7:0]                 dec_drop_count_i,
+    input  logic          [                  1:0]                 dec_status_i,
     input  logic          [    NumGroups-1:0]                     group_halted_i,
     input  logic          [    NumQubits-1:0]                     qubit_idle_i,
     input  time_t                                                 now_i,
@@ -90,6 +96,11 @@ module aq_regs_global
     logic error_cause;
     logic int_status;
     logic int_enable;
+    logic dec_ctrl;
+    logic dec_mask;
+    logic dec_herald;
+    logic dec_drop_count;
+    logic dec_seq;
     logic track_snap;
   } global_write_t;
 
@@ -117,6 +128,11 @@ module aq_regs_global
         REG_ERROR_CAUSE: select_d.error_cause = 1'b1;
         REG_INT_STATUS: select_d.int_status = 1'b1;
         REG_INT_ENABLE: select_d.int_enable = 1'b1;
+        REG_DEC_CTRL: select_d.dec_ctrl = 1'b1;
+        REG_DEC_MASK: select_d.dec_mask = 1'b1;
+        REG_DEC_HERALD: select_d.dec_herald = 1'b1;
+        REG_DEC_DROP_COUNT: select_d.dec_drop_count = 1'b1;
+        REG_DEC_SEQ: select_d.dec_seq = 1'b1;
         default: select_d = '0;
       endcase
     end
@@ -294,6 +310,57 @@ module aq_regs_global
     end
   end
 
+  // Decoder port. The settings drive the port from cycle 3 of their write, and the counter load
+  // leaves as a pulse in that cycle.
+  logic dec_enable_q;
+  logic [NumQubits-1:0] dec_mask_q;
+  logic [NumQubits-1:0] dec_herald_q;
+  logic dec_seq_load_q;
+  logic [DECODER_SEQ_WIDTH-1:0] dec_seq_value_q;
+  reg_data_t dec_drop_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_enable_q <= 1'b0;
+      dec_mask_q <= '0;
+      dec_herald_q <= '0;
+      dec_seq_load_q <= 1'b0;
+      dec_seq_value_q <= '0;
+      dec_drop_count_q <= '0;
+    end else begin
+      if (write.dec_ctrl) begin
+        dec_enable_q <= wr_data_i[DEC_ENABLE_BIT];
+      end
+      if (write.dec_mask) begin
+        dec_mask_q <= wr_data_i[NumQubits-1:0];
+      end
+      if (write.dec_herald) begin
+        dec_herald_q <= wr_data_i[NumQubits-1:0];
+      end
+      dec_seq_load_q <= write.dec_seq;
+      if (write.dec_seq) begin
+        dec_seq_value_q <= wr_data_i[DECODER_SEQ_WIDTH-1:0];
+      end
+      if (counter_clear) begin
+        dec_drop_count_q <= reg_data_t'(dec_drop_count_i);
+      end else if (write.dec_drop_count) begin
+        dec_drop_count_q <= saturating_add(wr_data_i, dec_drop_count_i);
+      end else begin
+        dec_drop_count_q <= saturating_add(dec_drop_count_q, dec_drop_count_i);
+      end
+    end
+  end
+
+  always_comb begin
+    decoder_cfg_o = '0;
+    decoder_cfg_o.enable = dec_enable_q;
+    decoder_cfg_o.mask[NumQubits-1:0] = dec_mask_q;
+    decoder_cfg_o.herald[NumQubits-1:0] = dec_herald_q;
+  end
+
+  assign dec_seq_load_o  = dec_seq_load_q;
+  assign dec_seq_value_o = dec_seq_value_q;
+
   // Error causes seen on any qubit
   logic [ERROR_WIDTH-1:0] error_cause_q;
   logic [ERROR_WIDTH-1:0] error_cause_set;
@@ -445,6 +512,15 @@ module aq_regs_global
       REG_INT_ENABLE: read_value = reg_data_t'(int_enable_q);
       REG_GROUP_HALTED: read_value = reg_data_t'(group_halted_i);
       REG_QUBIT_IDLE: read_value = reg_data_t'(qubit_idle_i);
+      REG_DEC_CTRL: read_value[DEC_ENABLE_BIT] = dec_enable_q;
+      REG_DEC_MASK: read_value = reg_data_t'(dec_mask_q);
+      REG_DEC_HERALD: read_value = reg_data_t'(dec_herald_q);
+      REG_DEC_DROP_COUNT: read_value = dec_drop_count_q;
+      REG_DEC_SEQ: read_value = reg_data_t'(dec_seq_i);
+      REG_DEC_STATUS: begin
+        read_value[DEC_STATUS_WAITING_BIT] = dec_status_i[0];
+        read_value[DEC_STATUS_HELD_BIT] = dec_status_i[1];
+      end
       default: read_value = '0;
     endcase
   end
@@ -485,6 +561,7 @@ module aq_regs_global
   `AQ_ASSERT(a_error_set_wins, |error_cause_set |=> &(error_cause_q | ~$past(error_cause_set)),
              clk_i, rst_ni)
 `endif
+  `AQ_ASSERT(a_dec_seq_pulse, dec_seq_load_o |=> !dec_seq_load_o, clk_i, rst_ni)
   `AQ_ASSERT(a_irq_level, irq_o == $past(|(int_status_q & int_enable_q)), clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
 

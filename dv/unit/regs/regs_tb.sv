@@ -121,6 +121,9 @@ module regs_tb;
   logic [NumQubits-1:0] track_alarm = '0;
   track_status_t [NumQubits-1:0] track_status = '0;
   track_snap_t track_snap_in;
+  logic [DECODER_SEQ_WIDTH-1:0] dec_seq;
+  logic [7:0] dec_drop_count = '0;
+  logic [1:0] dec_status = '0;
 
   // Block outputs
   qubit_cfg_t [NumQubits-1:0] qubit_cfg;
@@ -148,6 +151,9 @@ module regs_tb;
   ff_entry_t ff_wdata;
   logic track_snap;
   qubit_id_t track_snap_qubit;
+  decoder_cfg_t decoder_cfg;
+  logic dec_seq_load;
+  logic [DECODER_SEQ_WIDTH-1:0] dec_seq_value;
 
   initial begin
     for (int g = 0; g < NumGroups; g++) begin
@@ -241,8 +247,23 @@ module regs_tb;
       .track_status_i    (track_status),
       .track_snap_o      (track_snap),
       .track_snap_qubit_o(track_snap_qubit),
-      .track_snap_i      (track_snap_in)
+      .track_snap_i      (track_snap_in),
+      .decoder_cfg_o     (decoder_cfg),
+      .dec_seq_value_o   (dec_seq_value),
+      .dec_seq_load_o    (dec_seq_load),
+      .dec_seq_i         (dec_seq),
+      .dec_drop_count_i  (dec_drop_count),
+      .dec_status_i      (dec_status)
   );
+
+  // The decoder port's sequence counter, reduced to its load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_seq <= '0;
+    end else if (dec_seq_load) begin
+      dec_seq <= dec_seq_value;
+    end
+  end
 
   // Checks
   int unsigned errors = 0;
@@ -953,8 +974,8 @@ module regs_tb;
     write_expect(reg_addr("SCRATCH"), 32'hBAD0_0002, slverr, 4'h3);
     read_ok(reg_addr("SCRATCH"), 32'h600D_600D);
 
-    read_expect(18'h000E0, '0, decerr);
-    write_expect(18'h000E0, '1, decerr);
+    read_expect(18'h000F8, '0, decerr);
+    write_expect(18'h000F8, '1, decerr);
     read_expect(18'h02000, '0, decerr);
     read_expect(reg_addr("QCFG_DEPLETION", 0) + 4, '0, decerr);
     write_expect(reg_addr("QCFG_DEPLETION", NumQubits - 1) + 4, '1, decerr);
@@ -2838,6 +2859,112 @@ module regs_tb;
     finish_test($sformatf("counter_preload q%0d", q), errors_at_start);
   endtask
 
+  // Decoder port settings from cycle 3 of their write, the counter load as a pulse in that cycle,
+  // and DEC_DROP_COUNT with drops on top of loads and clears
+  task automatic pulse_dec_drops(input int count);
+    dec_drop_count <= 8'(count);
+    @(posedge clk);
+    dec_drop_count <= '0;
+  endtask
+
+  task automatic test_decoder();
+    int unsigned errors_at_start = errors;
+    addr_t drops = reg_addr("DEC_DROP_COUNT");
+    data_t qubit_bits = (NumQubits >= 32) ? '1 : (data_t'(1) << NumQubits) - 1;
+
+    // Settings
+    wait_cycles(2);
+    fork
+      write_ok(reg_addr("DEC_CTRL"), aq_const("DEC_CTRL_ENABLE"));
+      begin
+        at_write_cycle(2);
+        @(negedge clk);
+        check(!decoder_cfg.enable, "DEC_CTRL on its port before cycle 3");
+        @(negedge clk);
+        check(decoder_cfg.enable, "DEC_CTRL not on its port in cycle 3");
+      end
+    join
+    write_ok(reg_addr("DEC_MASK"), 32'hFFFF_5AC3);
+    write_ok(reg_addr("DEC_HERALD"), 32'h0000_3C96);
+    check(decoder_cfg.mask == MAX_QUBITS'(32'h5AC3 & qubit_bits), "DEC_MASK on its port");
+    check(decoder_cfg.herald == MAX_QUBITS'(32'h3C96 & qubit_bits), "DEC_HERALD on its port");
+    read_ok(reg_addr("DEC_MASK"), 32'h5AC3 & qubit_bits);
+    write_ok(reg_addr("DEC_CTRL"), '0);
+    write_ok(reg_addr("DEC_MASK"), '0);
+    write_ok(reg_addr("DEC_HERALD"), '0);
+    check(decoder_cfg == '0, "decoder settings cleared");
+
+    // Counter load in cycle 3, and the counter read back
+    fork
+      write_ok(reg_addr("DEC_SEQ"), 32'hABCD_1234);
+      begin
+        at_write_cycle(2);
+        @(negedge clk);
+        check(!dec_seq_load, "DEC_SEQ load before cycle 3");
+        @(negedge clk);
+        check(dec_seq_load && dec_seq_value == 16'h1234, "DEC_SEQ load not in cycle 3");
+        @(negedge clk);
+        check(!dec_seq_load, "DEC_SEQ load longer than a cycle");
+      end
+    join
+    read_ok(reg_addr("DEC_SEQ"), 32'h1234);
+
+    // Status
+    dec_status <= 2'b10;
+    @(posedge clk);
+    read_ok(reg_addr("DEC_STATUS"), aq_const("DEC_STATUS_HELD"));
+    dec_status <= 2'b01;
+    @(posedge clk);
+    read_ok(reg_addr("DEC_STATUS"), aq_const("DEC_STATUS_WAITING"));
+    dec_status <= 2'b00;
+
+    // Drops count on their own, across the low byte and up to saturation
+    write_ok(drops, 32'h0000_01FE);
+    pulse_dec_drops(5);
+    @(posedge clk);
+    read_ok(drops, 32'h0000_0203);
+    write_ok(drops, 32'h00FF_FFF8);
+    pulse_dec_drops(16);
+    pulse_dec_drops(1);
+    @(posedge clk);
+    read_ok(drops, 32'h0100_0009);
+    write_ok(drops, 32'hFFFF_FFF0);
+    pulse_dec_drops(15);
+    pulse_dec_drops(16);
+    @(posedge clk);
+    read_ok(drops, 32'hFFFF_FFFF);
+
+    // Drops on the port in cycle 1 act with the execute cycle 2 of a load or a clear
+    fork
+      write_ok(drops, '0);
+      begin
+        at_write_cycle(1);
+        pulse_dec_drops(3);
+      end
+    join
+    read_ok(drops, 3);
+    fork
+      write_ok(drops, 32'hFFFF_FFFE);
+      begin
+        at_write_cycle(1);
+        pulse_dec_drops(16);
+      end
+    join
+    read_ok(drops, 32'hFFFF_FFFF);
+    fork
+      write_ok(reg_addr("CMD"), aq_const("CMD_COUNTER_CLEAR"));
+      begin
+        at_write_cycle(1);
+        pulse_dec_drops(2);
+      end
+    join
+    read_ok(drops, 2);
+    write_ok(reg_addr("CMD"), aq_const("CMD_COUNTER_CLEAR"));
+    read_ok(drops, 0);
+    write_ok(reg_addr("DEC_SEQ"), '0);
+    finish_test("decoder", errors_at_start);
+  endtask
+
   initial begin
     check(aq_reg_build(NUM_FEEDLINES, QUBITS_PER_FEEDLINE) > 0, "empty register table");
     repeat (3) @(posedge clk);
@@ -2865,6 +2992,7 @@ module regs_tb;
     test_counters(NumQubits / 2);
     test_counter_preload(NumQubits / 2 + 1);
     test_drop_counter();
+    test_decoder();
     test_sticky(NumQubits - 1);
     test_track_config(NumQubits - 1);
     test_track_config(0);

@@ -51,6 +51,10 @@ module aq_qcu
     output logic [       NumQubits-1:0]                                 readout_valid_o,
     output logic [       NumQubits-1:0][            PULSE_ID_WIDTH-1:0] readout_pulse_o,
     input  logic [       NumQubits-1:0]                                 readout_ready_i,
+    // decoder stream, AXI4-Stream master
+    output logic                                                        dec_tvalid_o,
+    input  logic                                                        dec_tready_i,
+    output logic [DECODER_DATA_WIDTH-1:0]                               dec_tdata_o,
     // AXI4 write master, host ring
     output logic                                                        m_axi_awvalid_o,
     input  logic                                                        m_axi_awready_i,
@@ -242,6 +246,15 @@ module aq_qcu
   logic stream_tail_error;
   logic stream_busy;
 
+  // Decoder port
+  decoder_cfg_t decoder_cfg;
+  logic dec_seq_load;
+  logic [DECODER_SEQ_WIDTH-1:0] dec_seq_value;
+  logic [DECODER_SEQ_WIDTH-1:0] dec_seq;
+  logic [$clog2(NumQubits+1)-1:0] dec_drop_count;
+  logic [1:0] dec_status;
+  decoder_pending_t [NumQubits-1:0] dec_lane_window;
+
   // Latency budget
   `AQ_STATIC_ASSERT(g_latency_budget, latency_budget_ok())
   `AQ_STATIC_ASSERT(g_feedlines, NUM_FEEDLINES >= 1 && NUM_FEEDLINES <= MAX_FEEDLINES)
@@ -279,6 +292,12 @@ module aq_qcu
       .timebase_cfg_o    (timebase_cfg),
       .timebase_cmd_o    (timebase_cmd),
       .stream_cfg_o      (stream_cfg),
+      .decoder_cfg_o     (decoder_cfg),
+      .dec_seq_value_o   (dec_seq_value),
+      .dec_seq_load_o    (dec_seq_load),
+      .dec_seq_i         (dec_seq),
+      .dec_drop_count_i  (8'(dec_drop_count)),
+      .dec_status_i      (dec_status),
       .run_cmd_o         (run_cmd),
       .stop_cmd_o        (stop_cmd),
       .restart_cmd_o     (restart_cmd),
@@ -796,13 +815,45 @@ module aq_qcu
       .m_axi_bresp_i  (m_axi_bresp_i)
   );
 
+  // Decoder port. A lane's measure counts as outstanding from the cycle it presents the request, so
+  // a request that still waits for meas_ready stands in when the engine has no lane window open.
+  for (genvar q = 0; q < NumQubits; q++) begin : g_decoder_window
+    always_comb begin
+      dec_lane_window[q] = dec_lane[q];
+      if (!dec_lane[q].valid && meas_valid[q]) begin
+        dec_lane_window[q] = '{valid: 1'b1, herald: 1'b0, shelved: meas[q].shelve,
+                               index: meas[q].index};
+      end
+    end
+  end
+
+  aq_decoder_port #(
+      .NUM_QUBITS(NumQubits)
+  ) u_decoder_port (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (decoder_cfg),
+      .now_i          (now),
+      .result_valid_i (own_valid),
+      .result_i       (own_result),
+      .shot_i         (lane_shot),
+      .causes_i       (engine_causes),
+      .halt_i         (member_halt),
+      .lane_window_i  (dec_lane_window),
+      .herald_window_i(dec_herald),
+      .seq_load_i     (dec_seq_load),
+      .seq_value_i    (dec_seq_value),
+      .seq_o          (dec_seq),
+      .drop_count_o   (dec_drop_count),
+      .status_o       (dec_status),
+      .dec_tvalid_o   (dec_tvalid_o),
+      .dec_tready_i   (dec_tready_i),
+      .dec_tdata_o    (dec_tdata_o)
+  );
+
   // Protection attributes of register accesses carry no meaning here
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
-
-  // The engines' view for the decoder port's halt beats
-  logic unused_decoder_view;
-  assign unused_decoder_view = ^{engine_causes, dec_lane, dec_herald};
 
   // Normal-memory write attributes
   assign m_axi_awcache_o = 4'b0011;
@@ -812,6 +863,7 @@ module aq_qcu
   `AQ_ASSERT_KNOWN(a_drive_valid_known, drive_valid_o, clk_i, rst_n)
   `AQ_ASSERT_KNOWN(a_readout_valid_known, readout_valid_o, clk_i, rst_n)
   `AQ_ASSERT_KNOWN(a_awvalid_known, m_axi_awvalid_o, clk_i, rst_n)
+  `AQ_ASSERT_KNOWN(a_dec_valid_known, dec_tvalid_o, clk_i, rst_n)
   `AQ_ASSERT_KNOWN(a_wvalid_known, m_axi_wvalid_o, clk_i, rst_n)
   `AQ_ASSERT_HANDSHAKE(a_aw_handshake, m_axi_awvalid_o, m_axi_awready_i, {
                        m_axi_awaddr_o, m_axi_awlen_o}, clk_i, rst_n)

@@ -2,9 +2,9 @@
 //
 // Each result that the settings pass in its arrival cycle, and each halt beat in the cycle after
 // its halt, enters its qubit's queue of two, shared with the result stream's staging code. The
-// arbiter moves one beat a cycle to the FIFO, where the beat takes its sequence number, and the
-// FIFO hands it to a register slice that drives the port. An empty FIFO passes the incoming beat
-// straight to the slice, which gives DECODER_LATENCY cycles from the arrival to the port.
+// arbiter's grant is the FIFO write, where the beat takes its sequence number, and the granted beat
+// lands in the stage's move register, which serves as the FIFO's newest entry. An empty FIFO passes
+// that entry straight to the port slice, so a beat is read in t + 2 and on the port in t + 3.
 
 `include "aq_assert.svh"
 
@@ -207,10 +207,11 @@ module aq_decoder_port
 
   assign drop_count_o = drop_count_q;
 
-  // Sequence numbers. A load takes effect in its own cycle, so a beat written with it takes the
-  // loaded number.
+  // Sequence numbers, given at the grant. A load takes effect in its own cycle, so a beat written
+  // with it takes the loaded number.
   seq_t seq_q;
   seq_t seq_base;
+  seq_t move_seq_q;
 
   assign seq_base = seq_load_i ? seq_value_i : seq_q;
 
@@ -218,7 +219,13 @@ module aq_decoder_port
     if (!rst_ni) begin
       seq_q <= '0;
     end else begin
-      seq_q <= seq_base + seq_t'(move_valid) + seq_t'(drop_count_q);
+      seq_q <= seq_base + seq_t'(grant) + seq_t'(drop_count_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant) begin
+      move_seq_q <= seq_base;
     end
   end
 
@@ -238,7 +245,7 @@ module aq_decoder_port
   logic     store;
   logic     pop;
 
-  assign incoming = '{seq: seq_base, entry: move_entry};
+  assign incoming = '{seq: move_seq_q, entry: move_entry};
   assign storage_empty = write_ptr_q == read_ptr_q;
 
   // An empty FIFO hands the beat of its write cycle straight to the slice
@@ -270,8 +277,8 @@ module aq_decoder_port
     end
   end
 
-  // A place is reserved at the grant, a cycle before the write. The count never passes Depth, a
-  // power of two, so its top bit alone tells a full FIFO.
+  // The count holds every beat granted and not yet read, as it stands at the start of the cycle. It
+  // never passes Depth, a power of two, so its top bit alone tells a full FIFO.
   assign space = !reserved_q[PointerWidth-1];
 
   // Port slice
@@ -309,21 +316,13 @@ module aq_decoder_port
 
   assign dec_tdata_o = port_beat;
 
-  // Status, registered once: [0] a beat on the port, [1] a beat in a queue, the FIFO or the slice
-  logic shown_q;
-  logic held_q;
+  // Status: [0] a beat on the port, [1] a beat in a queue, the FIFO or the spare. While the FIFO
+  // has room a queue holds a beat exactly when the arbiter grants, and a full FIFO sets the bit
+  // anyway, so the grant stands for the queues.
+  logic unused_pending;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shown_q <= 1'b0;
-      held_q  <= 1'b0;
-    end else begin
-      shown_q <= dec_tvalid_o;
-      held_q  <= !storage_empty || !slice_ready;
-    end
-  end
-
-  assign status_o = {stage_pending || held_q, shown_q};
+  assign status_o = {grant || (reserved_q != '0) || !slice_ready, dec_tvalid_o};
+  assign unused_pending = stage_pending;
 
   // Fields the port does not carry
   logic unused_result;
@@ -374,23 +373,20 @@ module aq_decoder_port
   else $error("assertion a_quiet_after_reset failed");
 
   // Every beat written into the FIFO follows the last one by one plus the drops counted between
-  // them, unless a load of the counter came in between
+  // them, unless a load of the counter came in between. The counter is 0 after reset.
   seq_t last_written_q;
   seq_t drops_since_q;
   logic loaded_since_q;
-  logic written_once_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_written_q <= '0;
+      last_written_q <= '1;
       drops_since_q  <= '0;
       loaded_since_q <= 1'b0;
-      written_once_q <= 1'b0;
-    end else if (move_valid) begin
+    end else if (grant) begin
       last_written_q <= seq_base;
       drops_since_q  <= seq_t'(drop_count_q);
       loaded_since_q <= 1'b0;
-      written_once_q <= 1'b1;
     end else begin
       drops_since_q  <= drops_since_q + seq_t'(drop_count_q);
       loaded_since_q <= loaded_since_q || seq_load_i;
@@ -398,7 +394,7 @@ module aq_decoder_port
   end
 
   `AQ_ASSERT(a_sequence_contiguous,
-             move_valid && written_once_q && !loaded_since_q && !seq_load_i |->
+             grant && !loaded_since_q && !seq_load_i |->
                  seq_base == last_written_q + drops_since_q + seq_t'(1), clk_i, rst_ni)
 
   // Beats leave the port in the order they were written, each exactly once. A shadow list keeps
@@ -433,7 +429,7 @@ module aq_decoder_port
 
   always_ff @(posedge clk_i) begin
     if (move_valid) begin
-      shadow_q[shadow_tail_q] <= seq_base;
+      shadow_q[shadow_tail_q] <= move_seq_q;
     end
   end
 

@@ -218,11 +218,12 @@ module decoder_tb;
     t = cycle;
     send(5, 3, STATE_EXCITED, 8, 1'b0, 1'b1);
     beat = result_beat(5, next_seq);
-    step();
     check(status == 2'b00, "status before the beat reached the queue");
     step();
-    check(status[1], "status shows the queued beat");
-    steps(10);
+    check(status == 2'b10, "status shows the queued beat");
+    steps(2);
+    check(status == 2'b01, "status shows the beat on the port");
+    steps(8);
     expect_count(1, "latency");
     expect_beat(0, t + Latency, beat, "latency");
     check(status == 2'b00, "status after the beat has left");
@@ -333,22 +334,22 @@ module decoder_tb;
     steps(40);
 
     // The qubits after q_full move first, and q_full last with its second beat. The beat of
-    // position n is written in t + 2 + n, and the drop is counted with the beat of position 2.
+    // position n is written in t + 1 + n, and the drop is counted with the beat of position 3.
     expect_count(NumQubits + 1, "queue drop");
     check(drops_counted == 1, $sformatf("queue drop: %0d drops counted", drops_counted));
     for (int n = 0; n <= NumQubits; n++) begin
       int            q = (q_full + 1 + n) % NumQubits;
       decoder_beat_t beat = (n == NumQubits) ? extra : beats[q];
-      seq_t          after_drop = (n > 2) ? 16'd1 : 16'd0;
+      seq_t          after_drop = (n > 3) ? 16'd1 : 16'd0;
 
-      if (load && n >= 2) begin
-        beat.seq = Loaded + seq_t'(n - 2) + after_drop;
+      if (load && n >= 3) begin
+        beat.seq = Loaded + seq_t'(n - 3) + after_drop;
       end else begin
         beat.seq = next_seq + seq_t'(n) + after_drop;
       end
       expect_beat(n, t + Latency + n, beat, load ? "queue drop with load" : "queue drop");
     end
-    next_seq = load ? Loaded + seq_t'(NumQubits - 1) + 16'd1 : next_seq + seq_t'(NumQubits) + 16'd2;
+    next_seq = load ? Loaded + seq_t'(NumQubits - 2) + 16'd1 : next_seq + seq_t'(NumQubits) + 16'd2;
   endtask
 
   // With TREADY low the slice takes two beats and the FIFO 32, then the arbiter waits and the
@@ -397,7 +398,7 @@ module decoder_tb;
     t = cycle;
     send(4, 1);
     beat = result_beat(4, 16'h1234);
-    steps(2);
+    step();
     seq_value = 16'h1234;
     seq_load = 1'b1;
     steps(10);

@@ -76,8 +76,8 @@ foreach {label from to} {
   report_checks -from $from -to $to -path_count 1 -format end
 }
 
-# Paths inside the datapath units that hold copied registers or split adds, and the reset engine's
-# in-flight list
+# Paths inside the datapath units that hold copied registers or split adds, the reset engine's
+# in-flight list and the decoder port
 foreach {label from to} {
   "NCO phase accumulators" {u_ddc_bank.*u_nco.theta_* u_ddc_bank.*u_nco.ahead_q* u_ddc_bank.*u_nco.carry_q*}
     {u_ddc_bank.*u_nco.theta_* u_ddc_bank.*u_nco.ahead_q* u_ddc_bank.*u_nco.carry_q*}
@@ -101,6 +101,9 @@ foreach {label from to} {
     {u_discriminator.* u_regs.* u_result_stream.*}
   "engine window requests to the readout channels" {g_qubit*u_engine.*} {u_readout_if.*}
   "readout channel delay lines" {u_readout_if.*} {u_readout_if.*}
+  "decoder port timestamps, queues, FIFO and slice" {u_decoder_port.*} {u_decoder_port.*}
+  "feedback results into the decoder port" {u_feedback.*} {u_decoder_port.*}
+  "decoder port status and counters to the register block" {u_decoder_port.*} {u_regs.*}
 } {
   puts "Unit path: $label"
   report_checks -from $from -to $to -path_count 1 -format end

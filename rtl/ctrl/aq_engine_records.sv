@@ -101,6 +101,7 @@ module aq_engine_records
     qstate_e state;
     iq_t     i;
     iq_t     q;
+    logic    shelved;
   } measure_t;
 
   measure_t [       QueueDepth-1:0] queue_q;
@@ -122,7 +123,8 @@ module aq_engine_records
           timestamp: measure_desc_i.timestamp,
           state: measure_desc_i.state,
           i: measure_desc_i.i,
-          q: measure_desc_i.q
+          q: measure_desc_i.q,
+          shelved: measure_desc_i.shelved
       };
   assign head = queue_q[queue_read_q];
   assign head_lru = queue_lru_q[queue_read_q];
@@ -193,6 +195,7 @@ module aq_engine_records
       record_d.leakage_seen = reset_record_desc_i.leakage_seen;
       record_d.heralded = reset_record_desc_i.heralded;
       record_d.lru_count = reset_record_desc_i.lru_count;
+      record_d.shelved = reset_record_desc_i.shelved;
       record_d.causes = causes_now;
       record_d.discard = reset_gave_up_i || causes_now != '0;
     end else if (slot_due || deferred_due || measure_now) begin
@@ -204,6 +207,7 @@ module aq_engine_records
       record_d.i = measure.i;
       record_d.q = measure.q;
       record_d.lru_count = LRU_COUNT_WIDTH'(slot_due && slot_lru_taken_i);
+      record_d.shelved = measure.shelved;
       record_d.causes = causes_now;
       record_d.discard = causes_now != '0;
     end else if (shot_error_record) begin

@@ -4,8 +4,9 @@
 // in-flight list, so each result is checked against its tag and its exact cycle. A conditional
 // reset decides on its result in two register stages and triggers a pulse at a fixed latency, then
 // optionally heralds and retries. A plain measure with the LRU flag gets a trigger at the same
-// latency from a slot path beside the reset. The causes and records of the qubit are built in
-// aq_engine_records.
+// latency from a slot path beside the reset. A shelved window is requested the qubit's shelve lead
+// later, and a shelved herald gets its shelve from the engine where its window would have opened.
+// The causes and records of the qubit are built in aq_engine_records.
 
 `include "aq_assert.svh"
 
@@ -42,6 +43,7 @@ module aq_reset_engine
     // triggers to drive_if and its reports
     output logic           trig_valid_o,
     output drive_req_t     trig_o,
+    output logic           trig_cancel_o,
     input  logic           drive_fault_i,
     input  logic           drive_played_i,
     // depletion trigger reports from readout_if
@@ -80,10 +82,12 @@ module aq_reset_engine
   `AQ_STATIC_ASSERT(g_engine_depth, ENGINE_DEPTH == 2)
   `AQ_STATIC_ASSERT(g_report_delay, ReportDelay >= 2)
 
-  typedef enum logic [1:0] {
-    PULSE_IDENTITY = 2'd0,
-    PULSE_PI       = 2'd1,
-    PULSE_LRU      = 2'd2
+  typedef enum logic [2:0] {
+    PULSE_IDENTITY   = 3'd0,
+    PULSE_PI         = 3'd1,
+    PULSE_LRU        = 3'd2,
+    PULSE_SHELVED_PI = 3'd3,
+    PULSE_SHELVE     = 3'd4
   } pulse_kind_e;
 
   // Control state
@@ -135,19 +139,36 @@ module aq_reset_engine
     end
   end
 
-  // Window issue, from an accepted measure or from a herald
+  // Window issue, from an accepted measure, a shelved one after its lead, or a herald
   logic           accept;
+  logic           accept_shelved;
   logic           herald_issue;
+  logic           deferred_issue;
   logic           issue;
   logic           push;
+  engine_window_t request_window;
   engine_window_t issue_window;
   window_len_t    issue_length;
+  logic           issue_deplete;
   meas_tag_t      reset_tag_q;
   logic           reset_deplete_q;
+  engine_window_t deferred_window_q;
+  window_len_t    deferred_length_q;
+  logic           deferred_deplete_q;
 
   assign accept = meas_valid_i && meas_ready_q;
-  assign issue  = accept || herald_issue;
-  assign push   = issue && !clear;
+  assign accept_shelved = accept && meas_i.shelve;
+  assign issue = (accept && !meas_i.shelve) || deferred_issue || herald_issue;
+  assign push = issue && !clear;
+
+  always_comb begin
+    request_window.kind = (meas_i.mode == MEAS_RESET) ? WINDOW_RESET : WINDOW_PLAIN;
+    request_window.lru = meas_i.lru;
+    request_window.tag.shelved = meas_i.shelve;
+    request_window.tag.herald = 1'b0;
+    request_window.tag.shot = shot_i[SHOT_TAG_WIDTH-1:0];
+    request_window.tag.index = meas_i.index;
+  end
 
   always_comb begin
     if (herald_issue) begin
@@ -156,14 +177,15 @@ module aq_reset_engine
       issue_window.tag = reset_tag_q;
       issue_window.tag.herald = 1'b1;
       issue_length = cfg_i.herald_length;
+      issue_deplete = reset_deplete_q;
+    end else if (deferred_issue) begin
+      issue_window = deferred_window_q;
+      issue_length = deferred_length_q;
+      issue_deplete = deferred_deplete_q;
     end else begin
-      issue_window.kind = (meas_i.mode == MEAS_RESET) ? WINDOW_RESET : WINDOW_PLAIN;
-      issue_window.lru = meas_i.lru;
-      issue_window.tag.herald = 1'b0;
-      issue_window.tag.shot = shot_i[SHOT_TAG_WIDTH-1:0];
-      issue_window.tag.index = meas_i.index;
-      issue_window.tag.shelved = meas_i.shelve;
+      issue_window = request_window;
       issue_length = meas_i.length;
+      issue_deplete = meas_i.deplete;
     end
   end
 
@@ -179,9 +201,53 @@ module aq_reset_engine
     if (issue) begin
       win_req_data_o.length <= issue_length;
       win_req_data_o.tag <= issue_window.tag;
-      win_deplete_o <= herald_issue ? reset_deplete_q : meas_i.deplete;
+      win_deplete_o <= issue_deplete;
+    end
+    if (accept_shelved) begin
+      deferred_window_q <= request_window;
+      deferred_length_q <= meas_i.length;
+      deferred_deplete_q <= meas_i.deplete;
     end
   end
+
+  // Shelve lead. A shelved window is requested D cycles after the cycle in which it would have been
+  // requested without the flag, both for an accepted measure and for a herald. The two never wait at
+  // once, because no measure is accepted while a reset runs or while a deferred window waits.
+  logic                         lead_start;
+  logic                         lead_herald;
+  logic                         lead_pending_q;
+  logic                         lead_herald_q;
+  logic [SHELVE_LEAD_WIDTH-1:0] lead_wait_q;
+  logic                         lead_issue_q;
+  logic                         deferred_pending;
+
+  assign lead_start = accept_shelved || lead_herald;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_pending_q <= 1'b0;
+      lead_herald_q <= 1'b0;
+      lead_wait_q <= '0;
+      lead_issue_q <= 1'b0;
+    end else if (clear) begin
+      lead_pending_q <= 1'b0;
+      lead_herald_q <= 1'b0;
+      lead_wait_q <= '0;
+      lead_issue_q <= 1'b0;
+    end else if (lead_start) begin
+      lead_pending_q <= 1'b1;
+      lead_herald_q <= lead_herald;
+      lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(2);
+      lead_issue_q <= cfg_i.shelve_lead <= SHELVE_LEAD_WIDTH'(1);
+    end else begin
+      lead_issue_q <= lead_pending_q && !lead_issue_q && lead_wait_q == '0;
+      if (lead_pending_q && !lead_issue_q) lead_wait_q <= lead_wait_q - 1'b1;
+      if (lead_issue_q) lead_pending_q <= 1'b0;
+    end
+  end
+
+  assign deferred_issue = lead_issue_q && !lead_herald_q;
+  assign deferred_pending = lead_pending_q && !lead_herald_q;
 
   // In-flight list
   logic           pop;
@@ -316,7 +382,7 @@ module aq_reset_engine
     if (result_leakage) begin
       fire_pulse = PULSE_LRU;
     end else if (result_excited) begin
-      fire_pulse = PULSE_PI;
+      fire_pulse = due_window.tag.shelved ? PULSE_SHELVED_PI : PULSE_PI;
     end else begin
       fire_pulse = PULSE_IDENTITY;
     end
@@ -332,12 +398,60 @@ module aq_reset_engine
   assign slot_fire  = plain_done && due_window.lru;
   assign slot_pulse = result_leakage ? PULSE_LRU : PULSE_IDENTITY;
 
-  // Trigger stages: decision, then pulse select. The reset's trigger would win over a slot.
+  // Herald window timing. The point strobe comes from a register in the cycle where the herald
+  // window is requested without shelving. A shelved reset sends its shelve three cycles after the
+  // point, so it is on the port where the window would have opened, and requests the window after
+  // the lead.
+  logic                        herald_pending_q;
+  logic [HeraldDelayWidth-1:0] herald_wait_q;
+  logic                        herald_point_q;
+  logic [                 1:0] shelve_point_q;
+  logic                        shelve_due;
+
+  assign herald_issue = (herald_point_q && !reset_tag_q.shelved) || (lead_issue_q && lead_herald_q);
+  assign lead_herald = herald_point_q && reset_tag_q.shelved;
+  assign shelve_due = shelve_point_q[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      herald_pending_q <= 1'b0;
+      herald_wait_q <= '0;
+      herald_point_q <= 1'b0;
+      shelve_point_q <= '0;
+    end else if (clear) begin
+      herald_pending_q <= 1'b0;
+      herald_wait_q <= '0;
+      herald_point_q <= 1'b0;
+      shelve_point_q <= '0;
+    end else begin
+      shelve_point_q <= {shelve_point_q[0], lead_herald};
+      if (schedule_herald) begin
+        herald_pending_q <= !herald_next_cycle_q;
+        herald_wait_q <= herald_wait_load_q;
+        herald_point_q <= herald_next_cycle_q;
+      end else begin
+        herald_point_q <= herald_pending_q && herald_wait_q == '0;
+        if (herald_pending_q) begin
+          herald_pending_q <= herald_wait_q != '0;
+          herald_wait_q <= herald_wait_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Trigger stages: decision, then pulse select. The reset's trigger would win over a slot. A
+  // herald's shelve joins at the pulse select, and it is withheld once the shot has a shot error,
+  // also one found before the reset started.
   logic        fire_q;
   logic        fire_slot_q;
   pulse_kind_e fire_pulse_q;
+  logic        shot_error_known;
+  logic        shelve_fire;
   logic        trig_slot_q;
   pulse_kind_e trig_pulse_q;
+
+  assign shot_error_known = causes_o.adc || causes_o.timeout || causes_o.channel || causes_o.late;
+  assign shelve_fire = shelve_due && !shot_error_known && !shot_error_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,7 +460,7 @@ module aq_reset_engine
       trig_slot_q <= 1'b0;
     end else begin
       fire_q <= (fire || slot_fire) && !clear;
-      trig_valid_o <= fire_q && !clear;
+      trig_valid_o <= (fire_q || shelve_fire) && !clear;
       trig_slot_q <= fire_q && fire_slot_q && !clear;
     end
   end
@@ -356,16 +470,37 @@ module aq_reset_engine
       fire_slot_q  <= !fire;
       fire_pulse_q <= fire ? fire_pulse : slot_pulse;
     end
-    if (fire_q) begin
-      trig_pulse_q <= fire_pulse_q;
+    if (fire_q || shelve_fire) begin
+      trig_pulse_q <= shelve_fire ? PULSE_SHELVE : fire_pulse_q;
       trig_o.phase_reset <= 1'b0;
-      case (fire_pulse_q)
-        PULSE_PI:  trig_o.pulse <= cfg_i.pi_pulse;
-        PULSE_LRU: trig_o.pulse <= cfg_i.lru_pulse;
-        default:   trig_o.pulse <= cfg_i.identity_pulse;
-      endcase
+      if (shelve_fire) begin
+        trig_o.pulse <= cfg_i.shelve_pulse;
+      end else begin
+        case (fire_pulse_q)
+          PULSE_PI:         trig_o.pulse <= cfg_i.pi_pulse;
+          PULSE_SHELVED_PI: trig_o.pulse <= cfg_i.shelved_pi_pulse;
+          PULSE_LRU:        trig_o.pulse <= cfg_i.lru_pulse;
+          default:          trig_o.pulse <= cfg_i.identity_pulse;
+        endcase
+      end
     end
   end
+
+  // Shelve cancel. A shot error found while the shelve sits in the channel's first stage stops it
+  // there. Only registered inputs feed the cancel, to keep the path into the channel short. No
+  // result is due in that cycle, so the result checks cannot add an error.
+  logic shelve_stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shelve_stage_q <= 1'b0;
+    end else begin
+      shelve_stage_q <= trig_valid_o && trig_pulse_q == PULSE_SHELVE && !clear;
+    end
+  end
+
+  assign trig_cancel_o = shelve_stage_q && (shot_error_known || drive_fault_i || readout_fault_i
+      || lane_cause_i.late || lane_cause_i.timeout || lane_cause_i.adc);
 
   // Trigger owners until the channel's played report
   logic [ReportDelay-1:0] report_lru_q;
@@ -387,35 +522,6 @@ module aq_reset_engine
   assign lru_taken = drive_played_i && report_lru_q[ReportDelay-1];
   assign slot_lru_taken = lru_taken && report_slot_q[ReportDelay-1];
   assign reset_lru_taken = lru_taken && !report_slot_q[ReportDelay-1];
-
-  // Herald window timing, the issue strobe comes from a register
-  logic                        herald_pending_q;
-  logic [HeraldDelayWidth-1:0] herald_wait_q;
-  logic                        herald_issue_q;
-
-  assign herald_issue = herald_issue_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      herald_pending_q <= 1'b0;
-      herald_wait_q <= '0;
-      herald_issue_q <= 1'b0;
-    end else if (clear) begin
-      herald_pending_q <= 1'b0;
-      herald_wait_q <= '0;
-      herald_issue_q <= 1'b0;
-    end else if (schedule_herald) begin
-      herald_pending_q <= !herald_next_cycle_q;
-      herald_wait_q <= herald_wait_load_q;
-      herald_issue_q <= herald_next_cycle_q;
-    end else begin
-      herald_issue_q <= herald_pending_q && herald_wait_q == '0;
-      if (herald_pending_q) begin
-        herald_pending_q <= herald_wait_q != '0;
-        herald_wait_q <= herald_wait_q - 1'b1;
-      end
-    end
-  end
 
   // Finish timer: arrival after ArriveDelay, reset record after RecordDelay
   logic [TimerWidth-1:0] finish_timer_q;
@@ -501,7 +607,7 @@ module aq_reset_engine
 
   always_ff @(posedge clk_i) begin
     if (start_reset) begin
-      reset_tag_q <= issue_window.tag;
+      reset_tag_q <= request_window.tag;
     end
     if (first_done) begin
       reset_timestamp_q <= due_timestamp;
@@ -528,6 +634,7 @@ module aq_reset_engine
     reset_record.leakage_seen = leakage_seen_q;
     reset_record.heralded = heralded_q;
     reset_record.lru_count = lru_count_q + LRU_COUNT_WIDTH'(reset_active_q && reset_lru_taken);
+    reset_record.shelved = reset_tag_q.shelved;
   end
 
   always_comb begin
@@ -536,6 +643,7 @@ module aq_reset_engine
     measure_record.state = result_state;
     measure_record.i = result_ok ? own_result_i.i : '0;
     measure_record.q = result_ok ? own_result_i.q : '0;
+    measure_record.shelved = due_window.tag.shelved;
   end
 
   aq_engine_records #(
@@ -596,9 +704,14 @@ module aq_reset_engine
           attempt: attempt_event_q
       };
 
-  // Ready and busy. Pending LRU slots do not hold the next measure back.
-  logic reset_active_next;
-  logic halted_next;
+  // Ready and busy. Pending LRU slots do not hold the next measure back. The hold of a shelved
+  // measure covers its lead as well, so the next window still starts after this one's last word.
+  logic        reset_active_next;
+  logic        halted_next;
+  window_len_t hold_length;
+
+  assign hold_length = accept_shelved ? meas_i.length + window_len_t'(cfg_i.shelve_lead)
+      : issue_length;
 
   assign reset_active_next = !clear && (start_reset || (reset_active_q && !record_reset));
   assign halted_next = halt_i || (halted_q && !restart_i);
@@ -610,18 +723,18 @@ module aq_reset_engine
     end else begin
       if (clear) begin
         hold_q <= '0;
-      end else if (issue) begin
-        hold_q <= issue_length - 1'b1;
+      end else if (accept || herald_issue) begin
+        hold_q <= hold_length - 1'b1;
       end else if (hold_q != '0) begin
         hold_q <= hold_q - 1'b1;
       end
-      meas_ready_q <= !halted_next && !reset_active_next && !issue && hold_q <= window_len_t'(1)
-          && list_room;
+      meas_ready_q <= !halted_next && !reset_active_next && !accept && !herald_issue
+          && hold_q <= window_len_t'(1) && list_room;
     end
   end
 
   assign meas_ready_o = meas_ready_q;
-  assign busy_o = !list_empty || reset_active_q || records_pending;
+  assign busy_o = !list_empty || deferred_pending || reset_active_q || records_pending;
 
   // Outstanding windows for the decoder port. A lane window counts from its acceptance and a herald
   // from its round's trigger request, each up to the cycle before its result. Herald windows only
@@ -652,6 +765,10 @@ module aq_reset_engine
       dec_lane_o.valid = 1'b1;
       dec_lane_o.shelved = oldest_window.tag.shelved;
       dec_lane_o.index = oldest_window.tag.index;
+    end else if (deferred_pending) begin
+      dec_lane_o.valid = 1'b1;
+      dec_lane_o.shelved = deferred_window_q.tag.shelved;
+      dec_lane_o.index = deferred_window_q.tag.index;
     end else if (accept) begin
       dec_lane_o.valid = 1'b1;
       dec_lane_o.shelved = meas_i.shelve;
@@ -691,11 +808,19 @@ module aq_reset_engine
   `AQ_ASSERT(a_meas_payload_known, meas_valid_i |-> !$isunknown(meas_i), clk_i, rst_ni)
   `AQ_ASSERT(a_meas_length, accept |-> length_ok(meas_i.length), clk_i, rst_ni)
   `AQ_ASSERT(a_herald_length, herald_issue |-> length_ok(cfg_i.herald_length), clk_i, rst_ni)
-  `AQ_ASSERT(a_issue_single, !(accept && herald_issue), clk_i, rst_ni)
-  `AQ_ASSERT(a_window_spacing, issue |-> hold_q <= window_len_t'(1), clk_i, rst_ni)
+  `AQ_ASSERT(a_issue_single, $onehot0({accept, deferred_issue, herald_issue}), clk_i, rst_ni)
+  `AQ_ASSERT(a_window_spacing, accept || herald_issue |-> hold_q <= window_len_t'(1), clk_i,
+             rst_ni)
+  `AQ_ASSERT(a_deferred_spacing, deferred_issue |-> hold_q == deferred_length_q, clk_i, rst_ni)
+  `AQ_ASSERT(a_deferred_alone, deferred_pending |-> !meas_ready_q, clk_i, rst_ni)
+  `AQ_ASSERT(a_lead_min,
+             lead_start |-> 32'(cfg_i.shelve_lead) >= SHELVE_LEAD_MIN && !lead_pending_q, clk_i,
+             rst_ni)
   `AQ_ASSERT(a_result_expected, own_valid_i && !halted_q && !clear |-> result_ok, clk_i, rst_ni)
   `AQ_ASSERT(a_window_busy_owned, window_busy_i && !halted_q |-> !list_empty, clk_i, rst_ni)
-  `AQ_ASSERT(a_trigger_latency, trig_valid_o |-> $past(pop, ENGINE_DEPTH), clk_i, rst_ni)
+  `AQ_ASSERT(a_trigger_latency,
+             trig_valid_o && trig_pulse_q != PULSE_SHELVE |-> $past(pop, ENGINE_DEPTH), clk_i,
+             rst_ni)
   `AQ_ASSERT(a_shot_start_idle, shot_start_i |-> !busy_o, clk_i, rst_ni)
   `AQ_ASSERT(a_shot_end_idle, shot_end_i |-> !busy_o, clk_i, rst_ni)
   `AQ_ASSERT(a_lane_cause_bits, (lane_cause_i & ~LaneCauses) == '0, clk_i, rst_ni)
@@ -718,9 +843,19 @@ module aq_reset_engine
              rst_ni)
   `AQ_ASSERT(a_busy_covers_slots, records_pending |-> busy_o, clk_i, rst_ni)
 
+  // Herald shelves. The shelve follows the round's trigger by at least two cycles and comes long
+  // before the herald result, so it meets no other trigger of the engine and no result.
+  `AQ_ASSERT(a_shelve_alone, !(fire_q && shelve_fire), clk_i, rst_ni)
+  `AQ_ASSERT(a_shelve_in_reset, shelve_due |-> reset_active_q && reset_tag_q.shelved, clk_i,
+             rst_ni)
+  `AQ_ASSERT(a_shelve_stage_no_result, shelve_stage_q |-> !pop, clk_i, rst_ni)
+  `AQ_ASSERT(a_shelved_pi_pulse,
+             trig_valid_o && trig_pulse_q == PULSE_SHELVED_PI |-> !trig_slot_q, clk_i, rst_ni)
+
   // Completion bound. A reset's member arrives ENGINE_LATENCY after the last result it used, and its
   // herald windows end R apart, so the arrival is exactly rounds x R + 21 cycles after E0 with at
-  // most limit + 1 rounds. R is taken from the configuration here, apart from the herald timers.
+  // most limit + 1 rounds. R is taken from the configuration here, apart from the herald timers,
+  // and a shelved reset adds its lead to every round.
 `ifdef AQ_ASSERTIONS_ON
   localparam int unsigned BoundWidth = 24;
 
@@ -734,7 +869,8 @@ module aq_reset_engine
 
   assign round_length = bound_t'(FEEDBACK_LATENCY) + bound_t'(cfg_i.herald_length)
       + ((32'(cfg_i.pulse_slot) + 32'(cfg_i.settle) == 0) ? bound_t'(1)
-          : bound_t'(cfg_i.pulse_slot) + bound_t'(cfg_i.settle));
+          : bound_t'(cfg_i.pulse_slot) + bound_t'(cfg_i.settle))
+      + (reset_tag_q.shelved ? bound_t'(cfg_i.shelve_lead) : bound_t'(0));
   assign arrival_expected = bound_t'(heralds_done_q) * round_length
       + bound_t'(RESULT_LATENCY + ENGINE_LATENCY);
 
@@ -790,5 +926,10 @@ module aq_reset_engine
   `AQ_COVER(c_give_up, finish && give_up, clk_i, rst_ni)
   `AQ_COVER(c_exhausted, events.exhausted, clk_i, rst_ni)
   `AQ_COVER(c_back_to_back, accept && $past(accept, MIN_WINDOW), clk_i, rst_ni)
+  `AQ_COVER(c_trigger_shelve, trig_valid_o && trig_pulse_q == PULSE_SHELVE, clk_i, rst_ni)
+  `AQ_COVER(c_trigger_shelved_pi, trig_valid_o && trig_pulse_q == PULSE_SHELVED_PI, clk_i, rst_ni)
+  `AQ_COVER(c_shelve_withheld, shelve_due && !shelve_fire, clk_i, rst_ni)
+  `AQ_COVER(c_shelve_cancelled, trig_cancel_o, clk_i, rst_ni)
+  `AQ_COVER(c_deferred_issue, deferred_issue, clk_i, rst_ni)
 
 endmodule

@@ -187,6 +187,7 @@ module aq_qcu
   logic [NumQubits-1:0] win_deplete;
   logic [NumQubits-1:0] trig_valid;
   drive_req_t [NumQubits-1:0] trig;
+  logic [NumQubits-1:0] trig_cancel;
   logic [NumQubits-1:0] drive_fault;
   logic [NumQubits-1:0] drive_played;
   logic [NumQubits-1:0] drive_busy;
@@ -662,6 +663,7 @@ module aq_qcu
         .own_result_i   (own_result[q]),
         .trig_valid_o   (trig_valid[q]),
         .trig_o         (trig[q]),
+        .trig_cancel_o  (trig_cancel[q]),
         .drive_fault_i  (drive_fault[q]),
         .drive_played_i (drive_played[q]),
         .readout_fault_i(readout_fault[q]),
@@ -733,6 +735,7 @@ module aq_qcu
       .ff_i               (ff_trig),
       .trig_valid_i       (trig_valid),
       .trig_i             (trig),
+      .trig_cancel_i      (trig_cancel),
       .flush_i            (member_halt),
       .drive_valid_o      (drive_valid_o),
       .drive_pulse_o      (drive_pulse_o),

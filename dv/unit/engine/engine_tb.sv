@@ -103,6 +103,7 @@ module engine_tb;
   result_t        [NumEngines-1:0]       own_result;
   logic           [NumEngines-1:0]       trig_valid;
   drive_req_t     [NumEngines-1:0]       trig;
+  logic           [NumEngines-1:0]       trig_cancel;
   logic           [NumEngines-1:0]       drive_fault;
   logic           [NumEngines-1:0]       drive_played;
   logic           [NumEngines-1:0]       readout_fault;
@@ -111,6 +112,9 @@ module engine_tb;
   record_desc_t   [NumEngines-1:0]       record;
   counter_event_t [NumEngines-1:0]       counter;
   cause_t         [NumEngines-1:0]       cause_event;
+  cause_t         [NumEngines-1:0]       engine_causes;
+  decoder_pending_t [NumEngines-1:0]     dec_lane;
+  decoder_pending_t [NumEngines-1:0]     dec_herald;
 
   // Group controller ports
   group_id_t      [NumMembers-1:0]       group_map;
@@ -171,6 +175,7 @@ module engine_tb;
         .own_result_i  (own_result[q]),
         .trig_valid_o  (trig_valid[q]),
         .trig_o        (trig[q]),
+        .trig_cancel_o (trig_cancel[q]),
         .drive_fault_i (drive_fault[q]),
         .drive_played_i(drive_played[q]),
         .readout_fault_i(readout_fault[q]),
@@ -181,7 +186,10 @@ module engine_tb;
         .record_valid_o(record_valid[q]),
         .record_o      (record[q]),
         .counter_o     (counter[q]),
-        .cause_event_o (cause_event[q])
+        .cause_event_o (cause_event[q]),
+        .causes_o      (engine_causes[q]),
+        .dec_lane_o    (dec_lane[q]),
+        .dec_herald_o  (dec_herald[q])
     );
   end
 
@@ -226,6 +234,7 @@ module engine_tb;
       .ff_i               (ff),
       .trig_valid_i       (trig_valid),
       .trig_i             (trig),
+      .trig_cancel_i      (trig_cancel),
       .flush_i            (member_halt[NumEngines-1:0]),
       .drive_valid_o      (drive_valid),
       .drive_pulse_o      (drive_pulse),
@@ -263,6 +272,33 @@ module engine_tb;
   // Cycles in which a drive channel must be busy, checked only where a test asks for it
   bit             check_busy;
   bit             busy_due         [NumEngines] [longint];
+
+  // Outstanding windows and cause boundaries for the decoder port's view, checked in every cycle
+  // where a test asks for it. A lane window is outstanding from its acceptance and a herald window
+  // from its round's trigger request, both up to the cycle before the result.
+  typedef struct {
+    longint from;
+    longint to;
+    decoder_pending_t view;
+  } pending_span_t;
+
+  // The accumulator starts over at a shot start (keeping the causes of that cycle), at the end of
+  // a shot and at a flush or restart, and shows it from the next cycle
+  typedef struct {
+    longint shown;
+    longint first;
+  } cause_start_t;
+
+  bit             check_exports;
+  pending_span_t  lane_spans       [NumEngines] [$];
+  pending_span_t  herald_spans     [NumEngines] [$];
+  cause_start_t   cause_starts     [NumEngines] [$];
+  bit             plan_ready_low   [NumEngines] [longint];
+
+  // Engine trigger requests and cancels checked in single cycles: a request of the given pulse, or
+  // none where the value is -1, and the cancel high or low
+  longint         want_request     [NumEngines] [longint];
+  bit             want_cancel      [NumEngines] [longint];
 
   // Expectations
   event_t         expected         [         $];
@@ -447,6 +483,7 @@ module engine_tb;
     settle(unit, at);
     plan_start[unit][at] = number;
     shot_begin[unit] = at;
+    cause_starts[unit].push_back('{shown: at + 1, first: at});
     reported[unit] = '0;
     shot_number[unit] = number;
   endfunction
@@ -471,6 +508,7 @@ module engine_tb;
     end
     shot_begin[unit] = at + 1;
     reported[unit]   = '0;
+    cause_starts[unit].push_back('{shown: at + 1, first: at + 1});
   endfunction
 
   // A run segment: the lane shows shot 0 without a start
@@ -479,23 +517,36 @@ module engine_tb;
     shot_number[unit]   = '0;
   endfunction
 
-  // A window request carries the DEPLETE flag of its measure, with the herald bit of its tag and
-  // its length
-  function automatic longint window_data(bit deplete, bit herald, window_len_t length);
-    return longint'({deplete, herald, length});
+  // A window request carries the DEPLETE flag of its measure, with the shelved and herald bits of
+  // its tag and its length
+  function automatic longint window_data(bit deplete, bit herald, window_len_t length,
+                                         bit shelved = 1'b0);
+    return longint'({shelved, deplete, herald, length});
+  endfunction
+
+  // Lead of a shelved window, 0 without the flag
+  function automatic longint lead_of(int unit, bit shelve);
+    return shelve ? longint'(cfg[unit].shelve_lead) : 0;
   endfunction
 
   function automatic void present(int unit, longint at, int length, meas_mode_e mode, int index,
-                                  bit lru = 1'b0, bit deplete = 1'b0);
+                                  bit lru = 1'b0, bit deplete = 1'b0, bit shelve = 1'b0);
     meas_req_t request;
+    decoder_pending_t view;
+    longint lead;
+    lead = lead_of(unit, shelve);
     request.length  = window_len_t'(length);
     request.mode    = mode;
     request.lru     = lru;
-    request.shelve  = 1'b0;
+    request.shelve  = shelve;
     request.deplete = deplete;
     request.index   = index[MEAS_INDEX_WIDTH-1:0];
     meas_plan[unit].push_back('{from : at, request: request});
-    expect_event(EV_WINDOW, unit, at + 1, window_data(deplete, 1'b0, request.length));
+    expect_event(EV_WINDOW, unit, at + 1 + lead, window_data(deplete, 1'b0, request.length, shelve));
+    view = '{valid: 1'b1, herald: 1'b0, shelved: shelve, index: request.index};
+    lane_spans[unit].push_back('{from : at,
+                                 to: at + longint'(length) + WindowEnd + lead + ResultDelay - 1,
+                                 view: view});
   endfunction
 
   // Trigger of an engine at the drive port: the channel reports a fault or, when it takes the
@@ -520,15 +571,15 @@ module engine_tb;
   // waits behind an earlier LRU record. Returns the record's cycle.
   function automatic longint expect_measure(int unit, longint at, int length, int index,
                                             bit lru = 1'b0, longint record_at = 0,
-                                            bit deplete = 1'b0);
+                                            bit deplete = 1'b0, bit shelve = 1'b0);
     longint last;
     longint arrival;
     longint done;
     outcome_t result;
     record_desc_t value;
     bit leaked;
-    present(unit, at, length, MEAS_PLAIN, index, lru, deplete);
-    last = at + longint'(length) + WindowEnd;
+    present(unit, at, length, MEAS_PLAIN, index, lru, deplete, shelve);
+    last = at + longint'(length) + WindowEnd + lead_of(unit, shelve);
     arrival = last + ResultDelay;
     result = model_outcomes[unit].pop_front();
     leaked = !result.missing && result.state == STATE_LEAKAGE;
@@ -545,7 +596,8 @@ module engine_tb;
     value.kind = REC_MEASURE;
     value.qubit = qubit_id_t'(unit);
     value.shot = shot_number[unit];
-    value.timestamp = time_t'(at + FirstWord);
+    value.timestamp = time_t'(at + FirstWord + lead_of(unit, shelve));
+    value.shelved = shelve;
     value.state = result.missing ? STATE_GROUND : result.state;
     value.herald_state = STATE_GROUND;
     value.i = result.missing ? '0 : iq_t'(result.i);
@@ -569,7 +621,7 @@ module engine_tb;
   // With the LRU flag a leakage result asks for the lru pulse while rounds are left.
   function automatic longint expect_reset(int unit, longint at, int length, int index,
                                           bit released = 1'b1, bit lru = 1'b0,
-                                          bit deplete = 1'b0);
+                                          bit deplete = 1'b0, bit shelve = 1'b0);
     longint last;
     longint arrival;
     longint port;
@@ -586,9 +638,12 @@ module engine_tb;
     qstate_e herald_state;
     pulse_id_t pulse;
     record_desc_t value;
-    present(unit, at, length, MEAS_RESET, index, lru, deplete);
-    round = round_length(unit);
-    last = at + longint'(length) + WindowEnd;
+    longint shelve_port;
+    decoder_pending_t view;
+    present(unit, at, length, MEAS_RESET, index, lru, deplete, shelve);
+    round = round_length(unit) + lead_of(unit, shelve);
+    last = at + longint'(length) + WindowEnd + lead_of(unit, shelve);
+    view = '{valid: 1'b1, herald: 1'b1, shelved: shelve, index: index[MEAS_INDEX_WIDTH-1:0]};
     first = model_outcomes[unit].pop_front();
     result = first;
     is_first = 1'b1;
@@ -636,7 +691,7 @@ module engine_tb;
       if (leaked) begin
         pulse = cfg[unit].lru_pulse;
       end else if (result.state == STATE_EXCITED) begin
-        pulse = cfg[unit].pi_pulse;
+        pulse = shelve ? cfg[unit].shelved_pi_pulse : cfg[unit].pi_pulse;
       end else begin
         pulse = cfg[unit].identity_pulse;
       end
@@ -644,9 +699,17 @@ module engine_tb;
       if (expect_trigger(unit, port, pulse, leaked) && leaked) lru_count++;
       if (!cfg[unit].herald_enable) break;
       heralded = 1'b1;
+      // The herald's shelve is on the port where the window would have opened, unless the shot
+      // had a shot error in any earlier cycle
+      shelve_port = last + round - lead_of(unit, shelve) - longint'(cfg[unit].herald_length) + 1;
+      if (shelve && !error_between(unit, shot_begin[unit], shelve_port - 1)) begin
+        void'(expect_trigger(unit, shelve_port, cfg[unit].shelve_pulse, 1'b0));
+      end
+      herald_spans[unit].push_back('{from : port - 2, to: last + round + ResultDelay - 1,
+                                     view: view});
       last = last + round;
       expect_event(EV_WINDOW, unit, last - longint'(cfg[unit].herald_length) - HeraldRequest,
-                   window_data(deplete, 1'b1, cfg[unit].herald_length));
+                   window_data(deplete, 1'b1, cfg[unit].herald_length, shelve));
       result   = model_outcomes[unit].pop_front();
       is_first = 1'b0;
     end
@@ -656,7 +719,8 @@ module engine_tb;
     value.kind = REC_RESET;
     value.qubit = qubit_id_t'(unit);
     value.shot = shot_number[unit];
-    value.timestamp = time_t'(at + FirstWord);
+    value.timestamp = time_t'(at + FirstWord + lead_of(unit, shelve));
+    value.shelved = shelve;
     value.state = first.missing ? STATE_GROUND : first.state;
     value.i = first.missing ? '0 : iq_t'(first.i);
     value.q = first.missing ? '0 : iq_t'(first.q);
@@ -745,7 +809,7 @@ module engine_tb;
         end
         if (win_req[q]) begin
           observe(EV_WINDOW, q, window_data(win_deplete[q], win_req_data[q].tag.herald,
-                                            win_req_data[q].length));
+                                            win_req_data[q].length, win_req_data[q].tag.shelved));
           if (outcomes[q].size() == 0) begin
             fail($sformatf("window of qubit %0d without an outcome", q));
           end else begin
@@ -773,6 +837,21 @@ module engine_tb;
         if (drive_valid[q]) begin
           observe(EV_TRIGGER, q, longint'({drive_phase_reset[q], drive_pulse[q]}));
         end
+        if (meas_ready[q] && plan_ready_low[q].exists(cycle)) begin
+          fail($sformatf("qubit %0d ready for a measure", q));
+        end
+        if (want_request[q].exists(cycle)) begin
+          if (want_request[q][cycle] < 0 ? trig_valid[q]
+              : !trig_valid[q] || longint'(trig[q].pulse) != want_request[q][cycle]) begin
+            fail($sformatf("trigger request of qubit %0d is %0b with pulse 0x%0h", q, trig_valid[q],
+                           trig[q].pulse));
+          end
+        end
+        if (want_cancel[q].exists(cycle) && trig_cancel[q] != want_cancel[q][cycle]) begin
+          fail($sformatf("cancel of qubit %0d is %0b", q, trig_cancel[q]));
+        end
+        if (check_exports) check_exports_of(q);
+        if (member_halt[q] || member_restart[q]) flush_exports(q);
         if (check_busy && drive_busy[q] != busy_due[q].exists(cycle)) begin
           fail($sformatf("drive channel %0d busy %0b", q, drive_busy[q]));
         end
@@ -794,6 +873,75 @@ module engine_tb;
     end
   end
 
+  // A record that appears while the next window is already in flight leaves busy high
+  function automatic void busy_stays(int unit, longint at);
+    foreach (expected[i]) begin
+      if (expected[i].kind == EV_BUSY_FALL && expected[i].unit == unit && expected[i].cycle == at)
+      begin
+        expected.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("no busy fall of qubit %0d expected in %0d", unit, at));
+  endfunction
+
+  // The decoder port's view of an engine in this cycle
+  function automatic decoder_pending_t oldest_span(pending_span_t spans[$]);
+    decoder_pending_t view;
+    longint from;
+    view = '0;
+    from = -1;
+    foreach (spans[i]) begin
+      if (spans[i].from <= cycle && cycle <= spans[i].to && (from < 0 || spans[i].from < from)) begin
+        view = spans[i].view;
+        from = spans[i].from;
+      end
+    end
+    return view;
+  endfunction
+
+  function automatic void check_exports_of(int unit);
+    decoder_pending_t want;
+    longint start;
+    longint shown;
+    cause_t causes;
+    want = oldest_span(lane_spans[unit]);
+    if (want.valid ? dec_lane[unit] != want : dec_lane[unit].valid) begin
+      fail($sformatf("lane view of qubit %0d is %p, expected %p", unit, dec_lane[unit], want));
+    end
+    want = oldest_span(herald_spans[unit]);
+    if (want.valid ? dec_herald[unit] != want : dec_herald[unit].valid) begin
+      fail($sformatf("herald view of qubit %0d is %p, expected %p", unit, dec_herald[unit], want));
+    end
+    start = 0;
+    shown = -1;
+    foreach (cause_starts[unit][i]) begin
+      if (cause_starts[unit][i].shown <= cycle && cause_starts[unit][i].shown > shown) begin
+        start = cause_starts[unit][i].first;
+        shown = cause_starts[unit][i].shown;
+      end
+    end
+    causes = causes_in(unit, start, cycle - 1);
+    if (engine_causes[unit] != causes) begin
+      fail($sformatf("causes of qubit %0d are %b, expected %b", unit, engine_causes[unit], causes));
+    end
+  endfunction
+
+  // A flush or restart abandons the outstanding windows after this cycle and clears the causes
+  function automatic void flush_exports(int unit);
+    foreach (lane_spans[unit][i]) begin
+      if (lane_spans[unit][i].from <= cycle && lane_spans[unit][i].to > cycle) begin
+        lane_spans[unit][i].to = cycle;
+      end
+    end
+    foreach (herald_spans[unit][i]) begin
+      if (herald_spans[unit][i].from <= cycle && herald_spans[unit][i].to > cycle) begin
+        herald_spans[unit][i].to = cycle;
+      end
+    end
+    cause_starts[unit].push_back('{shown: cycle + 1, first: cycle + 1});
+  endfunction
+
   // Test bookkeeping
   int errors_before;
 
@@ -811,6 +959,9 @@ module engine_tb;
       cfg[q].identity_pulse = pulse_id_t'(8'h20 + q);
       cfg[q].lru_pulse = pulse_id_t'(8'h60 + q);
       cfg[q].herald_length = window_len_t'(4);
+      cfg[q].shelve_pulse = pulse_id_t'(8'h80 + q);
+      cfg[q].shelved_pi_pulse = pulse_id_t'(8'ha0 + q);
+      cfg[q].shelve_lead = SHELVE_LEAD_WIDTH'(SHELVE_LEAD_MIN);
       cfg[q].group = group_id_t'(q);
       meas_plan[q].delete();
       outcomes[q].delete();
@@ -821,6 +972,12 @@ module engine_tb;
       plan_play[q].delete();
       plan_ff[q].delete();
       busy_due[q].delete();
+      lane_spans[q].delete();
+      herald_spans[q].delete();
+      cause_starts[q].delete();
+      plan_ready_low[q].delete();
+      want_request[q].delete();
+      want_cancel[q].delete();
       plan_cause[q].delete();
       plan_start[q].delete();
       plan_shot[q].delete();
@@ -848,6 +1005,7 @@ module engine_tb;
     stop_cmd = '0;
     pc_follows_cycle = 1'b0;
     check_busy = 1'b0;
+    check_exports = 1'b1;
     expected.delete();
     expected_records.delete();
     repeat (3) @(negedge clk);
@@ -1197,6 +1355,9 @@ module engine_tb;
     plan_restart[0][command_at] = 1'b1;
     plan_not_ready[0][first_end+Feedback] = 1'b1;
     expect_count(0, first_end + Feedback - 2, '{attempt: 1'b1, default: 1'b0});
+    herald_spans[0].push_back('{from : first_end + Feedback - 2,
+                               to: first_end + round_length(0) + ResultDelay - 1,
+                               view: '{valid: 1'b1, herald: 1'b1, shelved: 1'b0, index: '0}});
     if (flush_at == first_end + Feedback) begin
       expect_event(EV_TRIGGER, 0, first_end + Feedback, longint'(cfg[0].pi_pulse));
     end
@@ -2000,6 +2161,196 @@ module engine_tb;
     end_test(last + 80);
   endtask
 
+  // Shelved plain measures. The window request waits for the lead, the next measure waits for the
+  // shelved window's last word, and the record is stamped with the first word.
+  task automatic test_shelve_plain();
+    longint done;
+    longint at;
+    begin_test("shelve_plain");
+    cfg[0].shelve_lead = 8'd30;
+    start_shot(0, 10, shot_t'(501));
+    give(0, STATE_EXCITED);
+    done = expect_measure(0, 20, 8, 0, 1'b0, 0, 1'b0, 1'b1);
+    check_value("record of the first measure", done, 20 + 8 + WindowEnd + 30 + MeasureRecordDelay);
+    busy_stays(0, done);
+    plan_ready_low[0][57] = 1'b1;
+    give(0, STATE_GROUND);
+    busy_stays(0, expect_measure(0, 58, 4, 1));
+    plan_ready_low[0][61] = 1'b1;
+    give(0, STATE_LEAKAGE);
+    busy_stays(0, expect_measure(0, 62, 4, 2, 1'b0, 0, 1'b1, 1'b1));
+    plan_ready_low[0][95] = 1'b1;
+    give(0, STATE_LEAKAGE);
+    done = expect_measure(0, 96, 4, 3, 1'b1, 0, 1'b0, 1'b1);
+    end_shot(0, done + 2);
+
+    // the smallest lead, back to back
+    at = done + 10;
+    wait_cycle(at - 3);
+    cfg[0].shelve_lead = SHELVE_LEAD_WIDTH'(SHELVE_LEAD_MIN);
+    start_shot(0, at, shot_t'(502));
+    give(0, STATE_GROUND);
+    busy_stays(0, expect_measure(0, at + 2, 4, 0, 1'b0, 0, 1'b0, 1'b1));
+    plan_ready_low[0][at+2+4] = 1'b1;
+    give(0, STATE_EXCITED);
+    done = expect_measure(0, at + 2 + 4 + longint'(SHELVE_LEAD_MIN), 6, 1, 1'b0, 0, 1'b0, 1'b1);
+    end_shot(0, done + 1);
+    end_test(done + 40);
+  endtask
+
+  // The example of the specification: E(0) = 1000, P = 10, S = 5, W = 6 and D = 20, two heralds.
+  // Excited decisions play the shelved pi pulse, and every herald is preceded by the shelve.
+  task automatic test_shelve_reset_example();
+    longint last;
+    begin_test("shelve_reset_example");
+    set_herald(0, 3, 10, 5, 6);
+    cfg[0].shelve_lead = 8'd20;
+    check_value("shelved round", round_length(0) + lead_of(0, 1'b1), 64);
+    start_shot(0, 900, shot_t'(511));
+    give(0, STATE_EXCITED);
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, 1000 - 16 - WindowEnd - 20, 16, 3, 1'b1, 1'b0, 1'b0, 1'b1);
+    check_value("last window end", last, 1128);
+    want_request[0][1021] = longint'(cfg[0].shelved_pi_pulse);
+    want_request[0][1037] = longint'(cfg[0].shelve_pulse);
+    want_request[0][1085] = longint'(cfg[0].shelved_pi_pulse);
+    want_request[0][1101] = longint'(cfg[0].shelve_pulse);
+    end_shot(0, last + ResetRecordDelay + 2);
+    end_test(last + 80);
+  endtask
+
+  // Shelved resets without heralds, and with LRU: ground and excited on their own, leakage asks
+  // for the lru pulse and a shelved herald still follows
+  task automatic test_shelve_reset_kinds();
+    longint last;
+    longint at;
+    begin_test("shelve_reset_kinds");
+    cfg[0].shelve_lead = 8'd9;
+    start_shot(0, 10, shot_t'(521));
+    give(0, STATE_EXCITED);
+    last = expect_reset(0, 20, 8, 0, 1'b1, 1'b0, 1'b0, 1'b1);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, last + ResetRecordDelay + 1, 4, 1, 1'b1, 1'b0, 1'b0, 1'b1);
+    end_shot(0, last + ResetRecordDelay + 1);
+
+    at = last + ResetRecordDelay + 10;
+    wait_cycle(at - 3);
+    set_herald(0, 2, 0, 0, 5);
+    start_shot(0, at, shot_t'(522));
+    give(0, STATE_LEAKAGE);
+    give(0, STATE_EXCITED);
+    give(0, STATE_GROUND);
+    last = expect_reset(0, at + 2, 6, 2, 1'b1, 1'b1, 1'b0, 1'b1);
+    check_value("last window end", last,
+                at + 2 + 6 + WindowEnd + 9 + 2 * (round_length(0) + 9));
+    end_shot(0, last + ResetRecordDelay + 1);
+    end_test(last + 80);
+  endtask
+
+  // A herald's shelve goes out only if the shot had no shot error up to the cycle before its port
+  // cycle H. Errors up to H - 3 withhold the request, errors in H - 2 and H - 1 cancel it in the
+  // channel, and an error in H comes too late. Every reset still measures its herald and gives up at
+  // its result, except after an error from before the reset, which only marks the records.
+  task automatic test_shelve_withhold();
+    longint at;
+    longint first_end;
+    longint shelve_port;
+    longint last;
+    begin_test("shelve_withhold");
+    set_herald(0, 3, 10, 5, 6);
+    cfg[0].shelve_lead = 8'd20;
+    at = 20;
+    for (int k = 0; k < 8; k++) begin
+      start_shot(0, at - 10, shot_t'(531 + k));
+      first_end = at + 8 + WindowEnd + 20;
+      shelve_port = first_end + Feedback + 1 + 15;
+      case (k)
+        0: plan_not_ready[0][first_end+Feedback] = 1'b1;
+        1: lane_cause_at(0, shelve_port - 3, "late");
+        2: lane_cause_at(0, shelve_port - 2, "late");
+        3: begin
+          plan_not_ready[0][shelve_port-2] = 1'b1;
+          lane_trigger(0, shelve_port - 2 - PlayLatency, 8'h55, 1'b0);
+        end
+        4: lane_cause_at(0, shelve_port, "late");
+        5: begin
+          lane_cause_at(0, shelve_port - 1, "timeout");
+          plan_play[0][shelve_port-PlayLead] = '{pulse: 8'h56, phase_reset: 1'b0};
+          add_found(0, shelve_port + 1, cause_bit("channel"));
+        end
+        6: lane_cause_at(0, at - 3, "late");
+        default: readout_fault_at(0, shelve_port - 1);
+      endcase
+      give(0, STATE_EXCITED);
+      give(0, STATE_GROUND);
+      last = expect_reset(0, at, 8, k, 1'b1, 1'b0, 1'b0, 1'b1);
+      check_value("last window end", last, first_end + 64);
+      want_request[0][shelve_port-2] = (k == 2 || k == 3 || k >= 4 && k != 6)
+          ? longint'(cfg[0].shelve_pulse) : -1;
+      want_cancel[0][shelve_port-1] = k == 2 || k == 3 || k == 5 || k == 7;
+      end_shot(0, last + ResetRecordDelay + 1);
+      at = last + ResetRecordDelay + 12;
+    end
+    end_test(at + 40);
+  endtask
+
+  // A herald's shelve shares the drive channel like any engine trigger: it wins over a lane trigger
+  // in its port cycle, a low ready drops it, and a lane trigger one cycle earlier is not touched
+  task automatic test_shelve_sharing();
+    longint at;
+    longint first_end;
+    longint shelve_port;
+    longint last;
+    begin_test("shelve_sharing");
+    set_herald(0, 3, 2, 2, 4);
+    cfg[0].shelve_lead = 8'd3;
+    at = 20;
+    for (int k = 0; k < 3; k++) begin
+      start_shot(0, at - 10, shot_t'(541 + k));
+      first_end = at + 4 + WindowEnd + 3;
+      shelve_port = first_end + Feedback + 1 + 4;
+      case (k)
+        0: plan_play[0][shelve_port-PlayLead] = '{pulse: 8'h61, phase_reset: 1'b1};
+        1: plan_not_ready[0][shelve_port] = 1'b1;
+        default: lane_trigger(0, shelve_port - 1 - PlayLatency, 8'h62, 1'b0);
+      endcase
+      give(0, STATE_EXCITED);
+      give(0, STATE_EXCITED);
+      if (k == 2) give(0, STATE_GROUND);
+      last = expect_reset(0, at, 4, k, 1'b1, 1'b0, 1'b0, 1'b1);
+      end_shot(0, last + ResetRecordDelay + 1);
+      at = last + ResetRecordDelay + 12;
+    end
+    end_test(at + 40);
+  endtask
+
+  // A halt while a shelved window waits for its lead drops the request. The lane view holds the
+  // window up to the halt cycle.
+  task automatic test_shelve_halt_deferred();
+    meas_req_t request;
+    longint h;
+    begin_test("shelve_halt_deferred");
+    cfg[0].shelve_lead = 8'd25;
+    start_shot(0, 10, shot_t'(551));
+    request = '0;
+    request.length = window_len_t'(8);
+    request.mode = MEAS_PLAIN;
+    request.shelve = 1'b1;
+    request.index = 8'd4;
+    meas_plan[0].push_back('{from : 30, request: request});
+    lane_spans[0].push_back('{from : 30, to: 1000,
+                              view: '{valid: 1'b1, herald: 1'b0, shelved: 1'b1, index: 8'd4}});
+    h = 45;
+    plan_halt_req[0][h-1] = HALT_WINDOW;
+    expect_event(EV_HALT, 0, h, 0);
+    expect_halt_record(0, h);
+    expect_event(EV_BUSY_FALL, 0, h + 1, 0);
+    wait_cycle(h + 1);
+    lane_running[0] = 1'b0;
+    end_test(h + 60);
+  endtask
+
   task automatic run_tests();
     test_plain_causes();
     test_single_round();
@@ -2028,6 +2379,12 @@ module engine_tb;
     test_deplete_windows();
     test_readout_fault_plain();
     test_readout_fault_reset();
+    test_shelve_plain();
+    test_shelve_reset_example();
+    test_shelve_reset_kinds();
+    test_shelve_withhold();
+    test_shelve_sharing();
+    test_shelve_halt_deferred();
   endtask
 
   initial begin

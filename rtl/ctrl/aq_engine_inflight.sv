@@ -25,7 +25,7 @@ module aq_engine_inflight
     output logic           pop_o,
     output engine_window_t due_window_o,
     output time_t          due_timestamp_o,
-    // oldest window whose result is not due in this cycle
+    // oldest window whose result has not arrived before this cycle
     output logic           oldest_valid_o,
     output engine_window_t oldest_window_o,
     // occupancy
@@ -171,14 +171,10 @@ module aq_engine_inflight
     end
   end
 
-  // Oldest waiting window. The head leaves in its pop cycle, and an entry pushed in the previous
-  // cycle is still in the write register.
-  logic [PointerWidth-1:0] oldest_pointer;
-
-  assign oldest_pointer = pop ? next_pointer(read_pointer_q) : read_pointer_q;
-  assign oldest_valid_o = count_q > CountWidth'(pop);
-  assign oldest_window_o = (write_q && write_slot_q == oldest_pointer) ? write_entry_q.window
-      : list_q[oldest_pointer].window;
+  // Oldest window, still the head in the cycle of its result. An entry pushed in the previous cycle
+  // is still in the write register.
+  assign oldest_valid_o = count_q != '0;
+  assign oldest_window_o = head_written ? head.window : write_entry_q.window;
 
   assign pop_o = due_q;
   assign due_window_o = due_window_q;

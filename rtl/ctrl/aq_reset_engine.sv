@@ -440,18 +440,16 @@ module aq_reset_engine
   end
 
   // Trigger stages: decision, then pulse select. The reset's trigger would win over a slot. A
-  // herald's shelve joins at the pulse select, and it is withheld once the shot has a shot error,
-  // also one found before the reset started.
+  // herald's shelve joins at the pulse select, and it is withheld once the reset has seen a shot
+  // error.
   logic        fire_q;
   logic        fire_slot_q;
   pulse_kind_e fire_pulse_q;
-  logic        shot_error_known;
   logic        shelve_fire;
   logic        trig_slot_q;
   pulse_kind_e trig_pulse_q;
 
-  assign shot_error_known = causes_o.adc || causes_o.timeout || causes_o.channel || causes_o.late;
-  assign shelve_fire = shelve_due && !shot_error_known && !shot_error_now;
+  assign shelve_fire = shelve_due && !error_seen;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -499,7 +497,7 @@ module aq_reset_engine
     end
   end
 
-  assign trig_cancel_o = shelve_stage_q && (shot_error_known || drive_fault_i || readout_fault_i
+  assign trig_cancel_o = shelve_stage_q && (error_q || drive_fault_i || readout_fault_i
       || lane_cause_i.late || lane_cause_i.timeout || lane_cause_i.adc);
 
   // Trigger owners until the channel's played report
@@ -736,26 +734,21 @@ module aq_reset_engine
   assign meas_ready_o = meas_ready_q;
   assign busy_o = !list_empty || deferred_pending || reset_active_q || records_pending;
 
-  // Outstanding windows for the decoder port. A lane window counts from its acceptance and a herald
-  // from its round's trigger request, each up to the cycle before its result. Herald windows only
-  // follow the first result of a reset, so the list never holds a lane window behind a herald.
-  logic herald_scheduled_q;
-  logic herald_open_q;
+  // Outstanding windows for the decoder port. A lane window counts from the cycle its request is
+  // presented and a herald from the cycle after the result that schedules it, each up to the cycle
+  // of its own result. Herald windows only follow the first result of a reset, so the list never
+  // holds a lane window behind a herald, and a request that waits for the engine is newer than both.
+  logic herald_outstanding_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      herald_scheduled_q <= 1'b0;
-      herald_open_q <= 1'b0;
+      herald_outstanding_q <= 1'b0;
     end else if (clear) begin
-      herald_scheduled_q <= 1'b0;
-      herald_open_q <= 1'b0;
-    end else begin
-      herald_scheduled_q <= schedule_herald;
-      if (herald_scheduled_q) begin
-        herald_open_q <= 1'b1;
-      end else if (herald_done) begin
-        herald_open_q <= 1'b0;
-      end
+      herald_outstanding_q <= 1'b0;
+    end else if (schedule_herald) begin
+      herald_outstanding_q <= 1'b1;
+    end else if (herald_done) begin
+      herald_outstanding_q <= 1'b0;
     end
   end
 
@@ -769,7 +762,7 @@ module aq_reset_engine
       dec_lane_o.valid = 1'b1;
       dec_lane_o.shelved = deferred_window_q.tag.shelved;
       dec_lane_o.index = deferred_window_q.tag.index;
-    end else if (accept) begin
+    end else if (meas_valid_i && !halted_q) begin
       dec_lane_o.valid = 1'b1;
       dec_lane_o.shelved = meas_i.shelve;
       dec_lane_o.index = meas_i.index;
@@ -778,7 +771,7 @@ module aq_reset_engine
 
   always_comb begin
     dec_herald_o = '0;
-    dec_herald_o.valid = herald_open_q && !herald_done;
+    dec_herald_o.valid = herald_outstanding_q;
     dec_herald_o.herald = 1'b1;
     dec_herald_o.shelved = reset_tag_q.shelved;
     dec_herald_o.index = reset_tag_q.index;

@@ -274,8 +274,9 @@ module engine_tb;
   bit             busy_due         [NumEngines] [longint];
 
   // Outstanding windows and cause boundaries for the decoder port's view, checked in every cycle
-  // where a test asks for it. A lane window is outstanding from its acceptance and a herald window
-  // from its round's trigger request, both up to the cycle before the result.
+  // where a test asks for it. A lane window is outstanding from the cycle its request is presented
+  // and a herald window from the cycle after the result that schedules it, both up to the cycle of
+  // their own result.
   typedef struct {
     longint from;
     longint to;
@@ -545,7 +546,7 @@ module engine_tb;
     expect_event(EV_WINDOW, unit, at + 1 + lead, window_data(deplete, 1'b0, request.length, shelve));
     view = '{valid: 1'b1, herald: 1'b0, shelved: shelve, index: request.index};
     lane_spans[unit].push_back('{from : at,
-                                 to: at + longint'(length) + WindowEnd + lead + ResultDelay - 1,
+                                 to: at + longint'(length) + WindowEnd + lead + ResultDelay,
                                  view: view});
   endfunction
 
@@ -699,13 +700,13 @@ module engine_tb;
       if (expect_trigger(unit, port, pulse, leaked) && leaked) lru_count++;
       if (!cfg[unit].herald_enable) break;
       heralded = 1'b1;
-      // The herald's shelve is on the port where the window would have opened, unless the shot
-      // had a shot error in any earlier cycle
+      // The herald's shelve is on the port where the window would have opened, unless a shot
+      // error was found in an earlier cycle since the reset's acceptance
       shelve_port = last + round - lead_of(unit, shelve) - longint'(cfg[unit].herald_length) + 1;
-      if (shelve && !error_between(unit, shot_begin[unit], shelve_port - 1)) begin
+      if (shelve && !error_between(unit, at, shelve_port - 1)) begin
         void'(expect_trigger(unit, shelve_port, cfg[unit].shelve_pulse, 1'b0));
       end
-      herald_spans[unit].push_back('{from : port - 2, to: last + round + ResultDelay - 1,
+      herald_spans[unit].push_back('{from : last + ResultDelay + 1, to: last + round + ResultDelay,
                                      view: view});
       last = last + round;
       expect_event(EV_WINDOW, unit, last - longint'(cfg[unit].herald_length) - HeraldRequest,
@@ -1355,8 +1356,8 @@ module engine_tb;
     plan_restart[0][command_at] = 1'b1;
     plan_not_ready[0][first_end+Feedback] = 1'b1;
     expect_count(0, first_end + Feedback - 2, '{attempt: 1'b1, default: 1'b0});
-    herald_spans[0].push_back('{from : first_end + Feedback - 2,
-                               to: first_end + round_length(0) + ResultDelay - 1,
+    herald_spans[0].push_back('{from : first_end + ResultDelay + 1,
+                               to: first_end + round_length(0) + ResultDelay,
                                view: '{valid: 1'b1, herald: 1'b1, shelved: 1'b0, index: '0}});
     if (flush_at == first_end + Feedback) begin
       expect_event(EV_TRIGGER, 0, first_end + Feedback, longint'(cfg[0].pi_pulse));
@@ -2248,10 +2249,10 @@ module engine_tb;
     end_test(last + 80);
   endtask
 
-  // A herald's shelve goes out only if the shot had no shot error up to the cycle before its port
-  // cycle H. Errors up to H - 3 withhold the request, errors in H - 2 and H - 1 cancel it in the
-  // channel, and an error in H comes too late. Every reset still measures its herald and gives up at
-  // its result, except after an error from before the reset, which only marks the records.
+  // A herald's shelve goes out only if no shot error was found from the reset's acceptance up to the
+  // cycle before its port cycle H. Errors up to H - 3 withhold the request, errors in H - 2 and
+  // H - 1 cancel it in the channel, and an error in H comes too late. Every reset still measures its
+  // herald and gives up at its result. An error from before the acceptance ends nothing.
   task automatic test_shelve_withhold();
     longint at;
     longint first_end;
@@ -2286,8 +2287,7 @@ module engine_tb;
       give(0, STATE_GROUND);
       last = expect_reset(0, at, 8, k, 1'b1, 1'b0, 1'b0, 1'b1);
       check_value("last window end", last, first_end + 64);
-      want_request[0][shelve_port-2] = (k == 2 || k == 3 || k >= 4 && k != 6)
-          ? longint'(cfg[0].shelve_pulse) : -1;
+      want_request[0][shelve_port-2] = k >= 2 ? longint'(cfg[0].shelve_pulse) : -1;
       want_cancel[0][shelve_port-1] = k == 2 || k == 3 || k == 5 || k == 7;
       end_shot(0, last + ResetRecordDelay + 1);
       at = last + ResetRecordDelay + 12;
@@ -2351,6 +2351,44 @@ module engine_tb;
     end_test(h + 60);
   endtask
 
+  // A halt while a shelved reset waits for its first herald and the lane's next request waits for
+  // the engine. Both windows are outstanding in the halt cycle, the shelve in the channel's first
+  // stage is flushed, and the herald window is never requested.
+  task automatic test_shelve_halt_herald();
+    meas_req_t request;
+    longint first_end;
+    longint h;
+    begin_test("shelve_halt_herald");
+    set_herald(0, 3, 10, 5, 6);
+    cfg[0].shelve_lead = 8'd20;
+    start_shot(0, 10, shot_t'(561));
+    present(0, 20, 8, MEAS_RESET, 0, 1'b0, 1'b0, 1'b1);
+    give(0, STATE_EXCITED);
+    void'(model_outcomes[0].pop_front());
+    first_end = 20 + 8 + WindowEnd + 20;
+    expect_count(0, first_end + Feedback - 2, '{attempt: 1'b1, default: 1'b0});
+    void'(expect_trigger(0, first_end + Feedback, cfg[0].shelved_pi_pulse, 1'b0));
+    herald_spans[0].push_back('{from : first_end + ResultDelay + 1, to: 1000,
+                                view: '{valid: 1'b1, herald: 1'b1, shelved: 1'b1, index: '0}});
+    request = '0;
+    request.length = window_len_t'(4);
+    request.mode = MEAS_PLAIN;
+    request.index = 8'd9;
+    meas_plan[0].push_back('{from : 80, request: request});
+    lane_spans[0].push_back('{from : 80, to: 1000,
+                              view: '{valid: 1'b1, herald: 1'b0, shelved: 1'b0, index: 8'd9}});
+    h = first_end + Feedback + 15;
+    want_request[0][h-1] = longint'(cfg[0].shelve_pulse);
+    plan_halt_req[0][h-1] = HALT_WINDOW;
+    expect_event(EV_HALT, 0, h, 0);
+    expect_halt_record(0, h);
+    expect_event(EV_BUSY_FALL, 0, h + 1, 0);
+    wait_cycle(h + 1);
+    meas_plan[0].delete();
+    lane_running[0] = 1'b0;
+    end_test(h + 60);
+  endtask
+
   task automatic run_tests();
     test_plain_causes();
     test_single_round();
@@ -2385,6 +2423,7 @@ module engine_tb;
     test_shelve_withhold();
     test_shelve_sharing();
     test_shelve_halt_deferred();
+    test_shelve_halt_herald();
   endtask
 
   initial begin

@@ -163,9 +163,9 @@ package aq_pkg;
   localparam int unsigned PLAY_LATENCY_LIMIT = 8;
   localparam int unsigned FEEDFORWARD_LATENCY = RESULT_LATENCY + PLAY_LATENCY;
   localparam int unsigned MEAS_LEAD = LANE_ISSUE_DEPTH + ENGINE_REQ_DEPTH + WINDOW_LEAD;
-  // The shelve plays PLAY_LATENCY after the act, and the window must not open before A + MEAS_LEAD
-  localparam int unsigned SHELVE_LEAD_MIN =
-      (MEAS_LEAD > PLAY_LATENCY + 1) ? MEAS_LEAD - PLAY_LATENCY : 1;
+  // The shelve plays PLAY_LATENCY after the act, and the window must not open before A + MEAS_LEAD,
+  // which the budget check below holds
+  localparam int unsigned SHELVE_LEAD_MIN = 1;
   localparam int unsigned FEEDBACK_LIMIT = 32;
   localparam int unsigned GROUP_MARGIN_LIMIT = 32;
 

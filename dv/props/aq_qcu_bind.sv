@@ -9,6 +9,7 @@ bind aq_qcu aq_qcu_props #(
     .adc_tag            (adc_tag),
     .trig_valid         (trig_valid),
     .trig               (trig),
+    .trig_cancel        (trig_cancel),
     .own_valid          (own_valid),
     .own_result         (own_result),
     .drive_valid_o      (drive_valid_o),

@@ -13,6 +13,7 @@ module aq_qcu_props
     input window_tag_t     [NUM_QUBITS-1:0]                adc_tag,
     input logic            [NUM_QUBITS-1:0]                trig_valid,
     input drive_req_t      [NUM_QUBITS-1:0]                trig,
+    input logic            [NUM_QUBITS-1:0]                trig_cancel,
     input logic            [NUM_QUBITS-1:0]                own_valid,
     input result_t         [NUM_QUBITS-1:0]                own_result,
     input logic            [NUM_QUBITS-1:0]                drive_valid_o,
@@ -116,14 +117,6 @@ module aq_qcu_props
 
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_check
 
-    // Property 5: a trigger request comes FEEDBACK_LATENCY - DRIVE_DEPTH after the last word of the
-    // deciding window, and reaches the port DRIVE_DEPTH later unless the qubit is flushed
-    `AQ_ASSERT(a_trigger_after_window, trig_valid[q] |-> last_word_q[TriggerAfterTag-1][q], clk_i,
-               rst_n)
-    `AQ_ASSERT(a_trigger_at_port,
-               trig_valid[q] && !member_halt[q] ##1 !member_halt[q] |=> drive_valid_o[q], clk_i,
-               rst_n)
-
     // Property 5 for every window: the trigger request that its result decides comes in the cycle
     // due, with the pulse that the result and the measure's mode and LRU flag call for. A plain
     // measure with the LRU flag always triggers. Windows end in issue order, so they are kept in a
@@ -212,20 +205,70 @@ module aq_qcu_props
       if (leaked) begin
         expected_pulse = cfg_q.lru_pulse;
       end else if (!head.plain && result_q[ENGINE_DEPTH-1].state == STATE_EXCITED) begin
-        expected_pulse = cfg_q.pi_pulse;
+        expected_pulse = head.tag.shelved ? cfg_q.shelved_pi_pulse : cfg_q.pi_pulse;
       end else begin
         expected_pulse = cfg_q.identity_pulse;
       end
     end
 
+    // A herald's shelve is requested 1 + P + S cycles after its round's trigger request, the cycle
+    // in which the herald window would have been requested plus two. A shot error withholds it or
+    // cancels it in the channel, so it may be missing, but it never comes at another time.
+    logic [SLOT_WIDTH+1:0] shelve_gap;
+    logic [SLOT_WIDTH+1:0] shelve_wait_q;
+    logic                  shelve_armed_q;
+    logic                  shelve_due;
+    logic                  shelve_request_q;
+
+    assign shelve_gap = (SLOT_WIDTH + 2)'(cfg_q.pulse_slot) + (SLOT_WIDTH + 2)'(cfg_q.settle);
+    assign shelve_due = shelve_armed_q && shelve_wait_q == '0;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        shelve_armed_q <= 1'b0;
+        shelve_wait_q <= '0;
+        shelve_request_q <= 1'b0;
+      end else begin
+        shelve_request_q <= trig_valid[q] && shelve_due && !member_halt[q];
+        if (member_halt[q]) begin
+          shelve_armed_q <= 1'b0;
+        end else if (trig_valid[q] && !shelve_due && head_due && !head.plain && head.tag.shelved
+                     && cfg_q.herald_enable) begin
+          shelve_armed_q <= 1'b1;
+          shelve_wait_q <= (shelve_gap == '0) ? (SLOT_WIDTH + 2)'(1) : shelve_gap;
+        end else if (shelve_armed_q) begin
+          shelve_armed_q <= shelve_wait_q != '0;
+          shelve_wait_q <= shelve_wait_q - 1'b1;
+        end
+      end
+    end
+
+    // Property 5: a trigger request comes FEEDBACK_LATENCY - DRIVE_DEPTH after the last word of the
+    // deciding window, and reaches the port DRIVE_DEPTH later unless the qubit is flushed or the
+    // engine cancels it
+    `AQ_ASSERT(a_trigger_after_window,
+               trig_valid[q] && !shelve_due |-> last_word_q[TriggerAfterTag-1][q], clk_i, rst_n)
+    `AQ_ASSERT(a_trigger_at_port,
+               trig_valid[q] && !member_halt[q] ##1 !member_halt[q] && !trig_cancel[q]
+               |=> drive_valid_o[q],
+               clk_i, rst_n)
     `AQ_ASSERT(a_window_list_room, win_req[q] |-> 32'(list_count_q) < WindowListDepth || head_due,
                clk_i, rst_n)
     `AQ_ASSERT(a_lru_slot, head_due && plain_slot |-> trig_valid[q], clk_i, rst_n)
-    `AQ_ASSERT(a_trigger_decided, trig_valid[q] |-> head_due && (plain_slot || reset_usable), clk_i,
+    `AQ_ASSERT(a_trigger_decided,
+               trig_valid[q] && !shelve_due |-> head_due && (plain_slot || reset_usable), clk_i,
                rst_n)
     `AQ_ASSERT(a_trigger_pulse,
-               trig_valid[q] |-> trig[q].pulse == expected_pulse && !trig[q].phase_reset, clk_i,
-               rst_n)
+               trig_valid[q] && !shelve_due |-> trig[q].pulse == expected_pulse
+               && !trig[q].phase_reset,
+               clk_i, rst_n)
+    `AQ_ASSERT(a_shelve_pulse,
+               trig_valid[q] && shelve_due |-> trig[q].pulse == cfg_q.shelve_pulse
+               && !trig[q].phase_reset,
+               clk_i, rst_n)
+    `AQ_ASSERT(a_cancel_shelve, trig_cancel[q] |-> shelve_request_q, clk_i, rst_n)
+    `AQ_COVER(c_shelve_request, trig_valid[q] && shelve_due, clk_i, rst_n)
+    `AQ_COVER(c_shelve_missing, shelve_due && !trig_valid[q], clk_i, rst_n)
 
     // Property 2: a release only when every member of the group arrived BARRIER_LATENCY before
     logic group_arrived;
@@ -253,11 +296,13 @@ module aq_qcu_props
                clk_i, rst_n)
 
     // Property 1: a conditional reset's member arrives within (limit + 1) rounds of its first window
-    // end plus RESULT_LATENCY + ENGINE_LATENCY, which keeps the group inside its bound
+    // end plus RESULT_LATENCY + ENGINE_LATENCY, which keeps the group inside its bound. A shelved
+    // reset's rounds are longer by the lead.
     logic [      SLOT_WIDTH+1:0] slot;
     logic [                31:0] round_length;
     logic [                31:0] allowed;
     logic                        accepted_reset_q;
+    logic                        accepted_shelved_q;
     logic                        reset_pending_q;
     logic                        reset_open_q;
     logic [                31:0] reset_age_q;
@@ -265,13 +310,15 @@ module aq_qcu_props
 
     assign slot = (SLOT_WIDTH + 2)'(qubit_cfg[q].pulse_slot) + (SLOT_WIDTH + 2)'(qubit_cfg[q].settle);
     assign round_length = 32'(FEEDBACK_LATENCY) + ((slot == '0) ? 32'd1 : 32'(slot))
-        + 32'(qubit_cfg[q].herald_length);
+        + 32'(qubit_cfg[q].herald_length)
+        + (accepted_shelved_q ? 32'(qubit_cfg[q].shelve_lead) : 32'd0);
     assign allowed = (qubit_cfg[q].herald_enable ? (32'(qubit_cfg[q].retry_limit) + 32'd1) : 32'd0)
         * round_length + 32'(RESULT_LATENCY + ENGINE_LATENCY);
 
     always_ff @(posedge clk_i or negedge rst_n) begin
       if (!rst_n) begin
         accepted_reset_q <= 1'b0;
+        accepted_shelved_q <= 1'b0;
         reset_pending_q <= 1'b0;
         reset_open_q <= 1'b0;
         reset_age_q <= '0;
@@ -281,8 +328,14 @@ module aq_qcu_props
         reset_pending_q <= 1'b0;
         reset_open_q <= 1'b0;
       end else begin
-        // the window request follows the acceptance by one cycle
-        accepted_reset_q <= meas_valid[q] && meas_ready[q] && meas[q].mode == MEAS_RESET;
+        // the window request is the first one after the acceptance, one cycle later or, when
+        // shelved, the lead later
+        if (meas_valid[q] && meas_ready[q] && meas[q].mode == MEAS_RESET) begin
+          accepted_reset_q <= 1'b1;
+          accepted_shelved_q <= meas[q].shelve;
+        end else if (win_req[q] && !win_req_data[q].tag.herald) begin
+          accepted_reset_q <= 1'b0;
+        end
         if (win_req[q] && !win_req_data[q].tag.herald && accepted_reset_q) begin
           reset_pending_q <= 1'b1;
           to_end_q <= ($bits(
@@ -492,6 +545,7 @@ module aq_qcu_props
     lane_trigger_t [    LaneToCause:1] trigger_q;
     logic          [    DRIVE_DEPTH:1] engine_q;
     drive_req_t    [    DRIVE_DEPTH:1] engine_request_q;
+    logic                              cancelled_q;
     logic                              lane_due;
     logic                              engine_due;
     logic                              dropped_q;
@@ -532,6 +586,7 @@ module aq_qcu_props
       if (!rst_n) begin
         trigger_q <= '0;
         engine_q  <= '0;
+        cancelled_q <= 1'b0;
       end else begin
         trigger_q[1] <= presented;
         for (int k = 2; k <= LaneToCause; k++) begin
@@ -542,10 +597,12 @@ module aq_qcu_props
           trigger_q[LaneToWord+1].request.pulse <= code_pulse;
           trigger_q[LaneToWord+1].request.phase_reset <= 1'b0;
         end
+        // an engine cancel drops the trigger in the cycle before its port cycle
         engine_q[1] <= trig_valid[q] && !member_halt[q];
         for (int k = 2; k <= DRIVE_DEPTH; k++) begin
-          engine_q[k] <= engine_q[k-1] && !member_halt[q];
+          engine_q[k] <= engine_q[k-1] && !member_halt[q] && !(k == DRIVE_DEPTH && trig_cancel[q]);
         end
+        cancelled_q <= engine_q[DRIVE_DEPTH-1] && trig_cancel[q] && !member_halt[q];
       end
     end
 
@@ -564,8 +621,8 @@ module aq_qcu_props
       if (!rst_n) begin
         dropped_q <= 1'b0;
       end else begin
-        dropped_q <= drive_valid_o[q] && !member_halt[q]
-            && (!drive_ready_i[q] || (lane_due && engine_due));
+        dropped_q <= !member_halt[q] && ((drive_valid_o[q] && !drive_ready_i[q])
+            || (lane_due && (engine_due || cancelled_q)));
       end
     end
 
@@ -585,14 +642,16 @@ module aq_qcu_props
                              && trigger_q[LaneToCause].hit && trigger_q[LaneToCause].fault),
                clk_i, rst_n)
     // the port carries a lane trigger of an act PLAY_LATENCY ago or an engine trigger, and the
-    // engine's wins a meeting
-    `AQ_ASSERT(a_lane_trigger_port, drive_valid_o[q] == (lane_due || engine_due), clk_i, rst_n)
+    // engine's wins a meeting. A lane trigger that met a cancelled engine trigger stays dropped.
+    `AQ_ASSERT(a_lane_trigger_port, drive_valid_o[q] == ((lane_due && !cancelled_q) || engine_due),
+               clk_i, rst_n)
     `AQ_ASSERT(a_engine_trigger_pulse,
                engine_due |-> drive_pulse_o[q] == engine_request_q[DRIVE_DEPTH].pulse
                && drive_phase_reset_o[q] == engine_request_q[DRIVE_DEPTH].phase_reset,
                clk_i, rst_n)
     `AQ_ASSERT(a_lane_trigger_pulse,
-               lane_due && !engine_due |-> drive_pulse_o[q] == trigger_q[LaneToPort].request.pulse
+               lane_due && !engine_due && !cancelled_q
+               |-> drive_pulse_o[q] == trigger_q[LaneToPort].request.pulse
                && drive_phase_reset_o[q] == trigger_q[LaneToPort].request.phase_reset,
                clk_i, rst_n)
     // a lane trigger is dropped only by a low ready or an engine trigger, never by another one

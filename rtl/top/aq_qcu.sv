@@ -254,7 +254,6 @@ module aq_qcu
   logic [DECODER_SEQ_WIDTH-1:0] dec_seq;
   logic [$clog2(NumQubits+1)-1:0] dec_drop_count;
   logic [1:0] dec_status;
-  decoder_pending_t [NumQubits-1:0] dec_lane_window;
 
   // Latency budget
   `AQ_STATIC_ASSERT(g_latency_budget, latency_budget_ok())
@@ -818,18 +817,7 @@ module aq_qcu
       .m_axi_bresp_i  (m_axi_bresp_i)
   );
 
-  // Decoder port. A lane's measure counts as outstanding from the cycle it presents the request, so
-  // a request that still waits for meas_ready stands in when the engine has no lane window open.
-  for (genvar q = 0; q < NumQubits; q++) begin : g_decoder_window
-    always_comb begin
-      dec_lane_window[q] = dec_lane[q];
-      if (!dec_lane[q].valid && meas_valid[q]) begin
-        dec_lane_window[q] = '{valid: 1'b1, herald: 1'b0, shelved: meas[q].shelve,
-                               index: meas[q].index};
-      end
-    end
-  end
-
+  // Decoder port
   aq_decoder_port #(
       .NUM_QUBITS(NumQubits)
   ) u_decoder_port (
@@ -842,7 +830,7 @@ module aq_qcu
       .shot_i         (lane_shot),
       .causes_i       (engine_causes),
       .halt_i         (member_halt),
-      .lane_window_i  (dec_lane_window),
+      .lane_window_i  (dec_lane),
       .herald_window_i(dec_herald),
       .seq_load_i     (dec_seq_load),
       .seq_value_i    (dec_seq_value),

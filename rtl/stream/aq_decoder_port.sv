@@ -4,7 +4,7 @@
 // its halt, enters its qubit's queue of two, shared with the result stream's staging code. The
 // arbiter's grant is the FIFO write, where the beat takes its sequence number, and the granted beat
 // lands in the stage's move register, which serves as the FIFO's newest entry. An empty FIFO passes
-// that entry straight to the port slice, so a beat is read in t + 2 and on the port in t + 3.
+// that entry straight to the port slice, so a beat reaches the port three cycles after its result.
 
 `include "aq_assert.svh"
 

@@ -98,6 +98,7 @@ module aq_decoder_port
     decoder_pending_t herald_q;
     cause_t           halt_causes_q;
     shot_t            halt_shot_q;
+    logic             herald_counts;
     decoder_pending_t window;
     logic             halt_wanted;
     entry_t           halt_entry;
@@ -137,10 +138,12 @@ module aq_decoder_port
       end
     end
 
-    // A lane window is older than any herald window the engine has open
-    assign window = lane_q.valid ? lane_q : herald_q;
-    assign halt_wanted = halt_q && window.valid && cfg_i.enable && cfg_i.mask[q] &&
-                         (!window.herald || cfg_i.herald[q]);
+    // An open herald is older than any lane window beside it, which can only be a request that
+    // waits for the engine. Without its herald bit the herald does not count, and the lane window
+    // is then the oldest.
+    assign herald_counts = herald_q.valid && cfg_i.herald[q];
+    assign window = herald_counts ? herald_q : lane_q;
+    assign halt_wanted = halt_q && window.valid && cfg_i.enable && cfg_i.mask[q];
 
     always_comb begin
       halt_entry           = '0;

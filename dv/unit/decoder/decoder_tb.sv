@@ -417,35 +417,70 @@ module decoder_tb;
   endtask
 
   // Halt beats in h + 1 for the members with a window outstanding, by the settings of h + 1
+  function automatic decoder_beat_t halt_beat(input int q, input decoder_pending_t window,
+                                              input cause_t found, input shot_t number,
+                                              input time_t at);
+    decoder_beat_t beat;
+    beat = '0;
+    beat.halt = 1'b1;
+    beat.causes = found;
+    beat.causes.halt = 1'b1;
+    beat.herald = window.herald;
+    beat.shelved = window.shelved;
+    beat.index = window.index;
+    beat.qubit = qubit_id_t'(q);
+    beat.shot = number;
+    beat.timestamp = at;
+    return beat;
+  endfunction
+
   task automatic case_halt(input int last);
-    decoder_beat_t beat_lane;
-    decoder_beat_t beat_herald;
+    decoder_beat_t expected[NumQubits];
+    bit            sends   [NumQubits];
     time_t         halt_time;
-    int            first;
-    int            second;
+    int            position;
 
     clear_taken();
     cfg.herald = '0;
     cfg.herald[4] = 1'b1;
+    cfg.herald[7] = 1'b1;
     for (int q = 0; q < NumQubits; q++) begin
       causes[q] = '0;
       lane_window[q] = '0;
       herald_window[q] = '0;
+      sends[q] = 1'b0;
     end
 
     // Qubit 2 has a lane window, 3 a herald window without its herald bit, 4 one with it, 5 none,
-    // and 6 a lane window but leaves the mask in h + 1
+    // 6 a lane window but leaves the mask in h + 1. Qubits 7 and 8 have an open herald and a
+    // request that waits beside it, 7 with its herald bit, so the herald is the oldest window, and
+    // 8 without, so the request is.
     lane_window[2] = '{valid: 1'b1, herald: 1'b0, shelved: 1'b1, index: 8'd17};
     herald_window[3] = '{valid: 1'b1, herald: 1'b1, shelved: 1'b0, index: 8'd5};
     herald_window[4] = '{valid: 1'b1, herald: 1'b1, shelved: 1'b1, index: 8'd9};
     lane_window[6] = '{valid: 1'b1, herald: 1'b0, shelved: 1'b0, index: 8'd1};
+    herald_window[7] = '{valid: 1'b1, herald: 1'b1, shelved: 1'b0, index: 8'd30};
+    lane_window[7] = '{valid: 1'b1, herald: 1'b0, shelved: 1'b1, index: 8'd31};
+    herald_window[8] = '{valid: 1'b1, herald: 1'b1, shelved: 1'b1, index: 8'd40};
+    lane_window[8] = '{valid: 1'b1, herald: 1'b0, shelved: 1'b0, index: 8'd41};
     causes[2].late = 1'b1;
     causes[4].timeout = 1'b1;
-    shot[2] = 32'hABCD_0002;
-    shot[4] = 32'hABCD_0004;
+    causes[7].channel = 1'b1;
+    causes[8].adc = 1'b1;
+    for (int q = 2; q <= 8; q++) begin
+      shot[q] = 32'hABCD_0000 + q;
+    end
     t = cycle;
     halt_time = now;
-    halt[6:2] = '1;
+    expected[2] = halt_beat(2, lane_window[2], causes[2], shot[2], halt_time);
+    expected[4] = halt_beat(4, herald_window[4], causes[4], shot[4], halt_time);
+    expected[7] = halt_beat(7, herald_window[7], causes[7], shot[7], halt_time);
+    expected[8] = halt_beat(8, lane_window[8], causes[8], shot[8], halt_time);
+    sends[2] = 1'b1;
+    sends[4] = 1'b1;
+    sends[7] = 1'b1;
+    sends[8] = 1'b1;
+    halt[8:2] = '1;
     step();
 
     // The engines' view after the halt must not matter
@@ -454,40 +489,22 @@ module decoder_tb;
     causes = '0;
     shot[2] = '0;
     cfg.mask[6] = 1'b0;
-    steps(12);
+    steps(14);
     cfg.mask = '1;
 
-    beat_lane = '0;
-    beat_lane.halt = 1'b1;
-    beat_lane.causes.late = 1'b1;
-    beat_lane.causes.halt = 1'b1;
-    beat_lane.shelved = 1'b1;
-    beat_lane.index = 8'd17;
-    beat_lane.qubit = 4'd2;
-    beat_lane.shot = 32'hABCD_0002;
-    beat_lane.timestamp = halt_time;
-    beat_herald = '0;
-    beat_herald.halt = 1'b1;
-    beat_herald.causes.timeout = 1'b1;
-    beat_herald.causes.halt = 1'b1;
-    beat_herald.herald = 1'b1;
-    beat_herald.shelved = 1'b1;
-    beat_herald.index = 8'd9;
-    beat_herald.qubit = 4'd4;
-    beat_herald.shot = 32'hABCD_0004;
-    beat_herald.timestamp = halt_time;
-
-    // Qubit 2 moves first unless the last qubit moved lies between 2 and 3
-    first = ((last + 1) % NumQubits <= 2 || last >= 4) ? 2 : 4;
-    second = (first == 2) ? 4 : 2;
-    expect_count(2, "halt beats");
-    beat_lane.seq = (first == 2) ? next_seq : next_seq + 16'd1;
-    beat_herald.seq = (first == 2) ? next_seq + 16'd1 : next_seq;
-    expect_beat(first == 2 ? 0 : 1, t + (first == 2 ? 1 : 2) + Latency, beat_lane,
-                "halt beat of a lane window");
-    expect_beat(first == 2 ? 1 : 0, t + (first == 2 ? 2 : 1) + Latency, beat_herald,
-                "halt beat of a herald window");
-    next_seq += 2;
+    // The beats leave in turn from the qubit after the last one moved, one a cycle from h + 4
+    expect_count(4, "halt beats");
+    position = 0;
+    for (int n = 0; n < NumQubits; n++) begin
+      int q = (last + 1 + n) % NumQubits;
+      if (sends[q]) begin
+        expected[q].seq = next_seq + seq_t'(position);
+        expect_beat(position, t + 1 + Latency + position, expected[q], $sformatf(
+                    "halt beat of qubit %0d", q));
+        position++;
+      end
+    end
+    next_seq += 4;
   endtask
 
   // Reset with beats in every stage: the port falls at once and comes back empty
@@ -553,8 +570,8 @@ module decoder_tb;
 
         // Halt beat of the last cycle, judged now
         if (halt_seen[q]) begin
-          window = lane_seen[q].valid ? lane_seen[q] : herald_seen[q];
-          if (window.valid && cfg.enable && cfg.mask[q] && (!window.herald || cfg.herald[q])) begin
+          window = (herald_seen[q].valid && cfg.herald[q]) ? herald_seen[q] : lane_seen[q];
+          if (window.valid && cfg.enable && cfg.mask[q]) begin
             decoder_beat_t beat;
             beat = '0;
             beat.halt = 1'b1;

@@ -37,7 +37,8 @@ remove the rows already there. A later draw can be aimed at the files that earli
 --files keeps the candidate lines of the named files, and --changed-since REV adds every candidate
 line that changed between REV and --rev. The draw line in the table's header records both.
 Two draws made at the same time on different branches keep their row numbers apart with --first,
-which starts the new rows past the numbers that the other draw takes.
+which starts the new rows past the numbers that the other draw takes, and their lines apart with
+--within, which keeps only the lines of the files named.
 """
 
 import argparse
@@ -72,6 +73,7 @@ CONTROL_FILES = {
     "rtl/ctrl/aq_seq_decode.sv",
     "rtl/ctrl/aq_seq_shot.sv",
     "rtl/ctrl/aq_timebase.sv",
+    "rtl/stream/aq_decoder_port.sv",
     "rtl/stream/aq_result_stream.sv",
     "rtl/stream/aq_stream_arbiter.sv",
     "rtl/stream/aq_stream_drops.sv",
@@ -115,6 +117,7 @@ TESTS = {
     "rtl/lib/aq_ram_1r1w.sv": "test-stream-sim",
     "rtl/lib/aq_rst_sync.sv": "test-top-plain_all-sim",
     "rtl/lib/aq_skid.sv": "test-stream-sim",
+    "rtl/stream/aq_decoder_port.sv": "test-decoder-sim",
     "rtl/top/aq_qcu.sv": "test-top-plain_all-sim",
 }
 TEST_BY_FOLDER = {
@@ -632,6 +635,8 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
     parser.add_argument("--files", nargs="+", default=[], help="draw only from these files ...")
     parser.add_argument("--changed-since", metavar="REV", help="... and from lines changed since REV")
+    parser.add_argument("--within", nargs="+", default=[], metavar="FILE",
+                        help="keep only the lines of these files, after --files and --changed-since")
     parser.add_argument("--first", type=int, metavar="N",
                         help="number of the first new row, past rows that a draw on another branch takes")
     args = parser.parse_args()
@@ -641,6 +646,8 @@ def main():
     since = git("rev-parse", args.changed_since).strip() if args.changed_since else None
     if args.files or since:
         pools = focus(pools, set(args.files), since, rev)
+    if args.within:
+        pools = {pool: [e for e in entries if e[0] in args.within] for pool, entries in pools.items()}
     if args.list:
         for pool, entries in pools.items():
             for path, number, kind, line, options in entries:
@@ -679,6 +686,8 @@ def main():
         aim += " --files " + " ".join(args.files)
     if since:
         aim += f" --changed-since {since}"
+    if args.within:
+        aim += " --within " + " ".join(args.within)
     if args.first is not None:
         aim += f" --first {args.first}"
     header.append(f"# draw: dv/mutants/draw.py{' --add ' + seed if args.add else ''} --count {args.count}{aim} "

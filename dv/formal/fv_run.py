@@ -175,6 +175,29 @@ PROPERTIES = {
             "new": "assign lane_valid = delay_valid_q[DelayStage-1] | ff_valid_i;",
         }],
     },
+    "decoder_sequence": {
+        "title": "9 decoder beat sequence",
+        "sby": "decoder_sequence.sby",
+        "task": "prove",
+        "bug_task": "bug",
+        "package": ["decoder_fifo4"],
+        "files": [PKG, "rtl/stream/aq_stream_arbiter.sv", "rtl/stream/aq_stream_stage.sv",
+                  "rtl/lib/aq_skid.sv", "rtl/stream/aq_decoder_port.sv",
+                  "dv/formal/fv_decoder_sequence.sv"],
+        "bugs": [{
+            "key": "drop_unnumbered",
+            "file": "rtl/stream/aq_decoder_port.sv",
+            "what": "a drop is counted but takes no sequence number",
+            "old": "seq_q <= seq_base + seq_t'(grant) + seq_t'(drop_count_q);",
+            "new": "seq_q <= seq_base + seq_t'(grant);",
+        }, {
+            "key": "grant_no_pop",
+            "file": "rtl/stream/aq_stream_stage.sv",
+            "what": "the arbiter moves a queue's beat without popping it",
+            "old": "assign pop = grant[q];",
+            "new": "assign pop = 1'b0;",
+        }],
+    },
     "tracker": {
         "title": "8 tracked boundary sets",
         "sby": "tracker.sby",
@@ -240,6 +263,10 @@ DEPTHS = {
     # coefficients one cycle later
     "tracker": "2 + TRACK_SET_LATENCY + 4",
     "tracker_cover": "2 + TRACK_SET_LATENCY + 4",
+    # the first beat taken after a drop, and for the covers a beat after two drops and a full FIFO
+    # that holds the queues back
+    "decoder_sequence": "10",
+    "decoder_sequence_cover": "DECODER_FIFO_DEPTH + 10",
     # induction lengths, long enough for every state that the helper invariants leave free to have
     # passed out of the pipelines
     "group_induction": "10",
@@ -248,12 +275,15 @@ DEPTHS = {
     "signal_path_induction": "SIGNAL_WINDOW + 8",
     "feedforward_induction": "PLAY_LATENCY + 2",
     "tracker_induction": "2",
+    "decoder_sequence_induction": "2",
 }
 
 # Package constants changed in the build folder's copy for some proofs
 PACKAGE_EDITS = {
     "fifo8": ("localparam int unsigned RECORD_FIFO_DEPTH = 128;",
               "localparam int unsigned RECORD_FIFO_DEPTH = 8;"),
+    "decoder_fifo4": ("localparam int unsigned DECODER_FIFO_DEPTH = 32;",
+                      "localparam int unsigned DECODER_FIFO_DEPTH = 4;"),
     "path4": ("localparam int unsigned RESULT_LATENCY =\n"
               "      ADC_IF_DEPTH + DDC_DEPTH + INTEG_DEPTH + DISC_DEPTH + FEEDBACK_DEPTH;",
               "localparam int unsigned RESULT_LATENCY = 4;"),

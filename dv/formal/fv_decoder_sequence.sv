@@ -3,7 +3,7 @@
 module fv_decoder_sequence
   import aq_pkg::*;
 #(
-    parameter int unsigned NUM_QUBITS = 2
+    parameter int unsigned NUM_QUBITS = 4
 ) (
     input logic                               clk_i,
     input decoder_cfg_t                       cfg_i,

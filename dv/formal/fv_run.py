@@ -180,7 +180,7 @@ PROPERTIES = {
         "sby": "decoder_sequence.sby",
         "task": "prove",
         "bug_task": "bug",
-        "package": ["decoder_fifo4"],
+        "package": ["decoder_fifo8"],
         "files": [PKG, "rtl/stream/aq_stream_arbiter.sv", "rtl/stream/aq_stream_stage.sv",
                   "rtl/lib/aq_skid.sv", "rtl/stream/aq_decoder_port.sv",
                   "dv/formal/fv_decoder_sequence.sv"],
@@ -266,7 +266,7 @@ DEPTHS = {
     # the first beat taken after a drop, and for the covers a beat after two drops and a full FIFO
     # that holds the queues back
     "decoder_sequence": "10",
-    "decoder_sequence_cover": "DECODER_FIFO_DEPTH + 10",
+    "decoder_sequence_cover": "DECODER_FIFO_DEPTH + 5",
     # induction lengths, long enough for every state that the helper invariants leave free to have
     # passed out of the pipelines
     "group_induction": "10",
@@ -282,8 +282,8 @@ DEPTHS = {
 PACKAGE_EDITS = {
     "fifo8": ("localparam int unsigned RECORD_FIFO_DEPTH = 128;",
               "localparam int unsigned RECORD_FIFO_DEPTH = 8;"),
-    "decoder_fifo4": ("localparam int unsigned DECODER_FIFO_DEPTH = 32;",
-                      "localparam int unsigned DECODER_FIFO_DEPTH = 4;"),
+    "decoder_fifo8": ("localparam int unsigned DECODER_FIFO_DEPTH = 32;",
+                      "localparam int unsigned DECODER_FIFO_DEPTH = 8;"),
     "path4": ("localparam int unsigned RESULT_LATENCY =\n"
               "      ADC_IF_DEPTH + DDC_DEPTH + INTEG_DEPTH + DISC_DEPTH + FEEDBACK_DEPTH;",
               "localparam int unsigned RESULT_LATENCY = 4;"),

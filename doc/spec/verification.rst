@@ -1,16 +1,19 @@
 Verification notes
 ------------------
 
-Eight properties carry the promises of this specification that a test can only sample: the group
+Nine properties carry the promises of this specification that a test can only sample: the group
 completion bound, the release of a group only once all of it is done, the discard bit, contiguous
-sequence numbers in the ring, the fixed latency of feedback and depletion triggers, the fixed latency
-of the signal path, the fixed latency of lane triggers and feedforward corrections, and the rule that a
-tracked boundary set reaches the discriminator only at a shot start of its qubit and only with the
-qubit's current generation. Each is proved with SymbiYosys on the RTL as it is, in the smallest
-composition of units that carries it. Properties 1 to 5 and 7 are also checked by concurrent assertions that are bound into
-``aq_qcu`` for the top-level tests, and the tracker's own assertions check the timing of property 8. ``make formal`` runs the proofs in parallel and prints one line per property. ``make formal-bugs``
-runs every property again, once for each of its deliberate test bugs on a copy of the RTL that carries
-that bug, and reports whether it failed.
+sequence numbers in the ring, the fixed latency of feedback and depletion triggers, the fixed latency of
+the signal path, the fixed latency of lane triggers and feedforward corrections, the rule that a tracked
+boundary set reaches the discriminator only at a shot start of its qubit and only with the qubit's
+current generation, and the decoder port's numbering, in which no beat is sent twice. Each is proved
+with SymbiYosys on the RTL as it is, in the smallest composition of units that carries it. Properties 1
+to 5 and 7 are also checked by concurrent assertions that are bound into ``aq_qcu`` for the top-level
+tests, the tracker's own assertions check the timing of property 8, and the decoder port's own
+assertions check the numbers and the order of its beats in every test. ``make formal`` runs the proofs
+in parallel and prints one line per property. ``make formal-bugs`` runs every property again, once for
+each of its deliberate test bugs on a copy of the RTL that carries that bug, and reports whether it
+failed.
 
 Proofs
 ~~~~~~
@@ -48,7 +51,9 @@ property 3 adds that every LRU slot waiting for its drive report has its measure
 record queue, and property 5 follows each result across the feedback network and each trigger to the
 port. Property 6 needs only that adc_if's window counters stay within the longest window, property
 7 ties the feedback network's stages and entries to the harness's copy, and property 8 ties the
-tracker's per-qubit registers and the boundary unit's read registers to the harness's model. The deliberate test bugs and
+tracker's per-qubit registers and the boundary unit's read registers to the harness's model. Property
+9 ties the beats held in the decoder port, with their numbers and identities, to the harness's
+shadow of them. The deliberate test bugs and
 the covers run without the helper invariants (``FV_NO_HELPERS``), so a bug has to fail the property
 itself.
 
@@ -109,14 +114,20 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
      - smtbmc yices
      - k = 2
      - all
+   * - 9 decoder beat sequence
+     - ``aq_decoder_port`` (4 qubits, FIFO of 8 beats)
+     - smtbmc bitwuzla
+     - k = 2
+     - all
 
-``make formal`` runs all eight proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
+``make formal`` runs all nine proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
 property 4. With FORMAL_JOBS=1 on an 8-core machine shared with other jobs (load 9 to 15) the run took
 17.1 minutes, and the proofs took 116, 97, 19, 435, 169, 138, 37 and 8 seconds in the order of the
 table. Property 4 took 243 seconds at its earlier depth of 22, and its last step alone now takes about
 four minutes. ``make formal-bugs`` took 10.8 minutes in the same way, 7.5 of them for the three bugs of
 property 8, which run one after the other in one job, and the four bugs of property 5 took 27, 29, 9
-and 10 seconds.
+and 10 seconds. Property 9 came after these runs. On its own (``make formal-run-decoder_sequence``,
+load 11) it took 24 seconds, and its two bugs 2 seconds each.
 Each proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided
 fails the run.
 
@@ -176,7 +187,11 @@ feedback latency        9       abc bmc3, one each    136 s in all, 44 s the lon
 signal path             4       smtbmc yices, cover   30 s
 feedforward             5       smtbmc yices, cover   17 s
 tracker                 6       smtbmc yices, cover   36 s
+decoder beat sequence   5       smtbmc yices, cover   3 s
 ======================= ======= ===================== ==============================
+
+The decoder harness came after that run, and its row gives its own run of
+``make formal-cover-decoder_sequence``.
 
 Depths and constants
 ~~~~~~~~~~~~~~~~~~~~
@@ -195,7 +210,8 @@ same constants, but we rerun ``make formal`` to see them close. The depths that 
 with ``make formal-cover`` are those of the deliberate test bugs of properties 1, 2 and 5 (105, 100 and
 62 today, which become 107, 103 and 64) and the cover depths of properties 1, 5 and 6, because each of
 them was chosen from the step of a cover. Property 3 reads a package with RESULT_LATENCY fixed at 4,
-and property 4 does not read the path's constants, so neither changes. We tried this on a copy of the
+and property 4 does not read the path's constants, so neither changes. Property 9 does not read them
+either, and its cover depth of DECODER_FIFO_DEPTH + 5 follows the FIFO of its package copy. We tried this on a copy of the
 package with DDC_DEPTH = 5: properties 1, 2 and 5 still closed, in 210, 81 and 658 seconds on the loaded
 machine, and the cover ``c_retry`` moved from step 61 to step 63, as the expression for the depth of
 property 5 gives. ``aq_ddc_channel`` and
@@ -642,13 +658,77 @@ still runs. The bug that leaves a pending set after a reload fails ``a_current``
 model check left out of a copy of the harness, the first and the last still fail, on ``a_current``
 in step 43 and on ``a_coef_cycle`` and ``a_apply_cycle`` in step 44. Each bug takes about 3 minutes in ABC's bmc3.
 
+Decoder beat sequence
+^^^^^^^^^^^^^^^^^^^^^
+
+``aq_decoder_port`` runs with four qubits. Results, halts with the windows each engine reports, the
+settings, loads of DEC_SEQ and ``dec_tready_i`` are free in every cycle. The unit copies a beat's shot
+and decides nothing on it, so the harness drives each qubit's shot input with the count of beats that
+have entered the qubit's queue. Every beat in flight then carries an identity of its own. The harness
+decides which beats are offered by the rules of Beats and Halt beats, takes the drops from the queues
+(``drop_d`` of the staging queues) and keeps its own copy of the sequence counter. For every beat
+between its FIFO write, which is the arbiter's grant, and the port it keeps the drops counted since
+the previous write, or after a load the number that the beat must take. It asserts that:
+
+======= ========================================================================================
+check   assertion
+======= ========================================================================================
+step    a beat taken at the port carries the number of the beat taken before it, plus one, plus
+        the drops counted between their writes, modulo 2\ :sup:`16` (``a_seq_step``)
+load    the first beat written after a load of DEC_SEQ, or after reset, carries the loaded number
+        plus the drops counted since the load (``a_seq_load``)
+once    each qubit's beats leave in the order they entered its queue, each exactly once, and no
+        beat leaves that has not entered (``a_once``, ``a_taken_written``, ``a_qubit``)
+drops   the drops counted in cycle c are those of c - 2, and only an offered beat is dropped
+        (``a_drops_counted``, ``a_offer_dropped``)
+stream  ``dec_tvalid_o`` is low in reset and in the first cycle after it, and a beat that is not
+        taken is still valid in the next cycle with its data unchanged (``a_reset_quiet``,
+        ``a_valid_held``, ``a_data_held``)
+======= ========================================================================================
+
+The stream checks are clocked concurrent assertions with ``$past``, the form that the formal read
+takes, and the others are immediate assertions. Because the harness decides which beats are offered,
+a beat that the unit queues against the settings, or leaves out, shows as an identity out of order at
+the port, so the once check also covers the enable, mask and herald rules and the choice of window
+in a halt beat. For example, a copy of the unit that ignores the herald bit in a halt beat fails in
+step 4, where such a beat meets a full queue and its drop is not one of an offered beat.
+
+The assumptions are:
+
+* no result of a qubit arrives in a halt cycle of the qubit or in the cycle after it, because the flush
+  keeps it from the engine (the unit asserts the same rule),
+* an engine reports no outstanding window in the cycle after its halt,
+* the FIFO holds 8 beats instead of DECODER_FIFO_DEPTH = 32. The proof reads a copy of the package in
+  the build folder with that one constant changed, as property 4 does.
+
+Settings and loads may change in every cycle, halts may come in consecutive cycles, and a load may
+meet a write and counted drops in the same cycle.
+
+The proof is unbounded, by k-induction with k = 2 in smtbmc with Bitwuzla. Its helper invariants
+state that the unit holds, from the port register back through the spare, the FIFO and the move
+register, exactly the beats of the harness's shadow with the shadow's numbers, that each qubit's
+beats in the unit carry consecutive identities from the port through its queue, and that the counter,
+the drop registers, the halt registers and DEC_STATUS agree with the harness. So DEC_SEQ always reads
+the next number and DEC_STATUS bit 1 is high exactly while a beat waits behind the port register. The
+harness's own records of the numbers follow each other by the same rule as the beats. With yices the
+step took 139 seconds at two qubits and a FIFO of 4 beats, where Bitwuzla took 7. The FIFO size
+sets the time. With 8 beats the proof took 24 seconds on a loaded machine, and with 16 it had not
+finished after two minutes.
+
+The covers reach a beat taken with a number loaded after reset and a halt beat taken in step 5, a beat
+after one drop and one after two drops in step 8, and a full FIFO that holds back a waiting queue
+while the port stalls in step 12 (``c_load``, ``c_halt_beat``, ``c_gap``, ``c_gap_two`` and
+``c_fifo_full``). The deliberate test bugs run as bounded checks of depth 10 without the helper
+invariants. A drop that takes no number fails ``a_seq_step`` in step 8, and a grant that leaves its
+beat in the queue sends it twice and fails ``a_once`` in step 5.
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 The bugs below are deliberate test bugs. Each is applied by ``make formal-bugs`` as a text replacement
 in a copy of one RTL file in the build folder, never in the product RTL, and each must make a bounded
-check of its property fail with a trace. Property 5 has four, property 7 has two and property 8 has
-three, each in a copy of its own. For the
+check of its property fail with a trace. Property 5 has four, properties 7 and 9 have two each and
+property 8 has three, each in a copy of its own. For the
 unbounded proofs that check leaves out the helper invariants and runs to the depth given in the
 property's section.
 
@@ -669,6 +749,8 @@ property                         file                     deliberate test bug
 8 tracked boundary sets          ``aq_track_qubit.sv``    a completed set is kept whatever generation it was read with
 8 tracked boundary sets          ``aq_track_qubit.sv``    a reload leaves the pending set in place
 8 tracked boundary sets          ``aq_track_qubit.sv``    a pending set is applied one cycle after the shot start
+9 decoder beat sequence          ``aq_decoder_port.sv``   a drop is counted but takes no sequence number
+9 decoder beat sequence          ``aq_stream_stage.sv``   the arbiter moves a queue's beat without popping it
 ================================ ======================== =====================================================================
 
 Concurrent checks

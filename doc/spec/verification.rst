@@ -664,7 +664,9 @@ Decoder beat sequence
 ``aq_decoder_port`` runs with four qubits. Results, halts with the windows each engine reports, the
 settings, loads of DEC_SEQ and ``dec_tready_i`` are free in every cycle. The unit copies a beat's shot
 and decides nothing on it, so the harness drives each qubit's shot input with the count of beats that
-have entered the qubit's queue. Every beat in flight then carries an identity of its own. The harness
+have entered the qubit's queue. A halt beat takes the shot of its halt cycle, one cycle before it
+enters, so in that cycle the count already includes a halt beat that enters then. Every beat in flight
+then carries an identity of its own. The harness
 decides which beats are offered by the rules of Beats and Halt beats, takes the drops from the queues
 (``drop_d`` of the staging queues) and keeps its own copy of the sequence counter. For every beat
 between its FIFO write, which is the arbiter's grant, and the port it keeps the drops counted since
@@ -697,7 +699,6 @@ The assumptions are:
 
 * no result of a qubit arrives in a halt cycle of the qubit or in the cycle after it, because the flush
   keeps it from the engine (the unit asserts the same rule),
-* an engine reports no outstanding window in the cycle after its halt,
 * the FIFO holds 8 beats instead of DECODER_FIFO_DEPTH = 32. The proof reads a copy of the package in
   the build folder with that one constant changed, as property 4 does.
 

@@ -41,11 +41,14 @@ module fv_decoder_sequence
   typedef logic [IdWidth-1:0] id_t;
 
   id_t   [NUM_QUBITS-1:0] entered_q;
+  logic  [NUM_QUBITS-1:0] halt_entering;
   shot_t [NUM_QUBITS-1:0] shot;
 
+  // A halt beat takes the shot of the cycle before it enters, so the count already includes a halt
+  // beat that enters in the halt cycle itself. No result enters in that cycle.
   always_comb begin
     for (int q = 0; q < NUM_QUBITS; q++) begin
-      shot[q] = shot_t'(entered_q[q]);
+      shot[q] = shot_t'(id_t'(entered_q[q] + id_t'(halt_entering[q])));
     end
   end
 
@@ -83,8 +86,7 @@ module fv_decoder_sequence
 
   assign beat = decoder_beat_t'(tdata);
 
-  // Input rules. The flush keeps results away from the engines in the halt cycle and the next,
-  // and a halted engine has no window open in the cycle after its halt.
+  // Input rule: the flush keeps results away from the engines in the halt cycle and the next
   logic [NUM_QUBITS-1:0] halt_q;
 
   always_ff @(posedge clk_i) begin
@@ -99,7 +101,6 @@ module fv_decoder_sequence
     if (rst_ni) begin
       for (int q = 0; q < NUM_QUBITS; q++) begin
         assume (!(result_valid_i[q] && (halt_i[q] || halt_q[q])));
-        assume (!(halt_q[q] && (lane_window_i[q].valid || herald_window_i[q].valid)));
       end
     end
   end
@@ -107,6 +108,7 @@ module fv_decoder_sequence
   // Beats offered: results that the settings pass in their cycle, and in the cycle after a halt
   // a beat for the oldest outstanding window, a herald only with its herald bit
   logic             [NUM_QUBITS-1:0] offer;
+  logic             [NUM_QUBITS-1:0] offer_halt;
   decoder_pending_t [NUM_QUBITS-1:0] lane_window_q;
   decoder_pending_t [NUM_QUBITS-1:0] herald_window_q;
 
@@ -117,10 +119,10 @@ module fv_decoder_sequence
 
   always_comb begin
     for (int q = 0; q < NUM_QUBITS; q++) begin
-      offer[q] = cfg_i.enable && cfg_i.mask[q]
-          && ((result_valid_i[q] && (!result_i[q].tag.herald || cfg_i.herald[q]))
-              || (halt_q[q] && (lane_window_q[q].valid
-                                || (herald_window_q[q].valid && cfg_i.herald[q]))));
+      offer_halt[q] = cfg_i.enable && cfg_i.mask[q] && halt_q[q]
+          && (lane_window_q[q].valid || (herald_window_q[q].valid && cfg_i.herald[q]));
+      offer[q] = offer_halt[q] || (cfg_i.enable && cfg_i.mask[q] && result_valid_i[q]
+          && (!result_i[q].tag.herald || cfg_i.herald[q]));
     end
   end
 
@@ -131,6 +133,7 @@ module fv_decoder_sequence
   logic [$clog2(NUM_QUBITS+1)-1:0] drops_due;
 
   assign dropped = u_port.u_stage.drop_d;
+  assign halt_entering = offer_halt & ~dropped;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -419,9 +422,7 @@ module fv_decoder_sequence
         if (halt_q[q]) begin
           h_halt_lane : assert (u_port.g_qubit[q].lane_q == lane_window_q[q]);
           h_halt_herald : assert (u_port.g_qubit[q].herald_q == herald_window_q[q]);
-          if (lane_window_q[q].valid || herald_window_q[q].valid) begin
-            h_halt_shot : assert (u_port.g_qubit[q].halt_shot_q == shot[q]);
-          end
+          h_halt_shot : assert (u_port.g_qubit[q].halt_shot_q == shot_t'(entered_q[q]));
         end
       end
     end

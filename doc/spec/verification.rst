@@ -187,7 +187,7 @@ feedback latency        9       abc bmc3, one each    136 s in all, 44 s the lon
 signal path             4       smtbmc yices, cover   30 s
 feedforward             5       smtbmc yices, cover   17 s
 tracker                 6       smtbmc yices, cover   36 s
-decoder beat sequence   5       smtbmc yices, cover   3 s
+decoder beat sequence   6       smtbmc yices, cover   3 s
 ======================= ======= ===================== ==============================
 
 The decoder harness came after that run, and its row gives its own run of
@@ -683,6 +683,8 @@ once    each qubit's beats leave in the order they entered its queue, each exact
         beat leaves that has not entered (``a_once``, ``a_taken_written``, ``a_qubit``)
 drops   the drops counted in cycle c are those of c - 2, and only an offered beat is dropped
         (``a_drops_counted``, ``a_offer_dropped``)
+latency a beat that enters alone while the unit holds no beat is on the port DECODER_LATENCY
+        cycles later (``a_latency``)
 stream  ``dec_tvalid_o`` is low in reset and in the first cycle after it, and a beat that is not
         taken is still valid in the next cycle with its data unchanged (``a_reset_quiet``,
         ``a_valid_held``, ``a_data_held``)
@@ -708,7 +710,8 @@ meet a write and counted drops in the same cycle.
 The proof is unbounded, by k-induction with k = 2 in smtbmc with Bitwuzla. Its helper invariants
 state that the unit holds, from the port register back through the spare, the FIFO and the move
 register, exactly the beats of the harness's shadow with the shadow's numbers, that each qubit's
-beats in the unit carry consecutive identities from the port through its queue, and that the counter,
+beats in the unit carry consecutive identities from the port through its queue, that a lone beat is
+in its queue one cycle after it entered and in the move register one cycle later, and that the counter,
 the drop registers, the halt registers and DEC_STATUS agree with the harness. So DEC_SEQ always reads
 the next number and DEC_STATUS bit 1 is high exactly while a beat waits behind the port register. The
 harness's own records of the numbers follow each other by the same rule as the beats. With yices the
@@ -716,10 +719,10 @@ step took 139 seconds at two qubits and a FIFO of 4 beats, where Bitwuzla took 7
 sets the time. With 8 beats the proof took 24 seconds on a loaded machine, and with 16 it had not
 finished after two minutes.
 
-The covers reach a beat taken with a number loaded after reset and a halt beat taken in step 5, a beat
-after one drop and one after two drops in step 8, and a full FIFO that holds back a waiting queue
-while the port stalls in step 12 (``c_load``, ``c_halt_beat``, ``c_gap``, ``c_gap_two`` and
-``c_fifo_full``). The deliberate test bugs run as bounded checks of depth 10 without the helper
+The covers reach a lone halt beat on the port, a beat taken with a number loaded after reset and a
+halt beat taken in step 5, a beat after one drop and one after two drops in step 8, and a full FIFO
+that holds back a waiting queue while the port stalls in step 12 (``c_latency``, ``c_load``,
+``c_halt_beat``, ``c_gap``, ``c_gap_two`` and ``c_fifo_full``). The deliberate test bugs run as bounded checks of depth 10 without the helper
 invariants. A drop that takes no number fails ``a_seq_step`` in step 8, and a grant that leaves its
 beat in the queue sends it twice and fails ``a_once`` in step 5.
 

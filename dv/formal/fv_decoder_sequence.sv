@@ -234,11 +234,53 @@ module fv_decoder_sequence
     end
   end
 
+  // Beats inside the unit, the one on the port included
+  logic [IdWidth+NUM_QUBITS-1:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      in_flight += $bits(in_flight)'(id_t'(entered_q[q] - next_taken_q[q]));
+    end
+  end
+
+  // A beat that enters an empty unit alone is on the port DECODER_LATENCY cycles later
+  logic      [DECODER_LATENCY-1:0] lone_q;
+  qubit_id_t [DECODER_LATENCY-1:0] lone_qubit_q;
+  id_t       [DECODER_LATENCY-1:0] lone_id_q;
+  logic                            lone;
+  qubit_id_t                       lone_qubit;
+
+  always_comb begin
+    lone_qubit = '0;
+    for (int q = 0; q < NUM_QUBITS; q++) begin
+      if (offer[q] && !dropped[q]) begin
+        lone_qubit = qubit_id_t'(q);
+      end
+    end
+  end
+
+  assign lone = $countones(offer & ~dropped) == 1 && in_flight == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lone_q <= '0;
+    end else begin
+      lone_q <= {lone_q[DECODER_LATENCY-2:0], lone};
+    end
+    lone_qubit_q <= {lone_qubit_q[DECODER_LATENCY-2:0], lone_qubit};
+    lone_id_q <= {lone_id_q[DECODER_LATENCY-2:0], entered_q[lone_qubit]};
+  end
+
   // Properties
   always_comb begin
     if (rst_ni) begin
       a_drops_counted : assert (drops_counted == drops_due);
       a_offer_dropped : assert ((dropped & ~offer) == '0);
+      if (lone_q[DECODER_LATENCY-1]) begin
+        a_latency : assert (tvalid && beat.qubit == lone_qubit_q[DECODER_LATENCY-1]
+            && beat.shot == shot_t'(lone_id_q[DECODER_LATENCY-1]));
+      end
     end
     if (rst_ni && take) begin
       a_qubit : assert (32'(beat.qubit) < NUM_QUBITS);
@@ -269,7 +311,8 @@ module fv_decoder_sequence
   a_data_held : assert property (@(posedge clk_i) disable iff (!settled_q)
       !$past(tvalid && !tready_i) || tdata == $past(tdata));
 
-  // Covers: a number after drops, a halt beat, a loaded number and a full FIFO holding the queues
+  // Covers: a lone halt beat at the port, a number after drops, a halt beat, a loaded number and a
+  // full FIFO holding the queues
   logic load_seen_q;
 
   always_ff @(posedge clk_i) begin
@@ -282,6 +325,7 @@ module fv_decoder_sequence
 
   always_comb begin
     if (rst_ni) begin
+      c_latency : cover (lone_q[DECODER_LATENCY-1] && beat.halt);
       c_gap : cover (take && !shadow_head.loaded && shadow_head.gap != '0);
       c_gap_two : cover (take && !shadow_head.loaded && shadow_head.gap >= seq_t'(2));
       c_halt_beat : cover (take && beat.halt);
@@ -342,16 +386,6 @@ module fv_decoder_sequence
     end
   end
 
-  // Beats inside the unit, the one on the port included
-  logic [IdWidth+NUM_QUBITS-1:0] in_flight;
-
-  always_comb begin
-    in_flight = '0;
-    for (int q = 0; q < NUM_QUBITS; q++) begin
-      in_flight += $bits(in_flight)'(id_t'(entered_q[q] - next_taken_q[q]));
-    end
-  end
-
   always_comb begin
     if (rst_ni) begin
       h_counter : assert (seq == number_q);
@@ -364,6 +398,20 @@ module fv_decoder_sequence
       h_held : assert (held == shadow_count_q);
       h_shadow_bound : assert (shadow_count_q <= ShadowWidth'(ShadowDepth));
       h_port_reset : assert (settled_q || !port_valid);
+
+      // a lone beat on its way to the port
+      for (int i = 0; i < DECODER_LATENCY; i++) begin
+        if (lone_q[i]) begin
+          assert (lone_id_q[i] == next_taken_q[lone_qubit_q[i]]);
+          assert (32'(lone_qubit_q[i]) < NUM_QUBITS);
+        end
+      end
+      if (lone_q[0]) begin
+        h_lone_queued : assert (in_flight == 1 && shadow_count_q == '0);
+      end
+      if (lone_q[1]) begin
+        h_lone_moved : assert (shadow_count_q == 1 && move_valid && !port_valid);
+      end
 
       // numbers of the shadow, and how the model carries them
       if (!carry_loaded_q) begin
@@ -403,6 +451,9 @@ module fv_decoder_sequence
     always_comb begin
       if (rst_ni) begin
         h_queue_bound : assert (queued <= 2'd2);
+        if (lone_q[0]) begin
+          h_lone_queue : assert (queued == (lone_qubit_q[0] == qubit_id_t'(q) ? 2'd1 : 2'd0));
+        end
         h_queue_write : assert (u_port.u_stage.g_queue[q].write_sel_q
             == (first_slot ^ queued[0]));
         h_entered : assert (entered_q[q] == ahead[ShadowDepth][q] + id_t'(queued));

@@ -717,7 +717,8 @@ the next number and DEC_STATUS bit 1 is high exactly while a beat waits behind t
 harness's own records of the numbers follow each other by the same rule as the beats. With yices the
 step took 139 seconds at two qubits and a FIFO of 4 beats, where Bitwuzla took 7. The FIFO size
 sets the time. With 8 beats the proof took 24 seconds on a loaded machine, and with 16 it had not
-finished after two minutes.
+finished after two minutes. We ran it once with the FIFO as built, 32 beats, and two qubits
+(``NUM_QUBITS`` of the harness), and it closed in 869 seconds, which is too long for ``make formal``.
 
 The covers reach a lone halt beat on the port, a beat taken with a number loaded after reset and a
 halt beat taken in step 5, a beat after one drop and one after two drops in step 8, and a full FIFO

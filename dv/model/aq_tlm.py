@@ -2687,6 +2687,12 @@ RESET_SET = track.ActiveSet(track.TrackSettings(), ((0,) * 3,) * 3, 0)
 def run_trackers(model):
     """Tracking of every qubit over the run. Each result is decided with the coefficients in force
     when it is taken, which gives the window its state, and records take the epoch and alarm."""
+    # The boundary unit keeps reading sets after the trace ends, so we run the trackers up to the
+    # last cycle the host looks at them. A set read there can still raise a pending alarm, which
+    # stops the tracking and shows in a later snapshot or status read.
+    horizon = max([model.length]
+                  + [r["execute"] + track.SNAP_DELAY + 1 for r in model.snap_requests]
+                  + [read["last"] + 1 for read in model.status_reads])
     for q in range(model.count):
         tracker = track.Tracker(q, RESET_SET, now_offset=model.now_offset)
         for made, active in model.reloads[q]:
@@ -2702,7 +2708,7 @@ def run_trackers(model):
             if request["qubit"] == q:
                 tracker.snap(request["execute"])
         try:
-            tracker.run(model.length)
+            tracker.run(horizon)
         except track.TrackError as error:
             raise ModelError(str(error)) from error
         model.trackers[q] = tracker

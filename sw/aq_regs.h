@@ -243,8 +243,24 @@
 #define AQ_QCFG_DEPLETION 0x70u
 #define AQ_DEPLETION_DELAY_SHIFT 0
 #define AQ_DEPLETION_DELAY_MASK 0x000000FFu
+#define AQ_QCFG_SHELVE 0x74u
+#define AQ_SHELVE_PULSE_SHIFT 0
+#define AQ_SHELVE_PULSE_MASK 0x000000FFu
+#define AQ_SHELVE_PI_SHIFT 8
+#define AQ_SHELVE_PI_MASK 0x0000FF00u
+#define AQ_SHELVE_LEAD_SHIFT 16
+#define AQ_SHELVE_LEAD_MASK 0x00FF0000u
+#define AQ_SHELVE_MAP_SHIFT 24
+#define AQ_SHELVE_MAP_MASK 0xFF000000u
+/* Reported class of physical class j (0 ground, 1 excited, 2 leakage, 3 ambiguous) */
+#define AQ_SHELVE_MAP_ENTRY_SHIFT(j) (24u + 2u * (unsigned)(j))
+#define AQ_SHELVE_MAP_ENTRY_MASK(j) (0x3u << AQ_SHELVE_MAP_ENTRY_SHIFT(j))
+/* A write with a smaller lead is refused with SLVERR */
+#define AQ_SHELVE_LEAD_MIN 1u
+#define AQ_QCFG_SHELVE_RESET 0xD4010000u
 
-/* Every configuration field resets to 0 except GROUP, which resets to the qubit's own index */
+/* Every configuration field resets to 0 except GROUP, which resets to the qubit's own index, and
+   SHELVE, which resets to AQ_QCFG_SHELVE_RESET */
 #define AQ_QCFG_RESET 0x00000000u
 #define AQ_QCFG_GROUP_RESET(q) ((unsigned)(q))
 

@@ -92,6 +92,7 @@ package aq_reg_pkg;
   localparam reg_offset_t QCFG_REF_LEAKAGE_I = 12'h068;
   localparam reg_offset_t QCFG_REF_LEAKAGE_Q = 12'h06C;
   localparam reg_offset_t QCFG_DEPLETION = 12'h070;
+  localparam reg_offset_t QCFG_SHELVE = 12'h074;
 
   // Per-group block
   localparam reg_offset_t GROUP_CMD = 12'h000;
@@ -158,6 +159,10 @@ package aq_reg_pkg;
   localparam int unsigned BOUNDARY_B_LSB = 16;
   localparam int unsigned TIMING_SETTLE_LSB = 16;
   localparam int unsigned HERALD_ENABLE_BIT = 16;
+  localparam int unsigned SHELVE_PI_LSB = 8;
+  localparam int unsigned SHELVE_LEAD_LSB = 16;
+  localparam int unsigned SHELVE_MAP_LSB = 24;
+  localparam reg_data_t SHELVE_RESET = 32'hD401_0000;
   localparam int unsigned GROUP_CMD_RUN = 0;
   localparam int unsigned GROUP_CMD_STOP = 1;
   localparam int unsigned GROUP_CMD_RESTART = 2;
@@ -335,7 +340,7 @@ package aq_reg_pkg;
       access.region = REGION_QCFG;
       number = block_number(addr[11:0], QCFG_STRIDE);
       access.offset = block_offset(addr[11:0], QCFG_STRIDE);
-      mapped = access.offset <= QCFG_DEPLETION;
+      mapped = access.offset <= QCFG_SHELVE;
     end else if (addr[17:12] == GROUP_BASE[17:12]) begin
       access.region = REGION_GROUP;
       number = block_number(addr[11:0], GROUP_STRIDE);

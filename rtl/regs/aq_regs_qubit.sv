@@ -46,6 +46,8 @@ module aq_regs_qubit
 );
 
   localparam qubit_id_t Index = qubit_id_t'(INDEX);
+  localparam int unsigned MapBits = $bits(qstate_e);
+  localparam int unsigned MapEntries = 2 ** MapBits;
   localparam int unsigned NumCounters = $bits(counter_event_t);
   localparam reg_offset_t CounterOffset[NumCounters] = '{
       COUNTER_ATTEMPTS,
@@ -68,6 +70,10 @@ module aq_regs_qubit
       lru_pulse: '0,
       depletion_pulse: '0,
       depletion_delay: '0,
+      shelve_pulse: SHELVE_RESET[PULSE_ID_WIDTH-1:0],
+      shelved_pi_pulse: SHELVE_RESET[SHELVE_PI_LSB+:PULSE_ID_WIDTH],
+      shelve_lead: SHELVE_RESET[SHELVE_LEAD_LSB+:SHELVE_LEAD_WIDTH],
+      shelve_map: '{STATE_AMBIGUOUS, STATE_EXCITED, STATE_EXCITED, STATE_GROUND},
       ff_pulse: '0,
       pulse_slot: '0,
       settle: '0,
@@ -88,13 +94,16 @@ module aq_regs_qubit
   // global clear commands are decoded here as well, one select per counter, to keep the clear off
   // a single net that would reach every counter bit of the block. Any shadow write is decoded into
   // a bit of its own as well, so the refusal and the shadow enables need no OR over the selects.
-  localparam int unsigned ShadowWords = int'(QCFG_DEPLETION) / 4 + 1;
+  localparam int unsigned ShadowWords = int'(QCFG_SHELVE) / 4 + 1;
 
   function automatic int unsigned word(reg_offset_t offset);
     return int'(offset) / 4;
   endfunction
 
   function automatic logic is_shadow(reg_offset_t offset);
+    if (offset == QCFG_SHELVE) begin
+      return 1'b1;
+    end
     return (offset <= QCFG_GROUP) || (offset >= QCFG_FF_PULSE && offset <= QCFG_DEPLETION);
   endfunction
 
@@ -145,6 +154,7 @@ module aq_regs_qubit
   logic write_shadow;
   logic write_apply;
   logic refuse_group;
+  logic refuse_lead;
   logic apply_pending_q;
 
   assign write_shadow = wr_valid_i && shadow_hit_q;
@@ -153,7 +163,10 @@ module aq_regs_qubit
       QCFG_GROUP
   )] && (32'(wr_data_i[GROUP_ID_WIDTH-1:0]) >= NUM_GROUPS);
 
-  assign wr_refuse_o = write_shadow && (apply_pending_q || refuse_group);
+  assign refuse_lead = shadow_select_q[word(QCFG_SHELVE)]
+      && (32'(wr_data_i[SHELVE_LEAD_LSB+:SHELVE_LEAD_WIDTH]) < SHELVE_LEAD_MIN);
+
+  assign wr_refuse_o = write_shadow && (apply_pending_q || refuse_group || refuse_lead);
 
   // Shadow set
   qubit_cfg_t shadow_q;
@@ -247,6 +260,14 @@ module aq_regs_qubit
       end
       if (shadow_select_q[word(QCFG_DEPLETION)]) begin
         shadow_q.depletion_delay <= wr_data_i[DEPLETION_DELAY_WIDTH-1:0];
+      end
+      if (shadow_select_q[word(QCFG_SHELVE)]) begin
+        shadow_q.shelve_pulse <= wr_data_i[PULSE_ID_WIDTH-1:0];
+        shadow_q.shelved_pi_pulse <= wr_data_i[SHELVE_PI_LSB+:PULSE_ID_WIDTH];
+        shadow_q.shelve_lead <= wr_data_i[SHELVE_LEAD_LSB+:SHELVE_LEAD_WIDTH];
+        for (int unsigned j = 0; j < MapEntries; j++) begin
+          shadow_q.shelve_map[j] <= qstate_e'(wr_data_i[SHELVE_MAP_LSB+MapBits*j+:MapBits]);
+        end
       end
     end
   end
@@ -420,6 +441,12 @@ module aq_regs_qubit
       QCFG_REF_LEAKAGE_I: cfg_value = shadow_q.track_ref[STATE_LEAKAGE].i;
       QCFG_REF_LEAKAGE_Q: cfg_value = shadow_q.track_ref[STATE_LEAKAGE].q;
       QCFG_DEPLETION: cfg_value[DEPLETION_DELAY_WIDTH-1:0] = shadow_q.depletion_delay;
+      QCFG_SHELVE: begin
+        cfg_value[PULSE_ID_WIDTH-1:0] = shadow_q.shelve_pulse;
+        cfg_value[SHELVE_PI_LSB+:PULSE_ID_WIDTH] = shadow_q.shelved_pi_pulse;
+        cfg_value[SHELVE_LEAD_LSB+:SHELVE_LEAD_WIDTH] = shadow_q.shelve_lead;
+        cfg_value[SHELVE_MAP_LSB+:MapEntries*MapBits] = shadow_q.shelve_map;
+      end
       default: cfg_value = '0;
     endcase
   end
@@ -469,6 +496,14 @@ module aq_regs_qubit
   `AQ_STATIC_ASSERT(s_pulse_fits, PULSE_DEPLETION_LSB + PULSE_ID_WIDTH <= REG_DATA_WIDTH)
   `AQ_STATIC_ASSERT(s_depletion_last, QCFG_DEPLETION > QCFG_REF_LEAKAGE_Q
                     && int'(QCFG_DEPLETION) < QCFG_STRIDE)
+  `AQ_STATIC_ASSERT(s_shelve_last, QCFG_SHELVE == QCFG_DEPLETION + 4
+                    && int'(QCFG_SHELVE) < QCFG_STRIDE)
+  `AQ_STATIC_ASSERT(s_shelve_fits, SHELVE_MAP_LSB + MapEntries * MapBits == REG_DATA_WIDTH
+                    && SHELVE_LEAD_LSB + SHELVE_LEAD_WIDTH <= SHELVE_MAP_LSB)
+  `AQ_STATIC_ASSERT(s_shelve_reset_map,
+                    ResetCfg.shelve_map == SHELVE_RESET[SHELVE_MAP_LSB+:MapEntries*MapBits])
+  `AQ_STATIC_ASSERT(s_shelve_reset_legal,
+                    32'(SHELVE_RESET[SHELVE_LEAD_LSB+:SHELVE_LEAD_WIDTH]) >= SHELVE_LEAD_MIN)
   `AQ_STATIC_ASSERT(s_ref_order,
                     int'(QCFG_REF_LEAKAGE_Q) == int'(QCFG_REF_GROUND_I) + 8 * NUM_CENTROIDS - 4)
   `AQ_ASSERT(a_shadow_hit, shadow_hit_q == (|shadow_select_q), clk_i, rst_ni)
@@ -478,6 +513,7 @@ module aq_regs_qubit
   `AQ_ASSERT(a_shadow_frozen, apply_pending_q |=> $stable(shadow_q), clk_i, rst_ni)
   `AQ_ASSERT(a_idle_no_pending, idle_i |=> !apply_pending_q, clk_i, rst_ni)
   `AQ_ASSERT(a_group_legal, 32'(active_q.group) < NUM_GROUPS, clk_i, rst_ni)
+  `AQ_ASSERT(a_lead_legal, 32'(active_q.shelve_lead) >= SHELVE_LEAD_MIN, clk_i, rst_ni)
   `AQ_ASSERT(a_error_set_wins, |error_set |=> (error_q & $past(error_set)) == $past(error_set),
              clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_cfg_known, cfg_o, clk_i, rst_ni)

@@ -640,6 +640,16 @@ module regs_tb;
       "QCFG_REF_LEAKAGE_Q": return cfg.track_ref[aq_const("STATE_LEAKAGE")].q;
       "QCFG_DEPLETION":
       return data_t'(cfg.depletion_delay) << aq_const("DEPLETION_DELAY_SHIFT");
+      "QCFG_SHELVE": begin
+        data_t word = (data_t'(cfg.shelve_pulse) << aq_const("SHELVE_PULSE_SHIFT"))
+            | (data_t'(cfg.shelved_pi_pulse) << aq_const("SHELVE_PI_SHIFT"))
+            | (data_t'(cfg.shelve_lead) << aq_const("SHELVE_LEAD_SHIFT"));
+        for (int j = 0; j < 4; j++) begin
+          word |= data_t'(cfg.shelve_map[j]) << aq_const(
+              $sformatf("SHELVE_MAP_ENTRY_SHIFT_%0d", j));
+        end
+        return word;
+      end
       default: begin
         check(0, {"no configuration word ", name});
         return '0;
@@ -647,7 +657,7 @@ module regs_tb;
     endcase
   endfunction
 
-  localparam int CfgWords = 27;
+  localparam int CfgWords = 28;
 
   string cfg_names[CfgWords] = '{
       "QCFG_NCO_FREQ",
@@ -676,13 +686,25 @@ module regs_tb;
       "QCFG_REF_EXCITED_Q",
       "QCFG_REF_LEAKAGE_I",
       "QCFG_REF_LEAKAGE_Q",
-      "QCFG_DEPLETION"
+      "QCFG_DEPLETION",
+      "QCFG_SHELVE"
   };
+
+  // Shelve fields of a SHELVE word, taken apart with the header's shifts
+  function automatic qubit_cfg_t with_shelve(qubit_cfg_t cfg, data_t word);
+    cfg.shelve_pulse = pulse_id_t'(word >> aq_const("SHELVE_PULSE_SHIFT"));
+    cfg.shelved_pi_pulse = pulse_id_t'(word >> aq_const("SHELVE_PI_SHIFT"));
+    cfg.shelve_lead = SHELVE_LEAD_WIDTH'(word >> aq_const("SHELVE_LEAD_SHIFT"));
+    for (int j = 0; j < 4; j++) begin
+      cfg.shelve_map[j] = qstate_e'(2'(word >> aq_const($sformatf("SHELVE_MAP_ENTRY_SHIFT_%0d", j))));
+    end
+    return cfg;
+  endfunction
 
   function automatic qubit_cfg_t reset_cfg(int q);
     qubit_cfg_t cfg = '0;
     cfg.group = group_id_t'(q);
-    return cfg;
+    return with_shelve(cfg, aq_const("SHELVE_RESET"));
   endfunction
 
   function automatic qubit_cfg_t random_cfg();
@@ -701,6 +723,12 @@ module regs_tb;
     cfg.lru_pulse = pulse_id_t'($urandom);
     cfg.depletion_pulse = pulse_id_t'($urandom);
     cfg.depletion_delay = DEPLETION_DELAY_WIDTH'($urandom);
+    cfg.shelve_pulse = pulse_id_t'($urandom);
+    cfg.shelved_pi_pulse = pulse_id_t'($urandom);
+    cfg.shelve_lead = SHELVE_LEAD_WIDTH'($urandom_range(SHELVE_LEAD_MIN, 255));
+    for (int j = 0; j < 4; j++) begin
+      cfg.shelve_map[j] = qstate_e'($urandom_range(0, 3));
+    end
     for (int k = 0; k < FF_PULSES; k++) begin
       cfg.ff_pulse[k] = pulse_id_t'($urandom);
     end
@@ -956,9 +984,9 @@ module regs_tb;
     read_expect(18'h000E0, '0, decerr);
     write_expect(18'h000E0, '1, decerr);
     read_expect(18'h02000, '0, decerr);
-    read_expect(reg_addr("QCFG_DEPLETION", 0) + 4, '0, decerr);
-    write_expect(reg_addr("QCFG_DEPLETION", NumQubits - 1) + 4, '1, decerr);
-    read_expect(reg_addr("QCFG_DEPLETION", 0) + 'h8C, '0, decerr);
+    read_expect(reg_addr("QCFG_SHELVE", 0) + 4, '0, decerr);
+    write_expect(reg_addr("QCFG_SHELVE", NumQubits - 1) + 4, '1, decerr);
+    read_expect(reg_addr("QCFG_SHELVE", 0) + 'h88, '0, decerr);
     read_expect(reg_addr("GROUP_WATCHDOG", 0) + 4, '0, decerr);
     read_expect(reg_addr("QSTATUS_TRACK", 0) + 4, '0, decerr);
     read_expect(reg_addr("COUNTER_LRU", 0) + 4, '0, decerr);
@@ -2111,6 +2139,15 @@ module regs_tb;
     finish_test("ordering", errors_at_start);
   endtask
 
+  // A random SHELVE word with a lead of 0 would be refused, so it takes a lead of 1 instead
+  function automatic data_t legal_word(int i, data_t value);
+    data_t lead_mask = aq_const("SHELVE_LEAD_MASK");
+    if (aq_reg_name(i) == "QCFG_SHELVE" && (value & lead_mask) == '0) begin
+      value |= data_t'(1) << aq_const("SHELVE_LEAD_SHIFT");
+    end
+    return value;
+  endfunction
+
   // Reads and writes on both channels at once, with handshake delays and backpressure
   task automatic test_random_traffic();
     int unsigned errors_at_start = errors;
@@ -2132,14 +2169,14 @@ module regs_tb;
       end
     end
     foreach (fixed[n]) begin
-      model[fixed[n]] = $urandom & aq_reg_mask(fixed[n]);
+      model[fixed[n]] = legal_word(fixed[n], $urandom) & aq_reg_mask(fixed[n]);
       write_ok(addr_t'(aq_reg_addr(fixed[n])), model[fixed[n]]);
     end
 
     fork
       for (int n = 0; n < 150; n++) begin
         int i = written[$urandom_range(0, written.size()-1)];
-        data_t value = $urandom;
+        data_t value = legal_word(i, $urandom);
         logic [1:0] resp;
         axi_write(addr_t'(aq_reg_addr(i)), value, resp, 4'hF, $urandom_range(0, 3), $urandom_range(
                   0, 3));
@@ -2468,6 +2505,129 @@ module regs_tb;
     write_ok(reg_addr("CMD"), aq_const("CMD_ERROR_CLEAR"));
     write_ok(reg_addr("INT_STATUS"), '1);
     finish_test($sformatf("depletion q%0d", q), errors_at_start);
+  endtask
+
+  // Shelve settings of every qubit as they are after a reset, shadow and active copy
+  task automatic test_shelve_reset();
+    int unsigned errors_at_start = errors;
+    for (int q = 0; q < NumQubits; q++) begin
+      read_ok(reg_addr("QCFG_SHELVE", q), 32'hD401_0000);
+      check(qubit_cfg[q].shelve_pulse == 8'h00 && qubit_cfg[q].shelved_pi_pulse == 8'h00
+            && qubit_cfg[q].shelve_lead == 8'd1, $sformatf(
+            "qubit %0d shelve reset: pulse %02h pi %02h lead %0d", q, qubit_cfg[q].shelve_pulse,
+            qubit_cfg[q].shelved_pi_pulse, qubit_cfg[q].shelve_lead));
+      check(qubit_cfg[q].shelve_map[0] == STATE_GROUND && qubit_cfg[q].shelve_map[1] == STATE_EXCITED
+            && qubit_cfg[q].shelve_map[2] == STATE_EXCITED
+            && qubit_cfg[q].shelve_map[3] == STATE_AMBIGUOUS, $sformatf(
+            "qubit %0d shelve map reset %h", q, qubit_cfg[q].shelve_map));
+    end
+    finish_test("shelve_reset", errors_at_start);
+  endtask
+
+  // SHELVE against the numbers of the register map: each field in its place of the active set,
+  // shadowed and copied with APPLY, and a write with a lead below SHELVE_LEAD_MIN refused
+  task automatic test_shelve(input int q);
+    int unsigned errors_at_start = errors;
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    addr_t literal = addr_t'('h01000 + 'h100 * q + 'h74);
+    int leads[2] = '{1, 255};
+    qubit_cfg_t old_cfg;
+    qubit_cfg_t new_cfg;
+    data_t value;
+
+    check(reg_addr("QCFG_SHELVE", q) == literal, $sformatf(
+          "SHELVE[%0d] at %05h, map says %05h", q, reg_addr("QCFG_SHELVE", q), literal));
+    check(aq_const("SHELVE_PULSE_SHIFT") == 0 && aq_const("SHELVE_PULSE_MASK") == 32'h0000_00FF
+          && aq_const("SHELVE_PI_SHIFT") == 8 && aq_const("SHELVE_PI_MASK") == 32'h0000_FF00
+          && aq_const("SHELVE_LEAD_SHIFT") == 16 && aq_const("SHELVE_LEAD_MASK") == 32'h00FF_0000
+          && aq_const("SHELVE_MAP_SHIFT") == 24 && aq_const("SHELVE_MAP_MASK") == 32'hFF00_0000,
+          "header shelve fields");
+    for (int j = 0; j < 4; j++) begin
+      check(aq_const($sformatf("SHELVE_MAP_ENTRY_SHIFT_%0d", j)) == 24 + 2 * j, $sformatf(
+            "header shelve map entry %0d", j));
+    end
+    check(aq_const("SHELVE_MAP_ENTRY_MASK_3") == 32'hC000_0000, "header shelve map entry mask");
+    check(aq_const("SHELVE_LEAD_MIN") == 1 && SHELVE_LEAD_MIN == 1, "shelve lead minimum");
+    check(aq_const("SHELVE_RESET") == 32'hD401_0000, "header shelve reset value");
+    read_ok(reg_addr("VERSION"), 32'h0001_0004);
+
+    // A distinct value in every field, and a map that moves every class, so that a swapped field
+    // or entry shows. Physical leakage reads ambiguous here, ambiguous excited, and so on.
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+    old_cfg = qubit_cfg[q];
+    new_cfg = old_cfg;
+    new_cfg.shelve_pulse = 8'h5A;
+    new_cfg.shelved_pi_pulse = 8'hC3;
+    new_cfg.shelve_lead = 8'd30;
+    new_cfg.shelve_map[0] = STATE_LEAKAGE;
+    new_cfg.shelve_map[1] = STATE_GROUND;
+    new_cfg.shelve_map[2] = STATE_AMBIGUOUS;
+    new_cfg.shelve_map[3] = STATE_EXCITED;
+    value = 32'h721E_C35A;
+    check(cfg_word("QCFG_SHELVE", new_cfg) == value, $sformatf(
+          "header word of the shelve fields %08h, expected %08h", cfg_word("QCFG_SHELVE", new_cfg),
+          value));
+    write_ok(literal, value);
+    read_ok(literal, value);
+    wait_cycles(2);
+    check(qubit_cfg[q] == old_cfg, "SHELVE reached the active copy without APPLY");
+
+    // Lead 0 is refused and changes nothing, whatever the other fields hold
+    write_expect(literal, 32'hFF00_FFFF, slverr);
+    write_expect(literal, value & ~data_t'(aq_const("SHELVE_LEAD_MASK")), slverr);
+    read_ok(literal, value);
+
+    // Copied at a shot start, into the fields named by the specification
+    write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    write_expect(literal, ~value, slverr);
+    read_ok(literal, value);
+    shot[q] <= $urandom;
+    shot_start[q] <= 1'b1;
+    @(posedge clk);
+    shot_start[q] <= 1'b0;
+    @(posedge clk);
+    check(qubit_cfg[q] == old_cfg, "SHELVE applied in the cycle after the shot start");
+    @(posedge clk);
+    check(qubit_cfg[q] == new_cfg, "SHELVE not applied with the set");
+    check(qubit_cfg[q].shelve_pulse == 8'h5A && qubit_cfg[q].shelved_pi_pulse == 8'hC3
+          && qubit_cfg[q].shelve_lead == 8'd30, $sformatf(
+          "shelve fields pulse %02h pi %02h lead %0d", qubit_cfg[q].shelve_pulse,
+          qubit_cfg[q].shelved_pi_pulse, qubit_cfg[q].shelve_lead));
+    check(qubit_cfg[q].shelve_map[STATE_GROUND] == STATE_LEAKAGE
+          && qubit_cfg[q].shelve_map[STATE_EXCITED] == STATE_GROUND
+          && qubit_cfg[q].shelve_map[STATE_LEAKAGE] == STATE_AMBIGUOUS
+          && qubit_cfg[q].shelve_map[STATE_AMBIGUOUS] == STATE_EXCITED, $sformatf(
+          "shelve map %h", qubit_cfg[q].shelve_map));
+    read_ok(reg_addr("QCFG_APPLY", q), '0);
+
+    // The shortest and the longest lead are taken, and copied at once while idle
+    foreach (leads[n]) begin
+      new_cfg.shelve_lead = SHELVE_LEAD_WIDTH'(leads[n]);
+      new_cfg.shelve_pulse = ~new_cfg.shelve_pulse;
+      new_cfg.shelve_map[n] = qstate_e'(n + 1);
+      value = cfg_word("QCFG_SHELVE", new_cfg);
+      write_ok(literal, value);
+      read_ok(literal, value);
+      qubit_idle[q] <= 1'b1;
+      @(posedge clk);
+      write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+      check(qubit_cfg[q] == new_cfg && qubit_cfg[q].shelve_lead == 8'(leads[n]), $sformatf(
+            "lead %0d not applied while idle: lead %0d", leads[n], qubit_cfg[q].shelve_lead));
+      qubit_idle[q] <= 1'b0;
+      @(posedge clk);
+    end
+
+    // A refused write followed by APPLY copies the set as it was
+    write_expect(literal, value & ~data_t'(aq_const("SHELVE_LEAD_MASK")), slverr);
+    qubit_idle[q] <= 1'b1;
+    @(posedge clk);
+    write_ok(reg_addr("QCFG_APPLY", q), aq_const("APPLY"));
+    check(qubit_cfg[q] == new_cfg, "refused SHELVE write reached the active copy");
+    read_ok(literal, value);
+    qubit_idle[q] <= 1'b0;
+    @(posedge clk);
+    finish_test($sformatf("shelve q%0d", q), errors_at_start);
   endtask
 
   task automatic pulse_ff_busy(input int t);
@@ -2844,6 +3004,7 @@ module regs_tb;
 
     test_reset_first_cycle();
     test_reset_values();
+    test_shelve_reset();
     test_access_kinds();
     test_decode_errors();
     test_apply_at_shot(NumQubits - 1);
@@ -2857,6 +3018,8 @@ module regs_tb;
     test_ff_pulse(0);
     test_depletion(NumQubits - 1);
     test_depletion(0);
+    test_shelve(NumQubits - 1);
+    test_shelve(0);
     for (int t = 0; t < FF_TABLES; t++) test_ff_settings(t);
     test_ff_check_cycles(0);
     test_ff_check_cycles(FF_TABLES - 1);
@@ -2881,6 +3044,7 @@ module regs_tb;
     test_random_traffic();
     test_reset_mid_traffic();
     test_reset_values();
+    test_shelve_reset();
 
     $display("regs_tb: %0d passed, %0d failed", passed, failed);
     if (errors != 0) begin

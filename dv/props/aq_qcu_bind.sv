@@ -81,6 +81,7 @@ bind aq_seq_lane aq_lane_play_props u_play_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .act_play       (act_play),
+    .act_shelve     (act_shelve),
     .act_feedforward(act_feedforward),
     .clear          (clear),
     .play_valid_o   (play_valid_o),

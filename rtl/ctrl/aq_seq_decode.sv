@@ -26,11 +26,10 @@ module aq_seq_decode
   localparam int unsigned TargetLsb = OPERAND_WIDTH - PC_WIDTH;
   localparam logic [PC_WIDTH:0] Depth = (PC_WIDTH + 1)'(DEPTH);
 
-  // Reserved operand bits: everything above the fields, and the flags of features not built.
-  // A table operand sits in the place of a source qubit, and the source bits above it are reserved.
+  // Reserved operand bits: everything above the fields. A table operand sits in the place of a
+  // source qubit, and the source bits above it are reserved.
   typedef logic [OPERAND_WIDTH-1:0] operands_t;
-  localparam operands_t MeasureReserved = (operands_t'('1) << MEASURE_BITS)
-      | (operands_t'(1) << MEASURE_SHELVE_BIT);
+  localparam operands_t MeasureReserved = operands_t'('1) << MEASURE_BITS;
   localparam operands_t TableReserved = ((operands_t'(1) << QUBIT_ID_WIDTH) - 1'b1)
       & ~((operands_t'(1) << FF_TABLE_WIDTH) - 1'b1);
   localparam operands_t AdvanceReserved = (operands_t'('1) << ADVANCE_BITS)
@@ -40,6 +39,7 @@ module aq_seq_decode
       & ((operands_t'('1) << FEEDFORWARD_BITS) | TableReserved);
 
   `AQ_STATIC_ASSERT(lru_in_fields, MEASURE_LRU_BIT < MEASURE_BITS)
+  `AQ_STATIC_ASSERT(shelve_in_fields, MEASURE_SHELVE_BIT < MEASURE_BITS)
   `AQ_STATIC_ASSERT(deplete_in_fields, MEASURE_DEPLETE_BIT < MEASURE_BITS)
   `AQ_STATIC_ASSERT(ext_subop_on_top, EXT_SUBOP_LSB + EXT_SUBOP_WIDTH == OPERAND_WIDTH)
   `AQ_STATIC_ASSERT(table_bit_above_count, ADVANCE_TABLE_BIT == ADVANCE_BITS)

@@ -48,6 +48,8 @@ module aq_seq_lane
     output logic                                           play_valid_o,
     output drive_req_t                                     play_o,
     input  logic                                           drive_busy_i,
+    // the qubit's active shelve pulse, played by a shelved measure
+    input  pulse_id_t                                      shelve_pulse_i,
     // feedforward lookups and the source masks of the tables
     output logic                                           ff_valid_o,
     output ff_req_t                                        ff_o,
@@ -210,6 +212,7 @@ module aq_seq_lane
   logic act_wait;
   logic act_play;
   logic act_measure;
+  logic act_shelve;
   logic act_branch;
   logic act_count;
   logic act_advance;
@@ -481,6 +484,7 @@ module aq_seq_lane
   assign act_wait = head_legal && head_q.instr.opcode == OP_WAIT;
   assign act_play = head_legal && head_q.instr.opcode == OP_PLAY;
   assign act_measure = head_legal && head_q.instr.opcode == OP_MEASURE;
+  assign act_shelve = act_measure && head_measure.shelve;
   assign act_branch = head_legal && head_q.instr.opcode == OP_BRANCH;
   assign act_count = head_legal && head_q.instr.opcode == OP_COUNT;
   assign act_advance = head_legal && head_q.instr.opcode == OP_ADVANCE;
@@ -643,7 +647,7 @@ module aq_seq_lane
       cause_q <= '0;
       pc_q <= '0;
     end else begin
-      play_valid_q <= act_play && !clear;
+      play_valid_q <= (act_play || act_shelve) && !clear;
       ff_valid_q <= act_feedforward && !clear;
       capture_valid_q <= act_branch && !clear;
       halt_req_q <= head_fault && !clear;
@@ -680,14 +684,18 @@ module aq_seq_lane
   end
 
   always_ff @(posedge clk_i) begin
+    // A shelved measure takes the drive slot of its act cycle like a PLAY
     if (act_play) begin
       play_q <= '{pulse: head_play.pulse, phase_reset: head_play.phase_reset};
+    end else if (act_shelve) begin
+      play_q <= '{pulse: shelve_pulse_i, phase_reset: 1'b0};
     end
     if (act_measure) begin
       meas_q <= '{
           length: head_measure.length,
           mode: head_measure.mode,
           lru: head_measure.lru,
+          shelve: head_measure.shelve,
           deplete: head_measure.deplete,
           index: meas_index
       };
@@ -755,8 +763,8 @@ module aq_seq_lane
   `AQ_ASSERT(capture_asked, capture_rsp_valid_i |-> $past(capture_valid_o), clk_i, rst_ni)
   `AQ_ASSERT(halt_req_single, halt_req_o |=> !halt_req_o, clk_i, rst_ni)
   `AQ_ASSERT(acted_measure_clean,
-             act_measure |-> head_q.instr.operands[OPERAND_WIDTH-1:MeasureBits] == '0
-             && !head_measure.shelve, clk_i, rst_ni)
+             act_measure |-> head_q.instr.operands[OPERAND_WIDTH-1:MeasureBits] == '0, clk_i,
+             rst_ni)
   `AQ_ASSERT(acted_advance_clean,
              act_advance |-> head_q.instr.operands[OPERAND_WIDTH-1:AdvanceBits+1] == '0, clk_i,
              rst_ni)
@@ -780,8 +788,12 @@ module aq_seq_lane
   `AQ_ASSERT(no_cause_when_halted, halted_o |-> cause_o == '0, clk_i, rst_ni)
   `AQ_ASSERT(head_waits_in_run, head_valid_q |-> state_q inside {LANE_RUN, LANE_HALTING}, clk_i,
              rst_ni)
-  `AQ_ASSERT(one_output_per_act, $onehot0({play_valid_o, ff_valid_o, meas_first_q, capture_valid_o,
-                                           halt_req_o}), clk_i, rst_ni)
+  `AQ_ASSERT(one_output_per_act, $onehot0({play_valid_o && !meas_first_q, ff_valid_o, meas_first_q,
+                                           capture_valid_o, halt_req_o}), clk_i, rst_ni)
+  `AQ_ASSERT(shelve_with_measure, meas_first_q && meas_o.shelve |-> play_valid_o
+             && !play_o.phase_reset, clk_i, rst_ni)
+  `AQ_ASSERT(play_with_shelved_measure, play_valid_o && meas_first_q |-> meas_o.shelve, clk_i,
+             rst_ni)
   `AQ_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(outputs_known, {play_valid_o, ff_valid_o, meas_valid_o, capture_valid_o,
                                    halt_req_o, cause_o, shot_start_o, shot_end_o, arrive_o, idle_o,
@@ -797,6 +809,10 @@ module aq_seq_lane
   `AQ_COVER(ran_off, head_fault && head_q.fault == HALT_RUNOFF, clk_i, rst_ni)
   `AQ_COVER(meas_refused, meas_valid_o && !meas_ready_i, clk_i, rst_ni)
   `AQ_COVER(lru_requested, meas_valid_o && meas_o.lru, clk_i, rst_ni)
+  `AQ_COVER(shelve_requested, meas_first_q && meas_o.shelve, clk_i, rst_ni)
+  `AQ_COVER(shelve_refused, meas_first_q && meas_o.shelve && !meas_ready_i, clk_i, rst_ni)
+  `AQ_COVER(shelve_reset_requested, meas_first_q && meas_o.shelve && meas_o.mode == MEAS_RESET,
+            clk_i, rst_ni)
   `AQ_COVER(lru_reset_requested, meas_valid_o && meas_o.lru && meas_o.mode == MEAS_RESET, clk_i,
             rst_ni)
   `AQ_COVER(host_refused, host_req_i && !host_grant, clk_i, rst_ni)

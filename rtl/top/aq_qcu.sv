@@ -616,6 +616,7 @@ module aq_qcu
         .play_valid_o       (play_valid[q]),
         .play_o             (play[q]),
         .drive_busy_i       (drive_busy[q]),
+        .shelve_pulse_i     (qubit_cfg[q].shelve_pulse),
         .ff_valid_o         (ff_valid[q]),
         .ff_o               (ff_lookup[q]),
         .ff_mask_i          (ff_mask),

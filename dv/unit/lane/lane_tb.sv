@@ -122,6 +122,7 @@ module lane_tb;
   drive_req_t play;
   logic drive_busy;
   logic lane_drive_busy;
+  pulse_id_t shelve_pulse = 8'hA7;
   logic ff_valid;
   ff_req_t ff;
   logic [FF_TABLES-1:0][MAX_QUBITS-1:0] ff_mask = '0;
@@ -189,6 +190,7 @@ module lane_tb;
       .play_valid_o       (play_valid),
       .play_o             (play),
       .drive_busy_i       (lane_drive_busy),
+      .shelve_pulse_i     (shelve_pulse),
       .ff_valid_o         (ff_valid),
       .ff_o               (ff),
       .ff_mask_i          (ff_mask),
@@ -268,6 +270,7 @@ module lane_tb;
       .play_valid_o       (peer_play_valid),
       .play_o             (peer_play),
       .drive_busy_i       (1'b0),
+      .shelve_pulse_i     (8'hEE),
       .ff_valid_o         (peer_ff_valid),
       .ff_o               (peer_ff),
       .ff_mask_i          (ff_mask),
@@ -392,6 +395,7 @@ module lane_tb;
   bit plan_flush[longint];
   result_t plan_result[longint];
   logic [FF_TABLES-1:0][MAX_QUBITS-1:0] plan_mask[longint];
+  pulse_id_t plan_shelve_pulse[longint];
 
   // Result of the n-th measure accepted in a network test: its delay and its state
   longint result_delay[int];
@@ -527,6 +531,9 @@ module lane_tb;
     result[1] <= '0;
     if (plan_mask.exists(cycle)) begin
       ff_mask <= plan_mask[cycle];
+    end
+    if (plan_shelve_pulse.exists(cycle)) begin
+      shelve_pulse <= plan_shelve_pulse[cycle];
     end
   end
 
@@ -719,11 +726,12 @@ module lane_tb;
   endfunction
 
   function automatic instr_t op_measure(longint ts, int length, meas_mode_e mode = MEAS_PLAIN,
-                                        bit lru = 1'b0, bit deplete = 1'b0);
+                                        bit lru = 1'b0, bit deplete = 1'b0, bit shelve = 1'b0);
     logic [OPERAND_WIDTH-1:0] operands;
     check_field("length", longint'(length), WINDOW_LEN_WIDTH);
     operands = OPERAND_WIDTH'({mode, window_len_t'(length)});
     operands[MEASURE_LRU_BIT] = lru;
+    operands[MEASURE_SHELVE_BIT] = shelve;
     operands[MEASURE_DEPLETE_BIT] = deplete;
     return encode(OP_MEASURE, ts, operands);
   endfunction
@@ -797,7 +805,7 @@ module lane_tb;
   endfunction
 
   function automatic longint meas_data(int length, meas_mode_e mode, int index, bit lru = 1'b0,
-                                       bit deplete = 1'b0);
+                                       bit deplete = 1'b0, bit shelve = 1'b0);
     meas_req_t request;
     check_field("length", longint'(length), WINDOW_LEN_WIDTH);
     check_field("index", longint'(index), MEAS_INDEX_WIDTH);
@@ -805,6 +813,7 @@ module lane_tb;
         length: window_len_t'(length),
         mode: mode,
         lru: lru,
+        shelve: shelve,
         deplete: deplete,
         index: MEAS_INDEX_WIDTH'(index)
     };
@@ -1318,15 +1327,15 @@ module lane_tb;
     illegal_run("reserved_barrier", encode(OP_BARRIER, 15, 21'h100000), HALT_RESERVED);
     illegal_run("reserved_measure", raw_measure(bit_at(15), 64), HALT_RESERVED);
     illegal_run("reserved_measure_top", raw_measure(bit_at(20), 64), HALT_RESERVED);
-    illegal_run("measure_shelve", raw_measure(bit_at(MEASURE_SHELVE_BIT), 64), HALT_RESERVED);
-    flags = bit_at(MEASURE_LRU_BIT) | bit_at(MEASURE_SHELVE_BIT);
-    illegal_run("measure_lru_shelve", raw_measure(flags, 64), HALT_RESERVED);
-    flags = bit_at(MEASURE_DEPLETE_BIT) | bit_at(MEASURE_SHELVE_BIT);
-    illegal_run("measure_deplete_shelve", raw_measure(flags, 64), HALT_RESERVED);
-    // A reserved flag is found before the window length, and the LRU and DEPLETE flags leave the
-    // length check
+    flags = bit_at(MEASURE_SHELVE_BIT) | bit_at(15);
+    illegal_run("measure_shelve_reserved", raw_measure(flags, 64), HALT_RESERVED);
+    // A reserved bit is found before the window length, and the LRU, SHELVE and DEPLETE flags
+    // leave the length check
+    illegal_run("measure_reserved_window_3", raw_measure(bit_at(15), 3), HALT_RESERVED);
     illegal_run("measure_shelve_window_3", raw_measure(bit_at(MEASURE_SHELVE_BIT), 3),
-                HALT_RESERVED);
+                HALT_WINDOW);
+    illegal_run("measure_all_flags_reset_window_1025",
+                op_measure(15, 1025, MEAS_RESET, 1'b1, 1'b1, 1'b1), HALT_WINDOW);
     illegal_run("measure_lru_window_3", op_measure(15, 3, MEAS_PLAIN, 1'b1), HALT_WINDOW);
     illegal_run("measure_deplete_window_3", raw_measure(bit_at(MEASURE_DEPLETE_BIT), 3),
                 HALT_WINDOW);
@@ -2224,6 +2233,89 @@ module lane_tb;
     end_test(second + 40);
   endtask
 
+  // A shelved measure plays the qubit's shelve pulse, as the lane sees it in the act cycle, from
+  // the drive slot of that cycle with phase reset 0, and hands the measure on with the flag. The
+  // flag combines with LRU, DEPLETE and mode reset, and a measure without it plays nothing.
+  task automatic test_shelve();
+    instr_t image[int];
+    longint s;
+    longint released;
+    begin_test("measure_shelve");
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_measure(10, 16, MEAS_PLAIN, 1'b0, 1'b0, 1'b1);
+    image[2] = op_play(11, 8'h71, 1'b1);
+    image[3] = op_measure(12, 8, MEAS_PLAIN, 1'b1, 1'b1, 1'b1);
+    image[4] = op_measure(13, 4);
+    image[5] = op_measure(20, 8, MEAS_RESET, 1'b1, 1'b0, 1'b1);
+    image[6] = op_measure(3, 64, MEAS_PLAIN, 1'b0, 1'b0, 1'b1);
+    image[7] = op_wait(10, 1'b1);
+    load(image);
+    begin_run(s, 32'd23);
+    plan_shelve_pulse[s] = 8'hA7;
+    for (longint c = s + 21; c <= s + 45; c++) begin
+      plan_engine_busy[c] = 1'b1;
+    end
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'hA7));
+    expect_event(EV_MEAS, s + 10 + Issue, meas_data(16, MEAS_PLAIN, 0, 1'b0, 1'b0, 1'b1));
+    expect_event(EV_PLAY, s + 11 + Issue, play_data(8'h71, 1'b1));
+    expect_event(EV_PLAY, s + 12 + Issue, play_data(8'hA7));
+    expect_event(EV_MEAS, s + 12 + Issue, meas_data(8, MEAS_PLAIN, 1, 1'b1, 1'b1, 1'b1));
+    expect_event(EV_MEAS, s + 13 + Issue, meas_data(4, MEAS_PLAIN, 2));
+    expect_event(EV_PLAY, s + 20 + Issue, play_data(8'hA7));
+    expect_event(EV_MEAS, s + 20 + Issue, meas_data(8, MEAS_RESET, 3, 1'b1, 1'b0, 1'b1));
+    expect_level(LV_ARRIVE, s + 20 + Issue + 1, 0);
+    // The pulse is read at the act, so a new active value shows from the next shelve on
+    released = s + 50;
+    plan_shelve_pulse[released] = 8'h3C;
+    plan_release[released] = 1'b1;
+    expect_event(EV_PLAY, released + 3 + Issue, play_data(8'h3C));
+    expect_event(EV_MEAS, released + 3 + Issue, meas_data(64, MEAS_PLAIN, 4, 1'b0, 1'b0, 1'b1));
+    expect_stop(released + 10);
+    end_test(released + 30);
+
+    // The late rule of a plain measure holds unchanged. The first request is refused in its first
+    // two cycles and is late, and its shelve still plays from its act. The second measure acts
+    // when the first is taken, late, and its shelve goes out from that act.
+    begin_test("measure_shelve_late");
+    image.delete();
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_measure(30, 16, MEAS_PLAIN, 1'b0, 1'b0, 1'b1);
+    image[2] = op_play(31, 8'h35);
+    image[3] = op_measure(32, 8, MEAS_PLAIN, 1'b0, 1'b0, 1'b1);
+    image[4] = op_wait(50, 1'b1);
+    load(image);
+    begin_run(s, 32'd24);
+    plan_shelve_pulse[s] = 8'h5B;
+    plan_refuse[s+30+Issue] = 1'b1;
+    plan_refuse[s+31+Issue] = 1'b1;
+    expect_event(EV_PLAY, s + 30 + Issue, play_data(8'h5B));
+    expect_event(EV_MEAS, s + 30 + Issue, meas_data(16, MEAS_PLAIN, 0, 1'b0, 1'b0, 1'b1));
+    expect_event(EV_LATE, s + 30 + Issue + 1, 0);
+    expect_event(EV_PLAY, s + 31 + Issue, play_data(8'h35));
+    expect_event(EV_PLAY, s + 33 + Issue, play_data(8'h5B));
+    expect_event(EV_MEAS, s + 33 + Issue, meas_data(8, MEAS_PLAIN, 1, 1'b0, 1'b0, 1'b1));
+    expect_event(EV_LATE, s + 33 + Issue, 0);
+    expect_stop(s + 50);
+    end_test(s + 60);
+
+    // The shelve keeps the drive channel busy like a play, so the shot drains after its fault
+    // report
+    begin_test("measure_shelve_drain");
+    image.delete();
+    image[0] = op_wait(0, 1'b0);
+    image[1] = op_measure(10, 4, MEAS_PLAIN, 1'b0, 1'b0, 1'b1);
+    image[2] = op_wait(11, 1'b1);
+    load(image);
+    begin_run(s, 32'd25);
+    use_channel_busy = 1'b1;
+    expect_event(EV_PLAY, s + 10 + Issue, play_data(8'h5B));
+    expect_event(EV_MEAS, s + 10 + Issue, meas_data(4, MEAS_PLAIN, 0, 1'b0, 1'b0, 1'b1));
+    expect_event(EV_END, drain_end(s + 11, s + 10), 0);
+    expect_level(LV_RUNNING, drain_end(s + 11, s + 10), 1);
+    expect_level(LV_RUNNING, drain_end(s + 11, s + 10) + 1, 0);
+    end_test(s + 40);
+  endtask
+
   // A strobe in the cycle a held one is taken is lost, because the held flag is still up
   task automatic test_take_cycle_strobe();
     instr_t image[int];
@@ -2380,6 +2472,7 @@ module lane_tb;
     test_barrier();
     test_lru();
     test_deplete();
+    test_shelve();
     test_rewrite();
     test_outside_halt();
     test_index();

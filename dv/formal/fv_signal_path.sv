@@ -123,6 +123,7 @@ module fv_signal_path
       .coef_b_i      ('0),
       .coef_c_i      ('0),
       .shift_i       ('0),
+      .shelve_map_i  ('0),
       .flush_i       (flush_i),
       .result_valid_o(disc_valid),
       .result_o      (disc_result)

@@ -15,6 +15,7 @@ module aq_discriminator
     input  coef_t         [NUM_QUBITS-1:0][       NUM_BOUNDARIES-1:0] coef_b_i,
     input  coef_t         [NUM_QUBITS-1:0][       NUM_BOUNDARIES-1:0] coef_c_i,
     input  logic          [NUM_QUBITS-1:0][THRESHOLD_SHIFT_WIDTH-1:0] shift_i,
+    input  qstate_e       [NUM_QUBITS-1:0][    2**$bits(qstate_e)-1:0] shelve_map_i,
     input  logic          [NUM_QUBITS-1:0]                            flush_i,
     output logic          [NUM_QUBITS-1:0]                            result_valid_o,
     output result_t       [NUM_QUBITS-1:0]                            result_o
@@ -32,6 +33,7 @@ module aq_discriminator
         .coef_b_i      (coef_b_i[q]),
         .coef_c_i      (coef_c_i[q]),
         .shift_i       (shift_i[q]),
+        .shelve_map_i  (shelve_map_i[q]),
         .flush_i       (flush_i[q]),
         .result_valid_o(result_valid_o[q]),
         .result_o      (result_o[q])

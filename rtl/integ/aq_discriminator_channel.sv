@@ -4,7 +4,7 @@
 // signed, so the 24 products are 16 x 8 and all of them run in parallel in one stage. The next
 // stage forms the upper and lower partial sums less the matching part of the threshold, and the
 // stage after it needs only the sign of upper + (lower >> 16) for the vote. The three votes then
-// pick the state.
+// pick the physical class, and the same stage reports a shelved window through the shelve map.
 
 `include "aq_assert.svh"
 
@@ -19,6 +19,7 @@ module aq_discriminator_channel
     input  coef_t         [       NUM_BOUNDARIES-1:0] coef_b_i,
     input  coef_t         [       NUM_BOUNDARIES-1:0] coef_c_i,
     input  logic          [THRESHOLD_SHIFT_WIDTH-1:0] shift_i,
+    input  qstate_e       [   2**$bits(qstate_e)-1:0] shelve_map_i,
     input  logic                                      flush_i,
     output logic                                      result_valid_o,
     output result_t                                   result_o
@@ -210,6 +211,19 @@ module aq_discriminator_channel
     return STATE_AMBIGUOUS;
   endfunction
 
+  // The active map changes only at a shot start or while the qubit is idle, when none of its
+  // windows is in flight, so a copy taken every cycle always holds the map of the window's shot.
+  // The copy keeps the register block's wires out of the decision stage.
+  qstate_e [2**$bits(qstate_e)-1:0] map_q;
+
+  always_ff @(posedge clk_i) begin
+    map_q <= shelve_map_i;
+  end
+
+  qstate_e physical;
+
+  assign physical = decide(vote_q);
+
   logic    result_valid_q;
   result_t result_q;
 
@@ -223,7 +237,8 @@ module aq_discriminator_channel
 
   always_ff @(posedge clk_i) begin
     if (vote_valid_q) begin
-      result_q.state     <= decide(vote_q);
+      result_q.state     <= vote_result_q.tag.shelved ? map_q[physical] : physical;
+      result_q.physical  <= physical;
       result_q.i         <= vote_result_q.i;
       result_q.q         <= vote_result_q.q;
       result_q.adc_fault <= vote_result_q.adc_fault;
@@ -273,6 +288,12 @@ module aq_discriminator_channel
   `AQ_ASSERT(a_vote_reference, vote_valid_q |-> vote_q == $past(reference_vote, 3), clk_i, rst_ni)
 `endif
 
+  `AQ_ASSERT(a_unshelved_physical,
+             result_valid_o && !result_o.tag.shelved |-> result_o.state == result_o.physical,
+             clk_i, rst_ni)
+
+  `AQ_COVER(c_shelved_moved, result_valid_o && result_o.tag.shelved
+            && result_o.state != result_o.physical, clk_i, rst_ni)
   `AQ_COVER(c_ground, result_valid_o && result_o.state == STATE_GROUND, clk_i, rst_ni)
   `AQ_COVER(c_excited, result_valid_o && result_o.state == STATE_EXCITED, clk_i, rst_ni)
   `AQ_COVER(c_leakage, result_valid_o && result_o.state == STATE_LEAKAGE, clk_i, rst_ni)

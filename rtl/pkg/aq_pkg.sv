@@ -248,8 +248,11 @@ package aq_pkg;
     meas_tag_t tag;
   } integ_result_t;
 
+  // A shelved window reports its physical class through the shelve map. Only the tracker takes
+  // the physical class.
   typedef struct packed {
     qstate_e state;
+    qstate_e physical;
     iq_t i;
     iq_t q;
     logic adc_fault;

@@ -146,6 +146,7 @@ module aq_qcu
   group_id_t [NumQubits-1:0] group;
   logic [NumQubits-1:0][DEPLETION_DELAY_WIDTH-1:0] depletion_delay;
   pulse_id_t [NumQubits-1:0] depletion_pulse;
+  qstate_e [NumQubits-1:0][2**$bits(qstate_e)-1:0] shelve_map;
 
   // Feedback network
   logic [NumQubits-1:0] own_valid;
@@ -340,6 +341,7 @@ module aq_qcu
     assign ff_pulse[q] = qubit_cfg[q].ff_pulse;
     assign depletion_delay[q] = qubit_cfg[q].depletion_delay;
     assign depletion_pulse[q] = qubit_cfg[q].depletion_pulse;
+    assign shelve_map[q] = qubit_cfg[q].shelve_map;
   end
 
   for (genvar t = 0; t < FF_TABLES; t++) begin : g_ff_mask
@@ -433,6 +435,7 @@ module aq_qcu
       .coef_b_i      (disc_b),
       .coef_c_i      (disc_c),
       .shift_i       (disc_shift),
+      .shelve_map_i  (shelve_map),
       .flush_i       (member_halt),
       .result_valid_o(disc_valid),
       .result_o      (disc_result)
@@ -460,7 +463,8 @@ module aq_qcu
   );
 
   // Centroid tracking. The tracker takes each qubit's own results where the reset engine takes
-  // them, and the snapshot request is registered once on its way from the register block.
+  // them, and moves the centroids by their physical class. The snapshot request is registered once
+  // on its way from the register block.
   logic track_snap_q;
   qubit_id_t track_snap_qubit_q;
 

@@ -1,10 +1,10 @@
 // Centroids of one qubit and their update pipeline
 //
-// A result taken in cycle t moves the centroid of its class by d / 2^k rounded half up, with
-// d = x - c. The result is registered first, because it arrives straight from the feedback
-// network's last stage. Three stages then form d, shift it, and add it with its rounding bit to
-// the centroid, which shows the new value from t + TRACK_UPDATE_DEPTH. A reload loads the
-// references and drops every update in flight.
+// A result taken in cycle t moves the centroid of its physical class (the class before the shelve
+// map) by d / 2^k rounded half up, with d = x - c. The result is registered first, because it
+// arrives straight from the feedback network's last stage. Three stages then form d, shift it, and
+// add it with its rounding bit to the centroid, which shows the new value from
+// t + TRACK_UPDATE_DEPTH. A reload loads the references and drops every update in flight.
 
 `include "aq_assert.svh"
 
@@ -21,7 +21,7 @@ module aq_track_update
     input  window_len_t                         length_i,
     input  logic        [TRACK_SHIFT_WIDTH-1:0] gain_i,
     input  logic                                result_valid_i,
-    // verilator lint_off UNUSEDSIGNAL // the tag of a result does not matter here
+    // verilator lint_off UNUSEDSIGNAL // the tag and the reported class do not matter here
     input  result_t                             result_i,
     // verilator lint_on UNUSEDSIGNAL
     output centroid_t   [    NUM_CENTROIDS-1:0] centroid_o
@@ -49,7 +49,7 @@ module aq_track_update
   iq_t                      in_q_q;
 
   assign take = result_valid_i && running_i && result_i.length == length_i
-      && result_i.state != STATE_AMBIGUOUS && !result_i.adc_fault;
+      && result_i.physical != STATE_AMBIGUOUS && !result_i.adc_fault;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,9 +62,9 @@ module aq_track_update
   always_ff @(posedge clk_i) begin
     if (take) begin
       for (int j = 0; j < NUM_CENTROIDS; j++) begin
-        in_class_q[j] <= result_i.state == qstate_e'(j);
+        in_class_q[j] <= result_i.physical == qstate_e'(j);
       end
-      in_state_q <= result_i.state;
+      in_state_q <= result_i.physical;
       in_gain_q  <= gain_i;
       in_i_q     <= result_i.i;
       in_q_q     <= result_i.q;
@@ -181,7 +181,7 @@ module aq_track_update
   `AQ_ASSERT_KNOWN(a_control_known, {reload_i, result_valid_i, in_take_q, diff_valid_q, write_q},
                    clk_i, rst_ni)
   `AQ_ASSERT(a_class_one_hot, in_take_q |-> $onehot(in_class_q), clk_i, rst_ni)
-  `AQ_ASSERT(a_take_known, result_valid_i |-> !$isunknown({take, result_i.state}), clk_i, rst_ni)
+  `AQ_ASSERT(a_take_known, result_valid_i |-> !$isunknown({take, result_i.physical}), clk_i, rst_ni)
   `AQ_ASSERT(a_takes_apart, take |=> !take [* TRACK_UPDATE_DEPTH - 1], clk_i, rst_ni)
 
 `ifdef AQ_ASSERTIONS_ON
@@ -203,7 +203,7 @@ module aq_track_update
   always_comb begin
     taken = '0;
     for (int j = 0; j < NUM_CENTROIDS; j++) begin
-      if (result_i.state == qstate_e'(j)) begin
+      if (result_i.physical == qstate_e'(j)) begin
         taken = centroid_q[j];
       end
     end
@@ -214,14 +214,14 @@ module aq_track_update
 
   for (genvar j = 0; j < NUM_CENTROIDS; j++) begin : g_assert_class
     `AQ_ASSERT(a_update_visible,
-               (take && result_i.state == qstate_e'(j) && !reload_i) ##1 !reload_i [* 3] |=>
+               (take && result_i.physical == qstate_e'(j) && !reload_i) ##1 !reload_i [* 3] |=>
                    64'(centroid_q[j].i) == $past(
                    expect_i, TRACK_UPDATE_DEPTH
                ) && 64'(centroid_q[j].q) == $past(
                    expect_q, TRACK_UPDATE_DEPTH
                ),
                clk_i, rst_ni)
-    `AQ_COVER(c_move, take && result_i.state == qstate_e'(j), clk_i, rst_ni)
+    `AQ_COVER(c_move, take && result_i.physical == qstate_e'(j), clk_i, rst_ni)
   end
 `endif
 

@@ -14,6 +14,7 @@ module accuracy_tb;
     logic fault;
     logic [$bits(meas_tag_t)-1:0] tag;
     logic [1:0] state;
+    logic [1:0] physical;
     window_len_t length;
   } expect_t;
 
@@ -48,6 +49,7 @@ module accuracy_tb;
   coef_t [NumQubits-1:0][NUM_BOUNDARIES-1:0] coef_b;
   coef_t [NumQubits-1:0][NUM_BOUNDARIES-1:0] coef_c;
   logic [NumQubits-1:0][THRESHOLD_SHIFT_WIDTH-1:0] disc_shift;
+  qstate_e [NumQubits-1:0][2**$bits(qstate_e)-1:0] shelve_map;
   logic [NumQubits-1:0] disc_valid;
   result_t [NumQubits-1:0] disc_result;
 
@@ -86,6 +88,7 @@ module accuracy_tb;
       .coef_b_i      (coef_b),
       .coef_c_i      (coef_c),
       .shift_i       (disc_shift),
+      .shelve_map_i  (shelve_map),
       .flush_i       (flush),
       .result_valid_o(disc_valid),
       .result_o      (disc_result)
@@ -128,9 +131,9 @@ module accuracy_tb;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot read %s", path);
     while (!$feof(fd)) begin
-      count = $fscanf(fd, "%d %d %d %h %h %d %h %d %d\n", unit, qubit, entry.cycle, entry.i,
-                      entry.q, entry.fault, entry.tag, entry.state, entry.length);
-      if (count != 9) break;
+      count = $fscanf(fd, "%d %d %d %h %h %d %h %d %d %d\n", unit, qubit, entry.cycle, entry.i,
+                      entry.q, entry.fault, entry.tag, entry.state, entry.physical, entry.length);
+      if (count != 10) break;
       if (qubit < 0 || qubit >= NumQubits) $fatal(1, "qubit %0d out of range in %s", qubit, path);
       if (unit == 0) expected_integ[qubit].push_back(entry);
       else expected_disc[qubit].push_back(entry);
@@ -142,7 +145,8 @@ module accuracy_tb;
   task automatic check_result(input int unit, input int qubit, input logic valid,
                               input logic [IQ_WIDTH-1:0] i_value, input logic [IQ_WIDTH-1:0] q_value,
                               input logic fault, input logic [$bits(meas_tag_t)-1:0] meas,
-                              input logic [1:0] state, input window_len_t length);
+                              input logic [1:0] state, input logic [1:0] physical,
+                              input window_len_t length);
     expect_t head;
     string name;
     name = unit == 0 ? "integrator" : "discriminator";
@@ -164,8 +168,8 @@ module accuracy_tb;
     if (!valid) return;
     if (unit == 0) integ_seen++;
     else disc_seen++;
-    $fwrite(capture_fd, "%0d %0d %0d %0d %0d %0d %0d %0d\n", unit, qubit, cycle, $signed(i_value),
-            $signed(q_value), fault, meas, state);
+    $fwrite(capture_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d\n", unit, qubit, cycle,
+            $signed(i_value), $signed(q_value), fault, meas, state, physical);
     if (head.cycle != cycle
         || (unit == 0 ? expected_integ[qubit].size() == 0 : expected_disc[qubit].size() == 0)) begin
       fail($sformatf("%s qubit %0d: unexpected result I %0d Q %0d tag %0h", name, qubit, $signed(i_value),
@@ -174,11 +178,12 @@ module accuracy_tb;
     end
     if (unit == 0) void'(expected_integ[qubit].pop_front());
     else void'(expected_disc[qubit].pop_front());
-    if ($isunknown({i_value, q_value, fault, meas, state}) || i_value !== head.i || q_value !== head.q
-        || fault !== head.fault || meas !== head.tag || (unit == 1 && state !== head.state)) begin
-      fail($sformatf("%s qubit %0d tag %0h: expected I %0d Q %0d fault %0b state %0d, seen I %0d Q %0d fault %0b tag %0h state %0d",
+    if ($isunknown({i_value, q_value, fault, meas, state, physical}) || i_value !== head.i
+        || q_value !== head.q || fault !== head.fault || meas !== head.tag
+        || (unit == 1 && (state !== head.state || physical !== head.physical))) begin
+      fail($sformatf("%s qubit %0d tag %0h: expected I %0d Q %0d fault %0b state %0d physical %0d, seen I %0d Q %0d fault %0b tag %0h state %0d physical %0d",
                      name, qubit, head.tag, $signed(head.i), $signed(head.q), head.fault, head.state,
-                     $signed(i_value), $signed(q_value), fault, meas, state));
+                     head.physical, $signed(i_value), $signed(q_value), fault, meas, state, physical));
     end
     if (length !== head.length) begin
       fail($sformatf("%s qubit %0d tag %0h: length %0d, expected %0d", name, qubit, head.tag,
@@ -189,11 +194,11 @@ module accuracy_tb;
   task automatic check_outputs();
     for (int qubit = 0; qubit < NumQubits; qubit++) begin
       check_result(0, qubit, integ_valid[qubit], integ_result[qubit].i, integ_result[qubit].q,
-                   integ_result[qubit].adc_fault, integ_result[qubit].tag, 2'd0,
+                   integ_result[qubit].adc_fault, integ_result[qubit].tag, 2'd0, 2'd0,
                    integ_result[qubit].length);
       check_result(1, qubit, disc_valid[qubit], disc_result[qubit].i, disc_result[qubit].q,
                    disc_result[qubit].adc_fault, disc_result[qubit].tag, disc_result[qubit].state,
-                   disc_result[qubit].length);
+                   disc_result[qubit].physical, disc_result[qubit].length);
     end
 
     // Host reads may answer in any of the three cycles after the request
@@ -231,7 +236,7 @@ module accuracy_tb;
     int fd;
     int count;
     int qubit;
-    int values[12];
+    int values[13];
     logic [31:0] flush_mask;
     logic [31:0] req_mask;
     logic [31:0] we;
@@ -246,6 +251,7 @@ module accuracy_tb;
     coef_t [NumQubits-1:0][NUM_BOUNDARIES-1:0] next_coef_b;
     coef_t [NumQubits-1:0][NUM_BOUNDARIES-1:0] next_coef_c;
     logic [NumQubits-1:0][THRESHOLD_SHIFT_WIDTH-1:0] next_disc_shift;
+    qstate_e [NumQubits-1:0][2**$bits(qstate_e)-1:0] next_shelve_map;
 
     if (!$value$plusargs("stimulus=%s", stimulus_path)) $fatal(1, "missing +stimulus=<file>");
     if (!$value$plusargs("expected=%s", expected_path)) $fatal(1, "missing +expected=<file>");
@@ -267,6 +273,8 @@ module accuracy_tb;
     next_coef_a = '0;
     next_coef_b = '0;
     next_coef_c = '0;
+    shelve_map = '0;
+    next_shelve_map = '0;
     repeat (ResetCycles) @(negedge clk);
     rst_n = 1'b1;
 
@@ -276,7 +284,7 @@ module accuracy_tb;
 
       // Configuration takes effect with the next cycle line
       if (kind == "c") begin
-        for (int n = 0; n < 12; n++) count = $fscanf(fd, "%d", values[n]);
+        for (int n = 0; n < 13; n++) count = $fscanf(fd, "%d", values[n]);
         if (count != 1) $fatal(1, "short configuration line in %s", stimulus_path);
         qubit = values[0];
         next_integ_shift[qubit] = values[1][INTEG_SHIFT_WIDTH-1:0];
@@ -286,6 +294,9 @@ module accuracy_tb;
           next_coef_c[qubit][k] = coef_t'(values[8+k]);
         end
         next_disc_shift[qubit] = values[11][THRESHOLD_SHIFT_WIDTH-1:0];
+        for (int j = 0; j < 2 ** $bits(qstate_e); j++) begin
+          next_shelve_map[qubit][j] = qstate_e'(values[12][2*j+:2]);
+        end
         continue;
       end
       if (kind != "x") $fatal(1, "unknown line kind '%s' in %s", kind, stimulus_path);
@@ -300,6 +311,7 @@ module accuracy_tb;
       coef_b = next_coef_b;
       coef_c = next_coef_c;
       disc_shift = next_disc_shift;
+      shelve_map = next_shelve_map;
       flush = flush_mask[NumQubits-1:0];
       host_req = req_mask[NumQubits-1:0];
       host_we = we[0];

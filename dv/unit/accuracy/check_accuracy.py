@@ -40,8 +40,8 @@ def main():
         return 1
     rows = np.loadtxt(capture_path, dtype=np.int64, ndmin=2)
     seen = {}
-    for unit, qubit, cycle, i_value, q_value, fault, tag, state in rows.tolist():
-        seen[(unit, qubit, cycle)] = (i_value, q_value, fault, tag, state)
+    for unit, qubit, cycle, i_value, q_value, fault, tag, state, physical in rows.tolist():
+        seen[(unit, qubit, cycle)] = (i_value, q_value, fault, tag, state, physical)
 
     failures = []
     used = set()
@@ -85,11 +85,13 @@ def main():
             if result is None:
                 continue
             compared += 1
-            if tuple(result[:4]) == expected and (unit == 0 or result[4] == window["state"]):
+            if tuple(result[:4]) == expected and (unit == 0 or (result[4] == window["state"]
+                                                                and result[5] == window["physical"])):
                 exact += 1
             else:
                 failures.append(f"{label} unit {unit}: expected I {expected[0]} Q {expected[1]} fault "
-                                f"{expected[2]} tag {expected[3]:x} state {window['state']}, seen {result}")
+                                f"{expected[2]} tag {expected[3]:x} state {window['state']} physical "
+                                f"{window['physical']}, seen {result}")
 
         i_value, q_value = (integ or disc)[:2]
         error = max(abs(i_value - window["double_i"]), abs(q_value - window["double_q"]))
@@ -128,6 +130,10 @@ def main():
                 cover[f"equal_{k}"] += 1
         cover["votes_" + "".join(str(v) for v in window["votes"])] += 1
         cover[f"state_{disc[4]}"] += 1
+        # A shelved window whose map moves its class, and a window without the flag that keeps its
+        # own although the map would move it
+        if window["map_moves"]:
+            cover["shelved_mapped" if window["shelved"] else "unshelved_kept"] += 1
         if disc[4] != window["state"]:
             decision_mismatch.append(f"{label}: state {disc[4]}, integer model {window['state']}")
         if min(window["distance"]) > DECISION_MARGIN_LSB:
@@ -162,7 +168,8 @@ def main():
         "length_4", "length_1024", "back_to_back", "back_to_back_mixed", "saturate_i_high",
         "saturate_i_low", "saturate_q_high", "saturate_q_low", "tie_positive", "tie_negative",
         "equal_0", "equal_1", "equal_2", "fault_last_only", "flush_none", "flush_integ_only",
-        "clean_after_flush"] + [f"votes_{a}{b}{c}" for a in "01" for b in "01" for c in "01"] + [
+        "clean_after_flush", "shelved_mapped", "unshelved_kept"] + [
+        f"votes_{a}{b}{c}" for a in "01" for b in "01" for c in "01"] + [
         f"state_{s}" for s in range(4)]
     missing = [goal for goal in goals if cover[goal] == 0]
     lengths = sum(1 for key in cover if key.startswith("length_"))

@@ -28,9 +28,10 @@ def package_width(name):
     return int(re.search(rf"localparam int unsigned {name} = (\d+);", PACKAGE).group(1))
 
 
-# Measurement tag: herald, shot bits and measure index; the window tag adds four flags and the
-# kernel index above it
-TAG_BITS = 1 + package_width("SHOT_TAG_WIDTH") + package_width("MEAS_INDEX_WIDTH")
+# Measurement tag: shelved, herald, shot bits and measure index; the window tag adds four flags and
+# the kernel index above it
+TAG_BITS = 2 + package_width("SHOT_TAG_WIDTH") + package_width("MEAS_INDEX_WIDTH")
+SHELVED_BIT = TAG_BITS - 1
 INDEX_BITS = package_width("KERNEL_ADDR_WIDTH")
 IN_WINDOW_BIT = TAG_BITS + INDEX_BITS + 3
 RESTART_GAP = 8
@@ -64,6 +65,7 @@ class Window:
     ideal_i18: Optional[np.ndarray] = None
     ideal_q18: Optional[np.ndarray] = None
     truth: Optional[int] = None
+    shelved: bool = False
 
 
 @dataclass
@@ -73,6 +75,8 @@ class Config:
     coef_b: tuple = (0, 0, 0)
     coef_c: tuple = (0, 0, 0)
     threshold: int = 0
+    # Reported class of each physical class in a shelved window, the register's reset map
+    shelve_map: tuple = (0, 1, 1, 3)
 
 
 @dataclass
@@ -88,14 +92,16 @@ class Bench:
     next_tag: int = 0
 
     def meas_tag(self):
-        self.next_tag = (self.next_tag + 1 + int(self.rng.integers(0, 7))) % (1 << TAG_BITS)
+        self.next_tag = (self.next_tag + 1 + int(self.rng.integers(0, 7))) % (1 << SHELVED_BIT)
         return self.next_tag
 
     # Stimulus lines
 
     def emit_config(self, qubit, config):
         self.configs[qubit] = config
-        values = [qubit, config.shift, *config.coef_a, *config.coef_b, *config.coef_c, config.threshold]
+        shelve_map = sum(int(reported) << (2 * physical) for physical, reported in enumerate(config.shelve_map))
+        values = [qubit, config.shift, *config.coef_a, *config.coef_b, *config.coef_c, config.threshold,
+                  shelve_map]
         self.lines.append("c " + " ".join(str(int(v)) for v in values))
 
     def emit_cycles(self, count, host=None, flush=None, ktag=None, tag=None, sample=None):
@@ -179,7 +185,7 @@ class Bench:
             config = self.configs[qubit]
             for window, start in zip(windows, starts[qubit]):
                 count = len(window.i18)
-                meas = self.meas_tag()
+                meas = self.meas_tag() | (int(window.shelved) << SHELVED_BIT)
                 last = start + count - 1
                 flush_cycle = None
                 if window.flush_sample is not None:
@@ -208,7 +214,8 @@ class Bench:
                                                    self.kernel_q[qubit], config.shift)
                 vote = model.votes(i_value, q_value, config.coef_a, config.coef_b, config.coef_c,
                                    config.threshold)
-                state = model.decide(*vote)
+                physical = model.decide(*vote)
+                state = config.shelve_map[physical] if window.shelved else physical
                 fault = bool(np.any(window.fault))
 
                 # Double-precision model
@@ -220,6 +227,8 @@ class Bench:
                                                      self.kernel_q[qubit], config.shift, rounded=False)
                 double_state = model.discriminate(double_i, double_q, config.coef_a, config.coef_b,
                                                   config.coef_c, config.threshold)
+                if window.shelved:
+                    double_state = config.shelve_map[double_state]
                 distance = model.boundary_distance(double_i, double_q, config.coef_a, config.coef_b,
                                                    config.coef_c, config.threshold)
                 exact_acc = model.accumulate(window.i18, window.q18, self.kernel_i[qubit],
@@ -230,11 +239,11 @@ class Bench:
                 integ_out = flush_cycle is None or base + flush_cycle >= integ_cycle
                 disc_out = flush_cycle is None or base + flush_cycle >= disc_cycle
                 if integ_out:
-                    self.expected.append((0, qubit, integ_cycle, i_value, q_value, fault, meas, 0,
+                    self.expected.append((0, qubit, integ_cycle, i_value, q_value, fault, meas, 0, 0,
                                           count))
                 if disc_out:
                     self.expected.append((1, qubit, disc_cycle, i_value, q_value, fault, meas, state,
-                                          count))
+                                          physical, count))
 
                 shift = min(config.shift, model.MAX_SHIFT)
                 self.windows.append({
@@ -247,7 +256,9 @@ class Bench:
                     "i": i_value, "q": q_value, "acc_i": exact_acc[0], "acc_q": exact_acc[1],
                     "tie_i": shift > 0 and exact_acc[0] % (1 << shift) == 1 << (shift - 1),
                     "tie_q": shift > 0 and exact_acc[1] % (1 << shift) == 1 << (shift - 1),
-                    "votes": [int(v) for v in vote], "state": state,
+                    "votes": [int(v) for v in vote], "state": state, "physical": physical,
+                    "shelved": window.shelved,
+                    "map_moves": config.shelve_map[physical] != physical,
                     "double_source": double_source, "double_i": double_i, "double_q": double_q,
                     "double_raw": [raw_i, raw_q],
                     "double_state": double_state, "distance": [float(d) for d in distance],
@@ -515,8 +526,11 @@ def line_crossing(config, first, second):
     return complex((c1 * b2 - c2 * b1) / det, (a1 * c2 - a2 * c1) / det)
 
 
-def discriminator_phase(bench, phase):
-    """Boundaries around three centres with an open middle triangle, points on and around every line."""
+def discriminator_phase(bench, phase, shelve=False):
+    """Boundaries around three centres with an open middle triangle, points on and around every line.
+
+    With shelve set, every qubit gets a map that moves every class, and every other window is shelved.
+    """
     rng = bench.rng
     scale = 32767
     kernel_i = np.zeros((NUM_QUBITS, KERNEL_DEPTH), np.int64)
@@ -536,6 +550,9 @@ def discriminator_phase(bench, phase):
             config = boundary_config(rng, centres, int(rng.integers(2, 16)), opening)
             if config is not None:
                 break
+        if shelve:
+            turn = 1 + qubit % 3
+            config.shelve_map = tuple((physical + turn) % 4 for physical in range(4))
         bench.emit_config(qubit, config)
 
         middle = sum(centres) / 3
@@ -566,7 +583,11 @@ def discriminator_phase(bench, phase):
             far = rng.choice([-1, 1], 2) * limit
             windows.append(point_window(bench, int(far[0]), int(far[1]), "saturated", scale))
         order = rng.permutation(len(windows))
-        schedule[qubit] = (DDC_DEPTH + qubit, [windows[n] for n in order])
+        windows = [windows[n] for n in order]
+        if shelve:
+            for window in windows[::2]:
+                window.shelved = True
+        schedule[qubit] = (DDC_DEPTH + qubit, windows)
     bench.run_phase(phase, schedule, "same_samples")
 
 
@@ -652,6 +673,8 @@ def main():
     for _ in range(3):
         discriminator_phase(bench, phase)
         phase += 1
+    discriminator_phase(bench, phase, shelve=True)
+    phase += 1
 
     # A capture left from an older stimulus must not be checked against this one
     out = pathlib.Path(args.out)
@@ -661,9 +684,9 @@ def main():
     (out / "stimulus.txt").write_text("\n".join(bench.lines) + "\n")
     bench.expected.sort(key=lambda row: (row[2], row[0], row[1]))
     with (out / "expected.txt").open("w") as handle:
-        for unit, qubit, cycle, i_value, q_value, fault, meas, state, length in bench.expected:
+        for unit, qubit, cycle, i_value, q_value, fault, meas, state, physical, length in bench.expected:
             handle.write(f"{unit} {qubit} {cycle} {to_unsigned(i_value, 32):x} {to_unsigned(q_value, 32):x} "
-                         f"{int(fault)} {meas:x} {state} {length}\n")
+                         f"{int(fault)} {meas:x} {state} {physical} {length}\n")
     (out / "windows.json").write_text(json.dumps({"num_qubits": NUM_QUBITS, "cycles": bench.cycle,
                                                   "windows": bench.windows}, default=float))
     print(f"{len(bench.windows)} windows in {phase} phases, {bench.cycle} cycles, "

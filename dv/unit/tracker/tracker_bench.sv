@@ -310,9 +310,9 @@ module tracker_bench
       // Result taken in this cycle
       if (result_valid[q] && m_running(
               q
-          ) && result[q].length == cfg[q].track_length && result[q].state != STATE_AMBIGUOUS &&
+          ) && result[q].length == cfg[q].track_length && result[q].physical != STATE_AMBIGUOUS &&
               !result[q].adc_fault) begin
-        automatic int j = int'(result[q].state);
+        automatic int j = int'(result[q].physical);
         automatic int k = int'(cfg[q].track_shift);
         automatic longint x_i = longint'(result[q].i);
         automatic longint x_q = longint'(result[q].q);
@@ -458,7 +458,9 @@ module tracker_bench
       $fatal(1, "testbench results of qubit %0d closer than %0d cycles", q, MIN_WINDOW);
     end
     result_valid[q] = 1'b1;
-    result[q].state = state;
+    // The tracker takes the physical class, so the reported class differs from it in every result
+    result[q].physical = state;
+    result[q].state = qstate_e'(3 - int'(state));
     result[q].i = iq_t'(value_i);
     result[q].q = iq_t'(value_q);
     result[q].length = length;

@@ -3,7 +3,8 @@
 `include "aq_assert.svh"
 
 // A lane acts at most one instruction per cycle, and each PLAY, shelved MEASURE or FEEDFORWARD
-// becomes its request exactly LANE_ISSUE_DEPTH later, with no other source of lane triggers. Every lane trigger then
+// becomes its request exactly LANE_ISSUE_DEPTH later, with no other source of lane triggers. A
+// shelved MEASURE whose request is not taken in that cycle gives its request up. Every lane trigger then
 // reaches the port PLAY_LATENCY after its act, so two of them never meet in one port cycle. Only a
 // meeting with an engine trigger is possible, and the drive channel resolves that one.
 module aq_lane_play_props
@@ -15,6 +16,7 @@ module aq_lane_play_props
     input logic act_shelve,
     input logic act_feedforward,
     input logic clear,
+    input logic meas_ready_i,
     input logic play_valid_o,
     input logic ff_valid_o
 );
@@ -39,7 +41,9 @@ module aq_lane_play_props
     end
   end
 
-  `AQ_ASSERT(a_play_after_act, (act_play || act_shelve) && !clear |=> play_valid_o, clk_i, rst_ni)
+  `AQ_ASSERT(a_play_after_act, act_play && !clear |=> play_valid_o, clk_i, rst_ni)
+  `AQ_ASSERT(a_shelve_after_act, act_shelve && !clear |=> play_valid_o == meas_ready_i, clk_i,
+             rst_ni)
   `AQ_ASSERT(a_play_from_act, play_valid_o |-> act_play_q || act_shelve_q, clk_i, rst_ni)
   `AQ_ASSERT(a_lookup_after_act, act_feedforward && !clear |=> ff_valid_o, clk_i, rst_ni)
   `AQ_ASSERT(a_lookup_from_act, ff_valid_o |-> act_feedforward_q, clk_i, rst_ni)

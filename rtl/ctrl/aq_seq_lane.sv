@@ -716,7 +716,9 @@ module aq_seq_lane
   end
 
   // Outputs
-  assign play_valid_o = play_valid_q;
+  // A shelve goes out only with a measure request that the engine takes in its first cycle. The
+  // shelve of a late request would land in the qubit's previous window, so its slot is given up.
+  assign play_valid_o = play_valid_q && !(meas_first_q && meas_q.shelve && !meas_ready_i);
   assign play_o = play_q;
   assign ff_valid_o = ff_valid_q;
   assign ff_o = ff_q;
@@ -790,7 +792,7 @@ module aq_seq_lane
              rst_ni)
   `AQ_ASSERT(one_output_per_act, $onehot0({play_valid_o && !meas_first_q, ff_valid_o, meas_first_q,
                                            capture_valid_o, halt_req_o}), clk_i, rst_ni)
-  `AQ_ASSERT(shelve_with_measure, meas_first_q && meas_o.shelve |-> play_valid_o
+  `AQ_ASSERT(shelve_with_measure, meas_first_q && meas_o.shelve |-> play_valid_o == meas_ready_i
              && !play_o.phase_reset, clk_i, rst_ni)
   `AQ_ASSERT(play_with_shelved_measure, play_valid_o && meas_first_q |-> meas_o.shelve, clk_i,
              rst_ni)
@@ -810,7 +812,7 @@ module aq_seq_lane
   `AQ_COVER(meas_refused, meas_valid_o && !meas_ready_i, clk_i, rst_ni)
   `AQ_COVER(lru_requested, meas_valid_o && meas_o.lru, clk_i, rst_ni)
   `AQ_COVER(shelve_requested, meas_first_q && meas_o.shelve, clk_i, rst_ni)
-  `AQ_COVER(shelve_refused, meas_first_q && meas_o.shelve && !meas_ready_i, clk_i, rst_ni)
+  `AQ_COVER(shelve_given_up, meas_first_q && meas_o.shelve && !meas_ready_i, clk_i, rst_ni)
   `AQ_COVER(shelve_reset_requested, meas_first_q && meas_o.shelve && meas_o.mode == MEAS_RESET,
             clk_i, rst_ni)
   `AQ_COVER(lru_reset_requested, meas_valid_o && meas_o.lru && meas_o.mode == MEAS_RESET, clk_i,

@@ -2274,8 +2274,8 @@ module lane_tb;
     end_test(released + 30);
 
     // The late rule of a plain measure holds unchanged. The first request is refused in its first
-    // two cycles and is late, and its shelve still plays from its act. The second measure acts
-    // when the first is taken, late, and its shelve goes out from that act.
+    // two cycles and is late, and it plays no shelve. The second measure acts when the first is
+    // taken, late, and is taken at once, so its shelve goes out from that act.
     begin_test("measure_shelve_late");
     image.delete();
     image[0] = op_wait(0, 1'b0);
@@ -2288,7 +2288,6 @@ module lane_tb;
     plan_shelve_pulse[s] = 8'h5B;
     plan_refuse[s+30+Issue] = 1'b1;
     plan_refuse[s+31+Issue] = 1'b1;
-    expect_event(EV_PLAY, s + 30 + Issue, play_data(8'h5B));
     expect_event(EV_MEAS, s + 30 + Issue, meas_data(16, MEAS_PLAIN, 0, 1'b0, 1'b0, 1'b1));
     expect_event(EV_LATE, s + 30 + Issue + 1, 0);
     expect_event(EV_PLAY, s + 31 + Issue, play_data(8'h35));

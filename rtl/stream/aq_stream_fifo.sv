@@ -38,10 +38,10 @@ module aq_stream_fifo
   localparam int unsigned AddrWidth = $clog2(Depth);
   localparam int unsigned StoredSecondWidth = 2 * IQ_WIDTH + LRU_COUNT_WIDTH;
   localparam int unsigned TrackWidth = TRACK_EPOCH_WIDTH + 1;
-  localparam int unsigned SideWidth = LRU_COUNT_WIDTH + TrackWidth;
-  localparam int unsigned EntryWidth = AXI_DATA_WIDTH + StoredSecondWidth + TrackWidth;
-  // Zeros between the LRU count and the epoch, word 2 bits 7:4 of beat 1
-  localparam int unsigned GapWidth = SecondWidth - StoredSecondWidth - TrackWidth;
+  localparam int unsigned SideWidth = LRU_COUNT_WIDTH + 1 + TrackWidth;
+  localparam int unsigned EntryWidth = AXI_DATA_WIDTH + StoredSecondWidth + 1 + TrackWidth;
+  // Zeros between the shelved bit and the epoch, word 2 bits 7:5 of beat 1
+  localparam int unsigned GapWidth = SecondWidth - StoredSecondWidth - 1 - TrackWidth;
   localparam int unsigned BufferDepth = 3;
 
   typedef logic [PointerWidth-1:0] pointer_t;
@@ -77,6 +77,7 @@ module aq_stream_fifo
   // Write
   logic   [   AXI_DATA_WIDTH-1:0] write_beat;
   logic   [StoredSecondWidth-1:0] write_second;
+  logic                           write_shelved;
   logic   [       TrackWidth-1:0] write_track;
   logic                           fetch;
   entry_t                         fetch_data;
@@ -86,12 +87,14 @@ module aq_stream_fifo
       .sequence_i(sequence_q),
       .beat_o    (write_beat),
       .second_o  (write_second),
+      .shelved_o (write_shelved),
       .track_o   (write_track)
   );
 
-  // The LRU counts and the tracking fields are kept in a narrow RAM of their own beside the three
-  // 64-bit register files of the record. Padded into a fourth register file, 60 of its 64 data pins
-  // were tied off, and the ties beside its pins left spacing faults that the router could not clear.
+  // The LRU counts, the shelved bits and the tracking fields are kept in a narrow RAM of their own
+  // beside the three 64-bit register files of the record. Padded into a fourth register file, 60 of
+  // its 64 data pins were tied off, and the ties beside its pins left spacing faults that the router
+  // could not clear.
   localparam int unsigned MainWidth = EntryWidth - SideWidth;
 
   aq_ram_1r1w #(
@@ -114,7 +117,7 @@ module aq_stream_fifo
       .clk_i  (clk_i),
       .we_i   (move_valid_i),
       .waddr_i(write_ptr_q[AddrWidth-1:0]),
-      .wdata_i({write_track, write_second[StoredSecondWidth-1:2*IQ_WIDTH]}),
+      .wdata_i({write_track, write_shelved, write_second[StoredSecondWidth-1:2*IQ_WIDTH]}),
       .re_i   (fetch),
       .raddr_i(read_ptr_q[AddrWidth-1:0]),
       .rdata_o(fetch_data[EntryWidth-1:MainWidth])
@@ -196,7 +199,7 @@ module aq_stream_fifo
                    : buffer_head_q[0] ? buffer_q[1] : buffer_q[0];
   assign out_beat_o = out_entry[AXI_DATA_WIDTH-1:0];
   assign out_second_o = {
-    out_entry[EntryWidth-1-:TrackWidth], GapWidth'(0), out_entry[AXI_DATA_WIDTH+:StoredSecondWidth]
+    out_entry[EntryWidth-1-:TrackWidth], GapWidth'(0), out_entry[AXI_DATA_WIDTH+:StoredSecondWidth+1]
   };
 
   // Checks
@@ -204,7 +207,7 @@ module aq_stream_fifo
   `AQ_ASSERT(a_reserved_bound, reserved_q <= pointer_t'(Depth), clk_i, rst_ni)
   `AQ_ASSERT(a_space_full, space_o == (reserved_q != pointer_t'(Depth)), clk_i, rst_ni)
   `AQ_STATIC_ASSERT(s_depth_power, Depth == 2 ** (PointerWidth - 1))
-  `AQ_STATIC_ASSERT(s_gap_width, GapWidth == 4)
+  `AQ_STATIC_ASSERT(s_gap_width, GapWidth == 3)
   `AQ_ASSERT(a_grant_has_space, grant_i |-> space_o, clk_i, rst_ni)
   `AQ_ASSERT(a_pop_nonempty, out_pop_i |-> out_valid_o, clk_i, rst_ni)
   `AQ_ASSERT(a_release_fetched,

@@ -9,6 +9,7 @@ module aq_stream_format
     input  logic         [                 SEQ_WIDTH-1:0] sequence_i,
     output logic         [            AXI_DATA_WIDTH-1:0] beat_o,
     output logic         [2*IQ_WIDTH+LRU_COUNT_WIDTH-1:0] second_o,
+    output logic                                          shelved_o,
     output logic         [           TRACK_EPOCH_WIDTH:0] track_o
 );
 
@@ -33,10 +34,11 @@ module aq_stream_format
 
   assign beat_o = {word3, word2, word1, word0};
 
-  // Beat 1 is these two vectors with zeros in between and above, so the LRU count lands in word 2
-  // [3:0], the epoch and alarm in word 2 [16:8] and every reserved bit of words 2 and 3 is 0. The
-  // record FIFO stores them apart and puts beat 1 together on its way out.
+  // Beat 1 is these three with zeros in between and above, so the LRU count lands in word 2 [3:0],
+  // the shelved bit in word 2 [4], the epoch and alarm in word 2 [16:8] and every reserved bit of
+  // words 2 and 3 is 0. The record FIFO stores them apart and puts beat 1 together on its way out.
   assign second_o = {record_i.lru_count, record_i.q, record_i.i};
+  assign shelved_o = record_i.shelved;
   assign track_o = {record_i.track_alarm, record_i.epoch};
 
   `AQ_STATIC_ASSERT(s_word0_fits, SEQ_WIDTH + CAUSE_WIDTH + 1 == 32)

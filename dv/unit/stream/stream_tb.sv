@@ -166,10 +166,11 @@ module stream_tb;
     r.discard      = 1'(stimulus_random.below(2));
     r.i            = iq_t'(stimulus_random.next());
     r.q            = iq_t'(stimulus_random.next());
-    // The LRU count, the epoch and the tracking alarm come from bits that the timestamp leaves
-    // unused, so the draws and with them the traffic of every phase stay as they were before
-    // these fields existed
+    // The LRU count, the shelved bit, the epoch and the tracking alarm come from bits that the
+    // timestamp leaves unused, so the draws and with them the traffic of every phase stay as they
+    // were before these fields existed. Only measure and reset records can be shelved.
     r.lru_count    = lru_count_of(r.kind, high[31:16]);
+    r.shelved      = r.kind inside {REC_MEASURE, REC_RESET} && high[19];
     r.epoch        = track_epoch_t'(high[31:24]);
     r.track_alarm  = high[17];
     if (lru_forced >= 0) begin
@@ -262,6 +263,7 @@ module stream_tb;
   int unsigned        consumer_rate = 1;
   logic        [31:0] consumer_tail = '0;
   int unsigned        records_seen = 0;
+  int unsigned        shelved_seen = 0;
   longint             last_arrival = 0;
   logic        [23:0] next_sequence = '0;
   longint             delivery_max = 0;
@@ -290,7 +292,8 @@ module stream_tb;
         && a.attempts == b.attempts && a.leakage_seen == b.leakage_seen
         && a.heralded == b.heralded && a.causes == b.causes && a.discard == b.discard
         && (!full || (a.i == b.i && a.q == b.q && a.lru_count == b.lru_count
-                      && a.epoch == b.epoch && a.track_alarm == b.track_alarm));
+                      && a.shelved == b.shelved && a.epoch == b.epoch
+                      && a.track_alarm == b.track_alarm));
   endfunction
 
   function automatic void check_record(beat_t first, beat_t second, bit full);
@@ -305,9 +308,9 @@ module stream_tb;
       word[w] = first[32*w+:32];
     end
     sequence_number = word[0][23:0];
-    // Beat 1 word 2 holds the LRU count in [3:0], the epoch in [15:8] and the tracking alarm in
-    // [16], and its other bits and word 3 are reserved
-    if (full && (second[127:96] != '0 || second[95:81] != '0 || second[71:68] != '0)) begin
+    // Beat 1 word 2 holds the LRU count in [3:0], the shelved bit in [4], the epoch in [15:8] and
+    // the tracking alarm in [16], and its other bits and word 3 are reserved
+    if (full && (second[127:96] != '0 || second[95:81] != '0 || second[71:69] != '0)) begin
       fail($sformatf("reserved bits of beat 1 words 2 and 3 set: %08h %08h", second[127:96],
                      second[95:64]));
     end
@@ -326,6 +329,7 @@ module stream_tb;
     r.i            = full ? iq_t'(second[31:0]) : '0;
     r.q            = full ? iq_t'(second[63:32]) : '0;
     r.lru_count    = full ? second[64+:LRU_COUNT_WIDTH] : '0;
+    r.shelved      = full ? second[68] : 1'b0;
     r.epoch        = full ? second[72+:TRACK_EPOCH_WIDTH] : '0;
     r.track_alarm  = full ? second[80] : 1'b0;
 
@@ -367,6 +371,9 @@ module stream_tb;
            "record %0d of qubit %0d was never sent or came out of order", sequence_number, q));
     end
     records_seen++;
+    if (full && r.shelved) begin
+      shelved_seen++;
+    end
     last_arrival = longint'(cycle);
   endfunction
 
@@ -1326,7 +1333,11 @@ module stream_tb;
     phase_lru(1'b1);
     phase_lru(1'b0);
 
-    $display("stream_tb: %0d records sent, %0d errors, %0d cycles", sent_total, errors, cycle);
+    if (shelved_seen == 0) begin
+      fail("no full record with the shelved bit set arrived");
+    end
+    $display("stream_tb: %0d records sent, %0d with the shelved bit seen, %0d errors, %0d cycles",
+             sent_total, shelved_seen, errors, cycle);
     if (errors != 0) begin
       $fatal(1, "stream_tb FAILED");
     end

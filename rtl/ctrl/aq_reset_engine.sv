@@ -39,7 +39,9 @@ module aq_reset_engine
     input  logic           window_busy_i,
     // own results from the feedback network
     input  logic           own_valid_i,
+    // verilator lint_off UNUSEDSIGNAL // the window length and the physical class serve the tracker
     input  result_t        own_result_i,
+    // verilator lint_on UNUSEDSIGNAL
     // triggers to drive_if and its reports
     output logic           trig_valid_o,
     output drive_req_t     trig_o,
@@ -298,11 +300,6 @@ module aq_reset_engine
   assign result_usable = result_ok && !result_adc && !result_bad_state;
   assign result_excited = own_result_i.state == STATE_EXCITED;
   assign result_state = result_ok ? own_result_i.state : STATE_GROUND;
-
-  // The window length of a result serves the tracker only
-  logic unused_result_length;
-
-  assign unused_result_length = ^own_result_i.length;
 
   logic plain_done;
   logic first_done;

@@ -151,7 +151,6 @@ module aq_reset_engine
   engine_window_t request_window;
   engine_window_t issue_window;
   window_len_t    issue_length;
-  logic           issue_deplete;
   meas_tag_t      reset_tag_q;
   logic           reset_deplete_q;
   engine_window_t deferred_window_q;
@@ -179,15 +178,12 @@ module aq_reset_engine
       issue_window.tag = reset_tag_q;
       issue_window.tag.herald = 1'b1;
       issue_length = cfg_i.herald_length;
-      issue_deplete = reset_deplete_q;
     end else if (deferred_issue) begin
       issue_window = deferred_window_q;
       issue_length = deferred_length_q;
-      issue_deplete = deferred_deplete_q;
     end else begin
       issue_window = request_window;
       issue_length = meas_i.length;
-      issue_deplete = meas_i.deplete;
     end
   end
 
@@ -203,7 +199,10 @@ module aq_reset_engine
     if (issue) begin
       win_req_data_o.length <= issue_length;
       win_req_data_o.tag <= issue_window.tag;
-      win_deplete_o <= issue_deplete;
+      win_deplete_o <= herald_issue ? reset_deplete_q : meas_i.deplete;
+      if (deferred_issue) begin
+        win_deplete_o <= deferred_deplete_q;
+      end
     end
     if (accept_shelved) begin
       deferred_window_q <= request_window;

@@ -213,16 +213,32 @@ module aq_reset_engine
 
   // Shelve lead. A shelved window is requested D cycles after the cycle in which it would have been
   // requested without the flag, both for an accepted measure and for a herald. The two never wait at
-  // once, because no measure is accepted while a reset runs or while a deferred window waits.
+  // once, because no measure is accepted while a reset runs or while a deferred window waits. Each
+  // kind of issue gets a strobe register of its own, because the strobes select the window, its
+  // length and its due cycle.
   logic                         lead_start;
   logic                         lead_herald;
+  logic                         lead_herald_next;
+  logic                         lead_issue_next;
   logic                         lead_pending_q;
   logic                         lead_herald_q;
   logic [SHELVE_LEAD_WIDTH-1:0] lead_wait_q;
   logic                         lead_issue_q;
+  logic                         deferred_issue_q;
+  logic                         lead_herald_issue_q;
   logic                         deferred_pending;
 
   assign lead_start = accept_shelved || lead_herald;
+
+  always_comb begin
+    if (lead_start) begin
+      lead_herald_next = lead_herald;
+      lead_issue_next = cfg_i.shelve_lead <= SHELVE_LEAD_WIDTH'(1);
+    end else begin
+      lead_herald_next = lead_herald_q;
+      lead_issue_next = lead_pending_q && !lead_issue_q && lead_wait_q == '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,24 +246,31 @@ module aq_reset_engine
       lead_herald_q <= 1'b0;
       lead_wait_q <= '0;
       lead_issue_q <= 1'b0;
+      deferred_issue_q <= 1'b0;
+      lead_herald_issue_q <= 1'b0;
     end else if (clear) begin
       lead_pending_q <= 1'b0;
       lead_herald_q <= 1'b0;
       lead_wait_q <= '0;
       lead_issue_q <= 1'b0;
-    end else if (lead_start) begin
-      lead_pending_q <= 1'b1;
-      lead_herald_q <= lead_herald;
-      lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(2);
-      lead_issue_q <= cfg_i.shelve_lead <= SHELVE_LEAD_WIDTH'(1);
+      deferred_issue_q <= 1'b0;
+      lead_herald_issue_q <= 1'b0;
     end else begin
-      lead_issue_q <= lead_pending_q && !lead_issue_q && lead_wait_q == '0;
-      if (lead_pending_q && !lead_issue_q) lead_wait_q <= lead_wait_q - 1'b1;
-      if (lead_issue_q) lead_pending_q <= 1'b0;
+      lead_herald_q <= lead_herald_next;
+      lead_issue_q <= lead_issue_next;
+      deferred_issue_q <= lead_issue_next && !lead_herald_next;
+      lead_herald_issue_q <= lead_issue_next && lead_herald_next;
+      if (lead_start) begin
+        lead_pending_q <= 1'b1;
+        lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(2);
+      end else begin
+        if (lead_pending_q && !lead_issue_q) lead_wait_q <= lead_wait_q - 1'b1;
+        if (lead_issue_q) lead_pending_q <= 1'b0;
+      end
     end
   end
 
-  assign deferred_issue = lead_issue_q && !lead_herald_q;
+  assign deferred_issue = deferred_issue_q;
   assign deferred_pending = lead_pending_q && !lead_herald_q;
 
   // In-flight list
@@ -400,11 +423,15 @@ module aq_reset_engine
   // the lead.
   logic                        herald_pending_q;
   logic [HeraldDelayWidth-1:0] herald_wait_q;
+  logic                        herald_point_next;
   logic                        herald_point_q;
+  logic                        herald_plain_issue_q;
   logic [                 1:0] shelve_point_q;
   logic                        shelve_due;
 
-  assign herald_issue = (herald_point_q && !reset_tag_q.shelved) || (lead_issue_q && lead_herald_q);
+  assign herald_point_next = schedule_herald ? herald_next_cycle_q
+      : herald_pending_q && herald_wait_q == '0;
+  assign herald_issue = herald_plain_issue_q || lead_herald_issue_q;
   assign lead_herald = herald_point_q && reset_tag_q.shelved;
   assign shelve_due = shelve_point_q[1];
 
@@ -413,20 +440,22 @@ module aq_reset_engine
       herald_pending_q <= 1'b0;
       herald_wait_q <= '0;
       herald_point_q <= 1'b0;
+      herald_plain_issue_q <= 1'b0;
       shelve_point_q <= '0;
     end else if (clear) begin
       herald_pending_q <= 1'b0;
       herald_wait_q <= '0;
       herald_point_q <= 1'b0;
+      herald_plain_issue_q <= 1'b0;
       shelve_point_q <= '0;
     end else begin
       shelve_point_q <= {shelve_point_q[0], lead_herald};
+      herald_point_q <= herald_point_next;
+      herald_plain_issue_q <= herald_point_next && !reset_tag_q.shelved;
       if (schedule_herald) begin
         herald_pending_q <= !herald_next_cycle_q;
         herald_wait_q <= herald_wait_load_q;
-        herald_point_q <= herald_next_cycle_q;
       end else begin
-        herald_point_q <= herald_pending_q && herald_wait_q == '0;
         if (herald_pending_q) begin
           herald_pending_q <= herald_wait_q != '0;
           herald_wait_q <= herald_wait_q - 1'b1;
@@ -700,15 +729,24 @@ module aq_reset_engine
 
   // Ready and busy. Pending LRU slots do not hold the next measure back. The hold of a shelved
   // measure covers its lead as well, so the next window still starts after this one's last word.
+  // A herald's hold is copied from the configuration ahead of time, to keep the herald strobes off
+  // the subtraction.
   logic        reset_active_next;
   logic        halted_next;
-  window_len_t hold_length;
+  window_len_t                  herald_hold_q;
+  logic [SHELVE_LEAD_WIDTH-1:0] lead_less_one;
+  window_len_t                  hold_load;
 
-  assign hold_length = accept_shelved ? meas_i.length + window_len_t'(cfg_i.shelve_lead)
-      : issue_length;
+  assign lead_less_one = cfg_i.shelve_lead - 1'b1;
+  assign hold_load = !accept ? herald_hold_q
+      : meas_i.shelve ? meas_i.length + window_len_t'(lead_less_one) : meas_i.length - 1'b1;
 
   assign reset_active_next = !clear && (start_reset || (reset_active_q && !record_reset));
   assign halted_next = halt_i || (halted_q && !restart_i);
+
+  always_ff @(posedge clk_i) begin
+    herald_hold_q <= cfg_i.herald_length - 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -718,7 +756,7 @@ module aq_reset_engine
       if (clear) begin
         hold_q <= '0;
       end else if (accept || herald_issue) begin
-        hold_q <= hold_length - 1'b1;
+        hold_q <= hold_load;
       end else if (hold_q != '0) begin
         hold_q <= hold_q - 1'b1;
       end

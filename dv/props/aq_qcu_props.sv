@@ -160,8 +160,12 @@ module aq_qcu_props
         reset_lru_q <= 1'b0;
         result_valid_q <= '0;
       end else begin
-        issue_reset_q <= meas_valid[q] && meas_ready[q] && meas[q].mode == MEAS_RESET;
-        issue_lru_q   <= meas_valid[q] && meas_ready[q] && meas[q].lru;
+        // a lane window is the first request after its acceptance, the next cycle or, when
+        // shelved, the lead later, and no other measure is accepted in between
+        if (meas_valid[q] && meas_ready[q]) begin
+          issue_reset_q <= meas[q].mode == MEAS_RESET;
+          issue_lru_q   <= meas[q].lru;
+        end
         if (meas_valid[q] && meas_ready[q] && meas[q].mode == MEAS_RESET) begin
           reset_lru_q <= meas[q].lru;
         end

@@ -213,9 +213,10 @@ module aq_reset_engine
 
   // Shelve lead. A shelved window is requested D cycles after the cycle in which it would have been
   // requested without the flag, both for an accepted measure and for a herald. The two never wait at
-  // once, because no measure is accepted while a reset runs or while a deferred window waits. Each
-  // kind of issue gets a strobe register of its own, because the strobes select the window, its
-  // length and its due cycle.
+  // once, because no measure is accepted while a reset runs or while a deferred window waits. The
+  // counter loads the lead while it is idle, which keeps the acceptance off its load path. Each kind
+  // of issue gets a strobe register of its own, because the strobes select the window, its length
+  // and its due cycle.
   logic                         lead_start;
   logic                         lead_herald;
   logic                         lead_herald_next;
@@ -262,10 +263,13 @@ module aq_reset_engine
       lead_herald_issue_q <= lead_issue_next && lead_herald_next;
       if (lead_start) begin
         lead_pending_q <= 1'b1;
+      end else if (lead_issue_q) begin
+        lead_pending_q <= 1'b0;
+      end
+      if (!lead_pending_q) begin
         lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(2);
-      end else begin
-        if (lead_pending_q && !lead_issue_q) lead_wait_q <= lead_wait_q - 1'b1;
-        if (lead_issue_q) lead_pending_q <= 1'b0;
+      end else if (!lead_issue_q) begin
+        lead_wait_q <= lead_wait_q - 1'b1;
       end
     end
   end

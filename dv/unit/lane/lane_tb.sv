@@ -339,6 +339,7 @@ module lane_tb;
       .ff_i               ('0),
       .trig_valid_i       ('0),
       .trig_i             ('0),
+      .trig_cancel_i      ('0),
       .flush_i            ({1'b0, halt}),
       .drive_valid_o      (channel_valid),
       .drive_pulse_o      (channel_pulse),

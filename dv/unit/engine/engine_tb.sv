@@ -2196,6 +2196,18 @@ module engine_tb;
     give(0, STATE_EXCITED);
     done = expect_measure(0, at + 2 + 4 + longint'(SHELVE_LEAD_MIN), 6, 1, 1'b0, 0, 1'b0, 1'b1);
     end_shot(0, done + 1);
+
+    // the largest lead and window, whose hold is the longest the engine counts
+    at = done + 10;
+    wait_cycle(at - 3);
+    cfg[0].shelve_lead = 8'd255;
+    start_shot(0, at, shot_t'(503));
+    give(0, STATE_GROUND);
+    busy_stays(0, expect_measure(0, at + 2, MAX_WINDOW, 0, 1'b0, 0, 1'b0, 1'b1));
+    plan_ready_low[0][at+2+MAX_WINDOW+255-1] = 1'b1;
+    give(0, STATE_EXCITED);
+    done = expect_measure(0, at + 2 + MAX_WINDOW + 255, 4, 1);
+    end_shot(0, done + 1);
     end_test(done + 40);
   endtask
 

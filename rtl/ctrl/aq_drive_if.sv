@@ -117,8 +117,16 @@ module aq_drive_if
   logic       [DRIVE_DEPTH-1:0][NUM_QUBITS-1:0] stage_collision_q;
   drive_req_t [DRIVE_DEPTH-1:0][NUM_QUBITS-1:0] stage_request_q;
   logic       [NUM_QUBITS-1:0]                  cancel;
+  logic       [DRIVE_DEPTH-1:1][NUM_QUBITS-1:0] stage_keep;
 
   assign cancel = trig_cancel_i & stage_engine_q[CancelStage];
+
+  always_comb begin
+    for (int s = 1; s < DRIVE_DEPTH; s++) begin
+      stage_keep[s] = ~flush_i;
+    end
+    stage_keep[PortStage] = ~flush_i & ~cancel;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,13 +138,8 @@ module aq_drive_if
       stage_engine_q[0] <= trig_valid_i & ~flush_i;
       stage_collision_q[0] <= collision & ~flush_i;
       for (int s = 1; s < DRIVE_DEPTH; s++) begin
-        if (s == PortStage) begin
-          stage_valid_q[s] <= stage_valid_q[s-1] & ~flush_i & ~cancel;
-          stage_engine_q[s] <= stage_engine_q[s-1] & ~flush_i & ~cancel;
-        end else begin
-          stage_valid_q[s] <= stage_valid_q[s-1] & ~flush_i;
-          stage_engine_q[s] <= stage_engine_q[s-1] & ~flush_i;
-        end
+        stage_valid_q[s] <= stage_valid_q[s-1] & stage_keep[s];
+        stage_engine_q[s] <= stage_engine_q[s-1] & stage_keep[s];
         stage_collision_q[s] <= stage_collision_q[s-1] & ~flush_i;
       end
     end

@@ -188,6 +188,7 @@ module aq_qcu
   logic [NumQubits-1:0] win_deplete;
   logic [NumQubits-1:0] trig_valid;
   drive_req_t [NumQubits-1:0] trig;
+  logic [NumQubits-1:0] trig_cancel;
   logic [NumQubits-1:0] drive_fault;
   logic [NumQubits-1:0] drive_played;
   logic [NumQubits-1:0] drive_busy;
@@ -196,6 +197,9 @@ module aq_qcu
   logic [NumQubits-1:0] readout_busy;
   logic [NumQubits-1:0] lane_arrive;
   logic [NumQubits-1:0] engine_arrive;
+  cause_t [NumQubits-1:0] engine_causes;
+  decoder_pending_t [NumQubits-1:0] dec_lane;
+  decoder_pending_t [NumQubits-1:0] dec_herald;
   logic [NumQubits-1:0] halt_req;
   halt_cause_e [NumQubits-1:0] halt_req_cause;
   pc_t [NumQubits-1:0] halt_req_pc;
@@ -664,6 +668,7 @@ module aq_qcu
         .own_result_i   (own_result[q]),
         .trig_valid_o   (trig_valid[q]),
         .trig_o         (trig[q]),
+        .trig_cancel_o  (trig_cancel[q]),
         .drive_fault_i  (drive_fault[q]),
         .drive_played_i (drive_played[q]),
         .readout_fault_i(readout_fault[q]),
@@ -674,7 +679,10 @@ module aq_qcu
         .record_valid_o (record_valid[q]),
         .record_o       (record[q]),
         .counter_o      (counter_event[q]),
-        .cause_event_o  (cause_event[q])
+        .cause_event_o  (cause_event[q]),
+        .causes_o       (engine_causes[q]),
+        .dec_lane_o     (dec_lane[q]),
+        .dec_herald_o   (dec_herald[q])
     );
 
   end
@@ -732,6 +740,7 @@ module aq_qcu
       .ff_i               (ff_trig),
       .trig_valid_i       (trig_valid),
       .trig_i             (trig),
+      .trig_cancel_i      (trig_cancel),
       .flush_i            (member_halt),
       .drive_valid_o      (drive_valid_o),
       .drive_pulse_o      (drive_pulse_o),
@@ -798,6 +807,10 @@ module aq_qcu
   // Protection attributes of register accesses carry no meaning here
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
+
+  // The engines' view for the decoder port's halt beats
+  logic unused_decoder_view;
+  assign unused_decoder_view = ^{engine_causes, dec_lane, dec_herald};
 
   // Normal-memory write attributes
   assign m_axi_awcache_o = 4'b0011;

@@ -21,6 +21,11 @@ def package_constants(path=PACKAGE_PATH):
         expression = match.group(2)
         if "$" in expression:
             continue
+        # One conditional operator, as SHELVE_LEAD_MIN has
+        if "?" in expression:
+            condition, rest = expression.split("?", 1)
+            chosen, other = rest.split(":", 1)
+            expression = f"({chosen}) if ({condition}) else ({other})"
         constants[match.group(1)] = eval(expression.replace("/", "//"), {}, constants)
     return constants
 

@@ -14,6 +14,7 @@ import numpy as np
 import yaml
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import aq_decoder  # noqa: E402
 import aq_depletion_corners  # noqa: E402
 import aq_signal as sig  # noqa: E402
 import aq_track as track  # noqa: E402
@@ -710,6 +711,7 @@ class Engine:
     def halt(self, cycle):
         """Group halt in `cycle`: everything in flight goes, and a halt record follows."""
         model = self.model
+        model.decoder.halt(cycle, self)
         for w in model.windows:
             if w.qubit == self.qubit and w.last + PKG["RESULT_LATENCY"] >= cycle:
                 w.abandoned = True
@@ -825,6 +827,7 @@ class Engine:
 
     def result_arrives(self, window, shot, index):
         cycle = window.last + PKG["RESULT_LATENCY"]
+        self.model.decoder.result(cycle, window, shot, index, self.accumulated(cycle))
         if not window.herald:
             self.model.feedback[self.qubit] = {"state": window.decided, "shot": shot & 0xFFFFFFFF,
                                                "index": index, "adc": window.adc_fault,
@@ -841,6 +844,7 @@ class Engine:
         first = cycle + WINDOW_START
         window = self.open_window(first, length, shot, reset_first=bool(reset), lru=lru,
                                   deplete=deplete)
+        window.index = index
         arrival = window.last + PKG["RESULT_LATENCY"]
         self.inflight.append((cycle, arrival))
         timestamp = self.model.now_of(first)
@@ -957,6 +961,8 @@ class Engine:
                 herald_first = end + latency + gap + 1
                 herald = self.open_window(herald_first, setup.herald_length, shot, herald=True,
                                           lru=lru, deplete=first_window.deplete)
+                herald.index = index
+                herald.scheduled = end + PKG["RESULT_LATENCY"]
                 end = herald.last
                 arrival = end + PKG["RESULT_LATENCY"]
                 self.later(arrival, 0, lambda w=herald: self.result_arrives(w, shot, index))
@@ -1142,6 +1148,7 @@ class Lane:
             self.late(cycle + 1)
 
     def halt(self):
+        self.model.decoder.lane_halted(self)
         self.state = HALTED
         self.pending = None
         self.held = None
@@ -1665,6 +1672,7 @@ class Model:
             members.setdefault(setup.group, []).append(q)
         watchdogs = case.get("watchdog", {})
         self.groups = {g: Group(self, m, int(watchdogs.get(g, 0))) for g, m in members.items()}
+        self.decoder = aq_decoder.Decoder(self, case)
 
     def setup_for(self, qubit, shot):
         setup = self.qubits[qubit]
@@ -2205,6 +2213,7 @@ def setup_script(model, case, script):
             script.write("FF_ENTRY", word, number, index)
         if table["enable"]:
             script.write("FF_CTRL", ff_pack("FF_CTRL", 1), number)
+    aq_decoder.setup_writes(model.decoder, script)
     mode = HDR.STREAM_CTRL_ENABLE_MASK
     if full_mode(case):
         mode |= HDR.STREAM_CTRL_FULL_MODE_MASK
@@ -2228,6 +2237,9 @@ def counter_access(model, case, op, name, index, value, resp, cycle, timed, mask
         stream = case.get("stream", {})
         if stream.get("drops") or stream.get("overload"):
             raise ModelError("COUNTER_CLEAR also clears DROP_COUNT, which the case checks at its end")
+        if model.decoder.used and not timed:
+            raise ModelError("COUNTER_CLEAR also clears DEC_DROP_COUNT, so it must be timed")
+        model.decoder.counter_clear(cycle)
         target = (None, None)
         value = 0
     elif name.startswith("COUNTER_") and name[8:].lower() in COUNTER_NAMES:
@@ -2332,6 +2344,17 @@ def host_actions(model, case, script, strobe_cycles):
                     "last": cycle + 2 if timed else cycle + 2 + LOOSE_SPAN}
             model.status_reads.append(read)
             line = Deferred(lambda read=read: status_line(model, read))
+            if timed:
+                exact(cycle, line)
+            else:
+                place(shot, offset, [line])
+            continue
+        if op in ("wr", "rd") and args[0] in aq_decoder.REGISTERS:
+            cycle = strobe_cycles[int(shot)] + int(offset)
+            try:
+                line = decoder_line(model, op, args, cycle, timed)
+            except aq_decoder.DecoderError as error:
+                raise ModelError(str(error)) from error
             if timed:
                 exact(cycle, line)
             else:
@@ -2500,6 +2523,19 @@ def host_actions(model, case, script, strobe_cycles):
             script.cost += HostScript.WRITE_COST * (1 if flags else 2)
         if not flags:
             loose_end = script.cost
+
+
+def decoder_line(model, op, args, cycle, timed):
+    """A DEC register access. A read whose value is 'auto' expects the port's state of its
+    sample cycle, which is known once the run is over."""
+    name, index, element, value = args[:4]
+    read = model.decoder.host_access(op, name, value, cycle, timed)
+    if op == "wr":
+        return f"wr {name} {index} {element} {int(value) & 0xFFFFFFFF:08x} {args[4]}"
+    mask, resp = int(args[4]), args[5]
+    if read is None:
+        return f"rd {name} {index} {element} {int(value) & 0xFFFFFFFF:08x} {mask:08x} {resp}"
+    return Deferred(lambda: f"rd {name} {index} {element} {read['value']:08x} {mask:08x} {resp}")
 
 
 def status_word(status):
@@ -2744,6 +2780,12 @@ def simulate_checked(case, origin=0, script=None):
     problems += check_expectations(case, model) + tracking_expectations(case, model)
     problems += depletion_expectations(case, model)
     try:
+        ready = aq_decoder.ready_pattern(case, [model], model.length)
+        model.decoder.run(ready, model.origin, model.length)
+        problems += aq_decoder.expectations(case, model, model.decoder)
+    except aq_decoder.DecoderError as error:
+        problems.append(str(error))
+    try:
         problems += track_timed.expectations(case, model)
     except track_timed.TimedError as error:
         problems.append(str(error))
@@ -2959,7 +3001,11 @@ def generate(case_path, out_dir):
         script.at(cut - 100)
         script.command("consume 0")
         script.at(cut)
-        script.command(f"reset {hold}")
+        if reset.get("early"):
+            script.command(f"reset_early {hold}")
+            aq_decoder.early_accesses(script)
+        else:
+            script.command(f"reset {hold}")
         script.read("REG_ID", HDR.REG_ID_RESET)
         script.write("REG_SCRATCH", 0x5A5A_A5A5)
         script.read("REG_SCRATCH", 0x5A5A_A5A5)
@@ -3027,6 +3073,14 @@ def generate(case_path, out_dir):
         f"{t.port} {t.qubit} {t.pulse} {t.phase_reset} {t.conditional}\n"
         for t in sorted(triggers, key=lambda t: (t.port, t.qubit)) if not t.dropped))
     write_readout(out, phases, case, length, count)
+    ready = aq_decoder.write_files(out, phases, case, length)
+    try:
+        for phase in phases:
+            phase.decoder.run(ready, phase.origin, length,
+                              cut=phase.cut if phase.cut < phase.length else None)
+    except aq_decoder.DecoderError as error:
+        raise ModelError(str(error)) from error
+    aq_decoder.write_beats(out, phases, case)
 
     # With the consumer paused, records past what the ring holds may drop. Records of bursts in
     # flight sit in the ring and the record FIFO at once, so the FIFO adds no sure room
@@ -3083,6 +3137,7 @@ def generate(case_path, out_dir):
     write_corners(out / "corners.txt", phases, records)
     aq_track_corners.append_tracking_corners(out / "corners.txt", phases)
     aq_depletion_corners.append_depletion_corners(out / "corners.txt", phases)
+    aq_decoder.append_corners(out / "corners.txt", phases)
     for number, phase in enumerate(phases):
         summary(phase, out, f" (run {number + 1} of {len(phases)})" if len(phases) > 1 else "")
     return phases
@@ -3167,6 +3222,10 @@ def finish_script(model, case, script, length):
         seen |= bits
         script.read("QSTATUS_ERROR", bits, mask, index=q)
     script.read("REG_ERROR_CAUSE", seen, mask)
+    try:
+        aq_decoder.final_reads(model.decoder, script)
+    except aq_decoder.DecoderError as error:
+        raise ModelError(str(error)) from error
 
 
 def write_groups(path, phases, case):
@@ -3287,6 +3346,8 @@ def summary(model, out, label=""):
         counts["lookup miss"] = len(lookups) - counts["lookup hit"]
     print(f"{out}{label}: {len(model.windows)} windows, {len(model.triggers)} triggers, "
           + ", ".join(f"{v} {k}" for k, v in counts.items() if v))
+    if model.decoder.used:
+        print(f"{out}{label}: {model.decoder.summary()}")
 
 
 def main(argv=None):

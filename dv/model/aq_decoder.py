@@ -2,6 +2,8 @@
 
 from __future__ import annotations
 
+import pathlib
+import shutil
 from dataclasses import dataclass
 
 import numpy as np
@@ -40,11 +42,11 @@ class Beat:
     shelved: int = 0
     causes: int = 0
     halt: int = 0
+    last: int = -1
     seq: int = -1
     written: int = -1
     port: int = -1
     dropped: bool = False
-    fixed: bool = False
     cut: bool = False
 
     def word(self):
@@ -89,15 +91,19 @@ def ready_pattern(case, phases, length):
 
 
 class Decoder:
-    def __init__(self, model, case):
+    def __init__(self, model, case, header):
         self.model = model
+        self.header = header
         spec = case.get("decoder")
         self.used = spec is not None
         spec = spec or {}
         full = (1 << model.count) - 1
-        self.enable = Settings(int(spec.get("enable", 1)) & 1 if self.used else 0)
-        self.mask = Settings(int(spec.get("mask", full)) & full if self.used else 0)
-        self.herald = Settings(int(spec.get("herald", 0)) & full if self.used else 0)
+        # Bits of qubits beyond the build are written as the case gives them and read as 0
+        self.written = (int(spec.get("enable", 1)), int(spec.get("mask", 0xFFFF)),
+                        int(spec.get("herald", 0)))
+        self.enable = Settings(self.written[0] & 1 if self.used else 0)
+        self.mask = Settings(self.written[1] & full if self.used else 0)
+        self.herald = Settings(self.written[2] & full if self.used else 0)
         self.full = full
         self.candidates = []
         self.withheld = {"herald_off": 0, "masked": 0, "disabled": 0}
@@ -137,7 +143,7 @@ class Decoder:
             cycle=cycle, qubit=window.qubit, kind=kind, timestamp=self.model.now_of(window.first),
             shot=shot & 0xFFFFFFFF, index=index, state=window.decided, adc_fault=int(window.adc_fault),
             herald=int(window.herald), shelved=int(bool(getattr(window, "shelved", False))),
-            causes=causes))
+            causes=causes, last=window.last))
 
     def lane_halted(self, lane):
         """The lane's measure request as it stands when a flush takes it, still waiting for the
@@ -254,8 +260,9 @@ class Decoder:
             high = bool(ready[cycle]) if cycle < len(ready) else True
             if cycle in reads:
                 reads[cycle]["value"] = {
-                    "DEC_STATUS": int(main is not None)
-                    | int(bool(fifo) or any(queues) or skid is not None) << 1,
+                    "DEC_STATUS": (self.header.DEC_STATUS_WAITING_MASK if main is not None else 0)
+                    | (self.header.DEC_STATUS_HELD_MASK
+                       if fifo or any(queues) or skid is not None else 0),
                     "DEC_SEQ": counter,
                     "DEC_DROP_COUNT": drop_count}.get(reads[cycle]["name"])
 
@@ -321,9 +328,6 @@ class Decoder:
             for beat in self.beats:
                 beat.cut = True
         self.end_state = {"seq": counter, "drop_count": drop_count, "end": cycle}
-        for beat in self.beats:
-            if not beat.dropped and beat.port >= 0:
-                beat.fixed = beat.port - beat.cycle == LATENCY
         return self
 
     def sent(self):
@@ -385,9 +389,10 @@ def expectations(case, model, decoder):
 def setup_writes(decoder, script):
     if not decoder.used:
         return
-    script.write("DEC_MASK", decoder.mask.at(-(1 << 59)))
-    script.write("DEC_HERALD", decoder.herald.at(-(1 << 59)))
-    script.write("DEC_CTRL", decoder.enable.at(-(1 << 59)))
+    enable, mask, herald = decoder.written
+    script.write("DEC_MASK", mask)
+    script.write("DEC_HERALD", herald)
+    script.write("DEC_CTRL", enable)
 
 
 def final_reads(decoder, script):
@@ -397,22 +402,41 @@ def final_reads(decoder, script):
     state = decoder.end_state
     if state["end"] > script.last_at():
         raise DecoderError(f"decoder traffic runs until {state['end']}, after the final reads")
+    header = decoder.header
     script.read("DEC_DROP_COUNT", state["drop_count"])
-    script.read("DEC_SEQ", state["seq"], SEQ_MASK)
-    script.read("DEC_STATUS", 0, 0x3)
-    script.read("DEC_MASK", decoder.mask.at(1 << 59), 0xFFFF)
-    script.read("DEC_HERALD", decoder.herald.at(1 << 59), 0xFFFF)
+    script.read("DEC_SEQ", state["seq"], header.DEC_SEQ_MASK)
+    script.read("DEC_STATUS", 0, header.DEC_STATUS_WAITING_MASK | header.DEC_STATUS_HELD_MASK)
+    script.read("DEC_MASK", decoder.mask.at(1 << 59), header.DEC_MASK_MASK)
+    script.read("DEC_HERALD", decoder.herald.at(1 << 59), header.DEC_HERALD_MASK)
 
 
-def early_accesses(script):
+def early_accesses(script, header):
     """Accesses offered from the first cycle out of reset: the port's registers hold their reset
     values, and an enable written then reads back."""
-    script.write("DEC_CTRL", 1)
-    script.read("DEC_CTRL", 1, 0x1)
-    script.read("DEC_SEQ", 0, SEQ_MASK)
-    script.read("DEC_DROP_COUNT", 0)
-    script.read("DEC_STATUS", 0, 0x3)
-    script.read("DEC_MASK", 0, 0xFFFF)
+    enable = header.DEC_CTRL_ENABLE_MASK
+    status = header.DEC_STATUS_WAITING_MASK | header.DEC_STATUS_HELD_MASK
+    script.write("DEC_CTRL", enable)
+    script.read("DEC_CTRL", enable, enable)
+    script.read("DEC_SEQ", header.REG_DEC_SEQ_RESET, header.DEC_SEQ_MASK)
+    script.read("DEC_DROP_COUNT", header.REG_DEC_DROP_COUNT_RESET)
+    script.read("DEC_STATUS", 0, status)
+    script.read("DEC_MASK", header.REG_DEC_MASK_RESET, header.DEC_MASK_MASK)
+
+
+def same_as(case, case_path, out, generate):
+    """A case that names another with `same_as` differs from it in the decoder's settings only, so
+    both must expect the same records, triggers and converter words."""
+    other = (case.get("decoder") or {}).get("same_as")
+    if not other:
+        return
+    other_out = out.parent / f"{out.name}.same_as"
+    generate(pathlib.Path(case_path).parent / f"{other}.yaml", other_out)
+    names = ["records.txt", "drive.txt", "readout.txt", "outcomes.txt", "stim.mem"]
+    names += sorted(path.name for path in out.glob("adc*.mem"))
+    for name in names:
+        if (out / name).read_bytes() != (other_out / name).read_bytes():
+            raise DecoderError(f"{name} differs from that of {other}")
+    shutil.rmtree(other_out)
 
 
 def write_files(out, phases, case, length):
@@ -423,14 +447,13 @@ def write_files(out, phases, case, length):
 
 
 def write_beats(out, phases, case):
-    """decoder.txt, every beat expected at the port in order, as the cycle that must take it (-1
-    where the TREADY pattern leaves it open), whether a reset cuts its run, its kind and its word."""
-    pinned = (case.get("decoder") or {}).get("ready", "high") == "high"
+    """decoder.txt, every beat expected at the port in order, as the cycle that takes it, whether a
+    reset cuts its run, its kind, the port cycle of its window's last converter word (-1 for a
+    halt beat) and its word."""
     lines = []
     for phase in phases:
         for b in sorted(phase.decoder.sent(), key=lambda b: b.port):
-            cycle = b.port if pinned or b.fixed else -1
-            lines.append(f"{cycle} {int(b.cut)} {KINDS[b.kind]} {b.word():032x}")
+            lines.append(f"{b.port} {int(b.cut)} {KINDS[b.kind]} {b.last} {b.word():032x}")
     (out / "decoder.txt").write_text("".join(line + "\n" for line in lines))
 
 

@@ -1672,7 +1672,7 @@ class Model:
             members.setdefault(setup.group, []).append(q)
         watchdogs = case.get("watchdog", {})
         self.groups = {g: Group(self, m, int(watchdogs.get(g, 0))) for g, m in members.items()}
-        self.decoder = aq_decoder.Decoder(self, case)
+        self.decoder = aq_decoder.Decoder(self, case, HDR)
 
     def setup_for(self, qubit, shot):
         setup = self.qubits[qubit]
@@ -3003,7 +3003,7 @@ def generate(case_path, out_dir):
         script.at(cut)
         if reset.get("early"):
             script.command(f"reset_early {hold}")
-            aq_decoder.early_accesses(script)
+            aq_decoder.early_accesses(script, HDR)
         else:
             script.command(f"reset {hold}")
         script.read("REG_ID", HDR.REG_ID_RESET)
@@ -3140,6 +3140,10 @@ def generate(case_path, out_dir):
     aq_decoder.append_corners(out / "corners.txt", phases)
     for number, phase in enumerate(phases):
         summary(phase, out, f" (run {number + 1} of {len(phases)})" if len(phases) > 1 else "")
+    try:
+        aq_decoder.same_as(case, case_path, out, generate)
+    except aq_decoder.DecoderError as error:
+        raise ModelError(str(error)) from error
     return phases
 
 

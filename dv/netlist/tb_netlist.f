@@ -3,6 +3,7 @@ rtl/pkg/aq_pkg.sv
 dv/tb/tb_adc_phy.sv
 dv/tb/tb_drive.sv
 dv/tb/tb_readout.sv
+dv/tb/tb_decoder.sv
 dv/tb/tb_qubit.sv
 dv/tb/tb_feedforward.sv
 dv/tb/tb_axi_mem.sv

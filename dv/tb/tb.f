@@ -2,6 +2,7 @@
 dv/tb/tb_adc_phy.sv
 dv/tb/tb_drive.sv
 dv/tb/tb_readout.sv
+dv/tb/tb_decoder.sv
 dv/tb/tb_qubit.sv
 dv/tb/tb_feedforward.sv
 dv/tb/tb_axi_mem.sv

@@ -37,7 +37,10 @@ module tb_cover
     input logic [NumQubits-1:0][PULSE_ID_WIDTH-1:0] drive_pulse_i,
     input logic [NumQubits-1:0]        drive_ready_i,
     input logic [NumQubits-1:0]        readout_valid_i,
-    input logic [NumQubits-1:0]        readout_ready_i
+    input logic [NumQubits-1:0]        readout_ready_i,
+    input logic                        dec_valid_i,
+    input logic                        dec_ready_i,
+    input int                          dec_kind_i
 );
 
   import "DPI-C" function longint tb_reg_addr(
@@ -103,6 +106,8 @@ module tb_cover
   int depletion_ready;
   int depletion_pending;
   int depletion_event;
+  int decoder_kind;
+  int decoder_event;
 
   covergroup opcodes;
     opcode: coverpoint opcode {
@@ -482,6 +487,29 @@ module tb_cover
   depletion_readies depletion_readies_seen = new();
   depletion_pendings depletion_pendings_seen = new();
   depletion_events depletion_events_seen = new();
+
+  // Decoder port
+  covergroup decoder_beats;
+    kind: coverpoint decoder_kind {
+      bins plain = {1};
+      bins first = {2};
+      bins herald = {3};
+      bins halt = {4};
+    }
+  endgroup
+
+  covergroup decoder_events;
+    event_id: coverpoint decoder_event {
+      bins herald_off = {1};
+      bins queue_full = {2};
+      bins fifo_full = {3};
+      bins sixteen_results = {4};
+      bins ready_low_waiting = {5};
+    }
+  endgroup
+
+  decoder_beats decoder_beats_seen = new();
+  decoder_events decoder_events_seen = new();
 
   // Register addresses
   longint retry_addr[NumQubits];
@@ -1394,6 +1422,10 @@ module tb_cover
             tracking_corner(name, count);
             continue;
           end
+          if (name.substr(0, 7) == "decoder_") begin
+            decoder_corner(name, count);
+            continue;
+          end
           if (name == "depletion_halt_pending") begin
             depletion_event = 1;
             repeat (count) depletion_events_seen.sample();
@@ -1430,6 +1462,31 @@ module tb_cover
       if (name.substr(0, 7) == "ff_miss_") ff_misses_seen.sample();
       else ff_events_seen.sample();
     end
+  endtask
+
+  // Kinds of the beats taken at the port, and a beat that waits for TREADY there. The model
+  // gives what the port cannot show: a herald result that DEC_HERALD kept back, a full queue
+  // or FIFO, and 16 results in one cycle
+  always @(posedge clk_i) begin
+    if (dec_kind_i != 0) begin
+      decoder_kind = dec_kind_i;
+      decoder_beats_seen.sample();
+    end
+    if (rst_ni && dec_valid_i === 1'b1 && dec_ready_i !== 1'b1) begin
+      decoder_event = 5;
+      decoder_events_seen.sample();
+    end
+  end
+
+  task automatic decoder_corner(input string name, input int count);
+    case (name)
+      "decoder_herald_off": decoder_event = 1;
+      "decoder_queue_full": decoder_event = 2;
+      "decoder_fifo_full": decoder_event = 3;
+      "decoder_sixteen": decoder_event = 4;
+      default: $fatal(1, "corners.txt: unknown corner %s", name);
+    endcase
+    repeat (count) decoder_events_seen.sample();
   endtask
 
   task automatic tracking_corner(input string name, input int count);

@@ -226,13 +226,15 @@ module tb_host
     return addr;
   endfunction
 
-  // Reset, asserted from the cycle after the command for `hold` cycles
-  task automatic apply_reset(input int hold);
+  // Reset, asserted from the cycle after the command for `hold` cycles. The script goes on
+  // `settle` cycles after the release, so with 0 its next access is offered in the first cycle
+  // out of reset
+  task automatic apply_reset(input int hold, input int settle);
     in_reset = 1;
     rst_no <= 1'b0;
     repeat (hold) @(posedge clk_i);
     rst_no <= 1'b1;
-    repeat (2) @(posedge clk_i);
+    repeat (settle) @(posedge clk_i);
     in_reset = 0;
   endtask
 
@@ -277,7 +279,12 @@ module tb_host
         "reset": begin
           void'($fscanf(fd, "%d\n", value));
           consumer_cut();
-          apply_reset(int'(value));
+          apply_reset(int'(value), 2);
+        end
+        "reset_early": begin
+          void'($fscanf(fd, "%d\n", value));
+          consumer_cut();
+          apply_reset(int'(value), 0);
         end
         "wr": begin
           void'($fscanf(fd, "%s %d %d %h %d\n", name, index, element, value, resp_expected));

@@ -55,6 +55,9 @@ module tb_qcu #(
   logic [NumQubits-1:0] readout_valid;
   logic [NumQubits-1:0][PULSE_ID_WIDTH-1:0] readout_pulse;
   logic [NumQubits-1:0] readout_ready;
+  logic dec_tvalid;
+  logic dec_tready;
+  logic [DECODER_DATA_WIDTH-1:0] dec_tdata;
   logic m_axi_awvalid;
   logic m_axi_awready;
   logic [AXI_ID_WIDTH-1:0] m_axi_awid;
@@ -83,6 +86,9 @@ module tb_qcu #(
   int readout_errors;
   int readout_seen;
   int readout_dropped;
+  int decoder_errors;
+  int decoder_taken;
+  int decoder_kind;
   int qubit_checked;
   int port_errors = 0;
 
@@ -126,6 +132,9 @@ module tb_qcu #(
       .readout_valid_o(readout_valid),
       .readout_pulse_o(readout_pulse),
       .readout_ready_i(readout_ready),
+      .dec_tvalid_o(dec_tvalid),
+      .dec_tready_i(dec_tready),
+      .dec_tdata_o(dec_tdata),
       .m_axi_awvalid_o(m_axi_awvalid),
       .m_axi_awready_i(m_axi_awready),
       .m_axi_awid_o(m_axi_awid),
@@ -204,6 +213,20 @@ module tb_qcu #(
       .errors_o(readout_errors),
       .seen_o(readout_seen),
       .dropped_o(readout_dropped)
+  );
+
+  tb_decoder #(
+      .Depth(TraceDepth)
+  ) u_decoder (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cycle_i(cycle),
+      .valid_i(dec_tvalid),
+      .data_i(dec_tdata),
+      .ready_o(dec_tready),
+      .errors_o(decoder_errors),
+      .taken_o(decoder_taken),
+      .kind_o(decoder_kind)
   );
 
   tb_qubit #(
@@ -315,7 +338,10 @@ module tb_qcu #(
       .drive_pulse_i(drive_pulse),
       .drive_ready_i(drive_ready),
       .readout_valid_i(readout_valid),
-      .readout_ready_i(readout_ready)
+      .readout_ready_i(readout_ready),
+      .dec_valid_i(dec_tvalid),
+      .dec_ready_i(dec_tready),
+      .dec_kind_i(decoder_kind)
   );
 
   // Ports stay quiet from reset until the logic is out of it
@@ -346,7 +372,7 @@ module tb_qcu #(
     // Control outputs known from the first cycle out of reset
     if (!in_reset && $isunknown({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
                                  s_axil_rvalid, m_axi_awvalid, m_axi_wvalid, m_axi_bready, drive_valid,
-                                 readout_valid, irq})) begin
+                                 readout_valid, irq, dec_tvalid})) begin
       port_errors++;
       if (port_errors <= 20)
         $display("ERROR: unknown control output at cycle %0d: axil %b%b%b%b%b axi %b%b%b drive %b readout %b irq %b",
@@ -415,13 +441,14 @@ module tb_qcu #(
     wait (&traces_loaded);
     u_drive.load(case_dir);
     u_readout.load(case_dir);
+    u_decoder.load(case_dir);
     u_qubit.load(case_dir);
     u_feedforward.load(case_dir);
     u_host.run_script(case_dir);
     if (u_host.gap_check) u_host.consumer_overflow_check();
     repeat (drain_cycles) @(posedge clk);
 
-    errors = u_drive.missing() + u_readout.missing() + u_host.consumer_report();
+    errors = u_drive.missing() + u_readout.missing() + u_decoder.missing() + u_host.consumer_report();
     if (u_mem.most_in_flight > MaxBursts) begin
       errors++;
       $display("ERROR: %0d bursts in flight, at most %0d allowed", u_mem.most_in_flight, MaxBursts);
@@ -429,10 +456,11 @@ module tb_qcu #(
     u_qubit.report();
     u_feedforward.report();
     errors += host_errors + memory_errors + drive_errors + readout_errors + u_qubit.errors
-        + u_feedforward.errors + port_errors;
+        + u_feedforward.errors + port_errors + decoder_errors;
     $display("case %s: %0d cycles, %0d triggers, %0d conditional checks, %0d bursts, %0d records",
              case_dir, cycle, drive_seen, qubit_checked, memory_bursts, u_host.records_checked);
     $display("readout: %0d depletion triggers, %0d met a low ready", readout_seen, readout_dropped);
+    u_decoder.report();
     $display("stream: worst FIFO occupancy %0d, most bursts in flight %0d", fifo_worst,
              u_mem.most_in_flight);
     $display("stream: worst delivery %0d cycles (qubit %0d, shot %0d)", u_host.worst_delivery,

@@ -1565,7 +1565,28 @@ def generate(seed, build=None):
             clear_pulse(entry, qubits[q])
     for patch in case.get("patches", []):
         clear_pulse(patch[4], qubits[patch[2]])
+
+    case["decoder"] = draw_decoder(random.Random(f"decoder {seed}"), count, len(offsets))
     return case
+
+
+def draw_decoder(dc, count, shot_count):
+    """Decoder port settings and a TREADY pattern. Most cases serve most qubits, and a low span
+    of up to 400 cycles fills the FIFO and the queues where results are dense."""
+    settings = {"enable": int(dc.random() < 0.9)}
+    if dc.random() < 0.3:
+        settings["mask"] = 0xFFFF
+    else:
+        settings["mask"] = sum(1 << q for q in range(16) if dc.random() < 0.8)
+    settings["herald"] = sum(1 << q for q in range(16) if dc.random() < 0.5)
+    kind = dc.random()
+    if kind < 0.3:
+        settings["ready"] = {"percent": dc.choice((5, 10, 25, 50, 75, 90))}
+    elif kind < 0.6:
+        spans = [[dc.randrange(shot_count), dc.randint(0, 200), dc.randint(20, 400)]
+                 for _ in range(dc.randint(1, 3))]
+        settings["ready"] = {"low": spans, "percent": dc.choice((50, 100, 100))}
+    return settings
 
 
 def clear_pulse(entry, qubit):
@@ -1670,6 +1691,18 @@ def features(case):
     for entry in case.get("host", []):
         if entry[2] in ("snap@", "track_status@"):
             found.add(entry[2].rstrip("@"))
+
+    # Decoder port
+    decoder = case.get("decoder", {})
+    if not decoder.get("enable"):
+        found.add("decoder off")
+    elif decoder.get("mask") != 0xFFFF:
+        found.add("decoder partial mask")
+    ready = decoder.get("ready", {})
+    if "low" in ready:
+        found.add("decoder ready low spans")
+    elif "percent" in ready:
+        found.add("decoder ready random")
     return sorted(found)
 
 

@@ -847,6 +847,80 @@ A port cycle's count is final once the delay has passed it, because any later tr
 a window that ended after it. With a delay of 0 no trigger is ever pending, so those qubits count for
 no pending bin.
 
+The decoder bins take the kind of each beat from the model's list as the testbench matches the beat
+at the port, since plain and first windows look alike there. The bins are:
+
+=================================== ============== ===================================================
+bin                                 taken from     hit by
+=================================== ============== ===================================================
+``decoder_beats``: ``plain``,       decoder port   a beat taken at the port that the model lists as
+``first``, ``herald``, ``halt``                    that kind
+``decoder_events``:                 decoder port   ``dec_tvalid_o`` high and ``dec_tready_i`` low
+``ready_low_waiting``                              out of reset
+``decoder_events``: ``herald_off``  model          ``decoder_herald_off``: a herald result that
+                                                   DEC_HERALD kept off the port
+``decoder_events``: ``queue_full``  model          ``decoder_queue_full``: a beat dropped at a full
+                                                   queue
+``decoder_events``: ``fifo_full``   model          ``decoder_fifo_full``: a cycle in which the full
+                                                   FIFO held the arbiter off
+``decoder_events``:                 model          ``decoder_sixteen``: 16 results in one cycle
+``sixteen_results``
+=================================== ============== ===================================================
+
+Decoder port cases
+~~~~~~~~~~~~~~~~~~
+
+``dv/model/aq_decoder.py`` follows the decoder port cycle by cycle. The control model hands it every
+result that reaches an engine and every halt or restart flush, and it judges them by the settings of
+their own cycle, then runs the queues, the arbiter, the FIFO and the output slice under the case's
+TREADY pattern, with the sequence counter, DEC_DROP_COUNT and DEC_STATUS. It writes the TREADY bit of
+every cycle (``dec_ready.mem``) and the beats in port order (``decoder.txt``), each with the cycle
+that takes it. The rules of Decoder port fix every stage, so every beat is checked in its cycle.
+
+The testbench (``dv/tb/tb_decoder.sv``) drives ``dec_tready_i`` from the pattern and fails a case on
+any of these:
+
+* a beat taken in a cycle other than the model's, or with other data, or one the model does not have,
+* a beat of the model that never comes, except the last ones before a global reset,
+* ``dec_tvalid_o`` not low in reset or in the first cycle after it, or unknown out of reset,
+* a beat that leaves the port, or changes its data, before it is taken,
+* a nonzero reserved field.
+
+The final reads of every case compare DEC_DROP_COUNT, DEC_SEQ, DEC_STATUS, DEC_MASK and DEC_HERALD
+with the model. A case may also read DEC registers during the run with the value ``auto``, which the
+model fills in from its state in the read's sample cycle. Each case below also lists beats with their
+arrival and port cycles, causes and counts worked out by hand, and the model checks them before the
+case runs.
+
+======================== ================================================================================
+case                     what it shows
+======================== ================================================================================
+``dec_fields``           the fields of plain, first and herald beats in two shots, a herald with its
+                         DEC_HERALD bit clear, a masked qubit, an ADC fault and cause state
+``dec_latency``          windows of 4 to 200 words, each beat taken in E + 22
+``dec_causes``           cause channel from a dropped play (the example of Decoder port), a late shot
+                         and a timed-out shot, and the arbiter's order for two results of one cycle
+``dec_halt``             a halt and a restart of running groups with windows open, a window whose result
+                         would arrive in the halt cycle, herald rounds with the herald bit set and
+                         clear, and beats of the other groups untouched
+``dec_settings``         DEC_MASK, DEC_HERALD and DEC_CTRL written so that cycle 2 and cycle 3 of a
+                         write meet results, and a DEC_STATUS read after the port is disabled
+``dec_ready_low``        TREADY low for 400 cycles under 80 results: FIFO, slice and queues full, 14
+                         drops, and the same records, triggers and converter words as
+                         ``dec_ready_high``, which the model checks
+``dec_counters``         a DEC_DROP_COUNT load whose execute cycle meets drops, a DEC_SEQ load in a
+                         cycle that writes a beat and counts drops, the numbers wrapping through 0, and
+                         DEC_DROP_COUNT stopping at 0xFFFFFFFF
+``dec_reset``            a global reset with 32 beats queued behind a low TREADY, accesses from the first
+                         cycle out of reset, and numbers from 0 again
+``small_dec``            the 1 x 4 build, with mask and herald bits beyond the build ignored
+``dec_rate266``          16 results in one cycle every 266 cycles under TREADY high on 25% of cycles,
+                         none lost
+``dec_rate32``           16 results in one cycle every 32 cycles with TREADY high, none lost
+``dec_overload``         back-to-back 4-word windows on every qubit, 1,775 of the 2,560 beats of the burst
+                         dropped at the queues
+======================== ================================================================================
+
 Depletion cases
 ~~~~~~~~~~~~~~~
 
@@ -921,6 +995,13 @@ on a random share of the cycles, which the testbench keeps out of every port cyc
 three spans of 2 to 40 cycles per shot, which can meet a trigger. In the other 30% a quarter of the
 triggers of windows on the strobe's time meet a low ready in their port cycle, and one in three of
 those lows sits in the cycle before or after instead, where it marks nothing.
+
+The decoder port draws from a stream of its own, so the earlier draws of a seed stay as they were.
+The port is enabled in 90% of the cases. Every qubit is in the mask with a chance of 80%, or all of
+them in 30% of the cases, and each herald bit is set with a chance of 50%. TREADY is high throughout
+in 40% of the cases, high on a random share of 5% to 90% of the cycles in 30%, and in the other 30% it
+is low in one to three spans of 20 to 400 cycles, placed after a shot's strobe, and high or random
+elsewhere.
 
 Mutants
 ~~~~~~~

@@ -903,6 +903,9 @@ case                     what it shows
 ``dec_halt``             a halt and a restart of running groups with windows open, a window whose result
                          would arrive in the halt cycle, herald rounds with the herald bit set and
                          clear, and beats of the other groups untouched
+``dec_halt_edges``       a MEASURE presented in the halt cycle, a herald window in the first cycle of its
+                         round with its herald bit set and clear, and a result in the cycle before the
+                         halt
 ``dec_settings``         DEC_MASK, DEC_HERALD and DEC_CTRL written so that cycle 2 and cycle 3 of a
                          write meet results, and a DEC_STATUS read after the port is disabled
 ``dec_ready_low``        TREADY low for 400 cycles under 80 results: FIFO, slice and queues full, 14

@@ -4,7 +4,7 @@
 // its halt, enters its qubit's queue of two, shared with the result stream's staging code. The
 // arbiter's grant is the FIFO write, where the beat takes its sequence number, and the granted beat
 // lands in the stage's move register, which serves as the FIFO's newest entry. An empty FIFO passes
-// that entry straight to the port slice, so a beat is read in t + 2 and on the port in t + 3.
+// that entry straight to the port slice, so a beat reaches the port three cycles after its result.
 
 `include "aq_assert.svh"
 
@@ -98,6 +98,7 @@ module aq_decoder_port
     decoder_pending_t herald_q;
     cause_t           halt_causes_q;
     shot_t            halt_shot_q;
+    logic             herald_counts;
     decoder_pending_t window;
     logic             halt_wanted;
     entry_t           halt_entry;
@@ -137,10 +138,12 @@ module aq_decoder_port
       end
     end
 
-    // A lane window is older than any herald window the engine has open
-    assign window = lane_q.valid ? lane_q : herald_q;
-    assign halt_wanted = halt_q && window.valid && cfg_i.enable && cfg_i.mask[q] &&
-                         (!window.herald || cfg_i.herald[q]);
+    // An open herald is older than any lane window beside it, which can only be a request that
+    // waits for the engine. Without its herald bit the herald does not count, and the lane window
+    // is then the oldest.
+    assign herald_counts = herald_q.valid && cfg_i.herald[q];
+    assign window = herald_counts ? herald_q : lane_q;
+    assign halt_wanted = halt_q && window.valid && cfg_i.enable && cfg_i.mask[q];
 
     always_comb begin
       halt_entry           = '0;

@@ -191,6 +191,7 @@ module aq_qcu
   logic [NumQubits-1:0] win_deplete;
   logic [NumQubits-1:0] trig_valid;
   drive_req_t [NumQubits-1:0] trig;
+  logic [NumQubits-1:0] trig_cancel;
   logic [NumQubits-1:0] drive_fault;
   logic [NumQubits-1:0] drive_played;
   logic [NumQubits-1:0] drive_busy;
@@ -253,7 +254,6 @@ module aq_qcu
   logic [DECODER_SEQ_WIDTH-1:0] dec_seq;
   logic [$clog2(NumQubits+1)-1:0] dec_drop_count;
   logic [1:0] dec_status;
-  decoder_pending_t [NumQubits-1:0] dec_lane_window;
 
   // Latency budget
   `AQ_STATIC_ASSERT(g_latency_budget, latency_budget_ok())
@@ -681,6 +681,7 @@ module aq_qcu
         .own_result_i   (own_result[q]),
         .trig_valid_o   (trig_valid[q]),
         .trig_o         (trig[q]),
+        .trig_cancel_o  (trig_cancel[q]),
         .drive_fault_i  (drive_fault[q]),
         .drive_played_i (drive_played[q]),
         .readout_fault_i(readout_fault[q]),
@@ -752,6 +753,7 @@ module aq_qcu
       .ff_i               (ff_trig),
       .trig_valid_i       (trig_valid),
       .trig_i             (trig),
+      .trig_cancel_i      (trig_cancel),
       .flush_i            (member_halt),
       .drive_valid_o      (drive_valid_o),
       .drive_pulse_o      (drive_pulse_o),
@@ -815,18 +817,7 @@ module aq_qcu
       .m_axi_bresp_i  (m_axi_bresp_i)
   );
 
-  // Decoder port. A lane's measure counts as outstanding from the cycle it presents the request, so
-  // a request that still waits for meas_ready stands in when the engine has no lane window open.
-  for (genvar q = 0; q < NumQubits; q++) begin : g_decoder_window
-    always_comb begin
-      dec_lane_window[q] = dec_lane[q];
-      if (!dec_lane[q].valid && meas_valid[q]) begin
-        dec_lane_window[q] = '{valid: 1'b1, herald: 1'b0, shelved: meas[q].shelve,
-                               index: meas[q].index};
-      end
-    end
-  end
-
+  // Decoder port
   aq_decoder_port #(
       .NUM_QUBITS(NumQubits)
   ) u_decoder_port (
@@ -839,7 +830,7 @@ module aq_qcu
       .shot_i         (lane_shot),
       .causes_i       (engine_causes),
       .halt_i         (member_halt),
-      .lane_window_i  (dec_lane_window),
+      .lane_window_i  (dec_lane),
       .herald_window_i(dec_herald),
       .seq_load_i     (dec_seq_load),
       .seq_value_i    (dec_seq_value),

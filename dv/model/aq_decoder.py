@@ -141,7 +141,8 @@ class Decoder:
             return
         self.candidates.append(Beat(
             cycle=cycle, qubit=window.qubit, kind=kind, timestamp=self.model.now_of(window.first),
-            shot=shot & 0xFFFFFFFF, index=index, state=window.decided, adc_fault=int(window.adc_fault),
+            shot=shot & 0xFFFFFFFF, index=index, state=getattr(window, "reported", window.decided),
+            adc_fault=int(window.adc_fault),
             herald=int(window.herald), shelved=int(bool(getattr(window, "shelved", False))),
             causes=causes, last=window.last))
 
@@ -169,7 +170,7 @@ class Decoder:
                     continue
                 start = scheduled + 1
             else:
-                start = w.first - PKG["ENGINE_REQ_DEPTH"] - PKG["WINDOW_LEAD"]
+                start = getattr(w, "accepted", w.first - PKG["ENGINE_REQ_DEPTH"] - PKG["WINDOW_LEAD"])
             if start <= cycle <= arrival:
                 outstanding.append(w)
         oldest = min(outstanding, key=lambda w: w.first, default=None)

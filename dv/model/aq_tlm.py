@@ -845,6 +845,7 @@ class Engine:
         window = self.open_window(first, length, shot, reset_first=bool(reset), lru=lru,
                                   deplete=deplete)
         window.index = index
+        window.accepted = cycle
         arrival = window.last + PKG["RESULT_LATENCY"]
         self.inflight.append((cycle, arrival))
         timestamp = self.model.now_of(first)

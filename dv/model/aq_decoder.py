@@ -20,6 +20,8 @@ HALT_CAUSE = 1 << 5
 # A write offered in p holds from p + 3, and a read offered in p samples in p + 2
 WRITE_HOLDS = 3
 READ_SAMPLES = 2
+# Cycles the final reads wait for the port to drain
+DRAIN_LIMIT = 2000
 REGISTERS = ("DEC_CTRL", "DEC_MASK", "DEC_HERALD", "DEC_DROP_COUNT", "DEC_SEQ", "DEC_STATUS")
 KINDS = {"plain": 1, "first": 2, "herald": 3, "halt": 4}
 
@@ -400,13 +402,14 @@ def final_reads(decoder, script):
     """Counters, settings and status once every beat has left."""
     if not decoder.used:
         return
+    # A low TREADY span near the end can hold beats past the other final reads, so the port is
+    # polled until it is empty
     state = decoder.end_state
-    if state["end"] > script.last_at():
-        raise DecoderError(f"decoder traffic runs until {state['end']}, after the final reads")
     header = decoder.header
+    status = header.DEC_STATUS_WAITING_MASK | header.DEC_STATUS_HELD_MASK
+    script.command(f"poll DEC_STATUS 0 0 00000000 {status:08x} {DRAIN_LIMIT}")
     script.read("DEC_DROP_COUNT", state["drop_count"])
     script.read("DEC_SEQ", state["seq"], header.DEC_SEQ_MASK)
-    script.read("DEC_STATUS", 0, header.DEC_STATUS_WAITING_MASK | header.DEC_STATUS_HELD_MASK)
     script.read("DEC_MASK", decoder.mask.at(1 << 59), header.DEC_MASK_MASK)
     script.read("DEC_HERALD", decoder.herald.at(1 << 59), header.DEC_HERALD_MASK)
 

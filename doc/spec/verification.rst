@@ -886,8 +886,8 @@ any of these:
 * a beat that leaves the port, or changes its data, before it is taken,
 * a nonzero reserved field.
 
-The final reads of every case compare DEC_DROP_COUNT, DEC_SEQ, DEC_STATUS, DEC_MASK and DEC_HERALD
-with the model. A case may also read DEC registers during the run with the value ``auto``, which the
+At the end of every case the host polls DEC_STATUS until the port is empty, and then compares
+DEC_DROP_COUNT, DEC_SEQ, DEC_MASK and DEC_HERALD with the model. A case may also read DEC registers during the run with the value ``auto``, which the
 model fills in from its state in the read's sample cycle. Each case below also lists beats with their
 arrival and port cycles, causes and counts worked out by hand, and the model checks them before the
 case runs.

@@ -909,8 +909,8 @@ case                     what it shows
 ``dec_settings``         DEC_MASK, DEC_HERALD and DEC_CTRL written so that cycle 2 and cycle 3 of a
                          write meet results, and a DEC_STATUS read after the port is disabled
 ``dec_ready_low``        TREADY low for 400 cycles under 80 results: FIFO, slice and queues full, 14
-                         drops, and the same records, triggers and converter words as
-                         ``dec_ready_high``, which the model checks
+                         drops, DEC_DROP_COUNT cleared by COUNTER_CLEAR, and the same records, triggers
+                         and converter words as ``dec_ready_high``, which the model checks
 ``dec_counters``         a DEC_DROP_COUNT load whose execute cycle meets drops, a DEC_SEQ load in a
                          cycle that writes a beat and counts drops, the numbers wrapping through 0, and
                          DEC_DROP_COUNT stopping at 0xFFFFFFFF

@@ -130,7 +130,7 @@ Registers marked as input show the named port of the block.
 offset  name             type   reset        fields
 ======= ================ ====== ============ ====================================================
 0x000   ID               RO     0x41514355   "AQCU"
-0x004   VERSION          RO     0x00010004   [31:16] major, [15:0] minor
+0x004   VERSION          RO     0x00010006   [31:16] major, [15:0] minor
 0x008   CONFIG           RO     0x00100802   [7:0] feedlines, [15:8] qubits per feedline,
                                              [23:16] qubits (value of the 2 x 8 build)
 0x00C   SCRATCH          RW     0            free for software

@@ -142,7 +142,7 @@ package aq_reg_pkg;
 
   // Constant registers
   localparam reg_data_t ID_VALUE = 32'h4151_4355;
-  localparam reg_data_t VERSION_VALUE = 32'h0001_0004;
+  localparam reg_data_t VERSION_VALUE = 32'h0001_0006;
 
   // Fields
   localparam int unsigned CMD_COUNTER_CLEAR = 0;

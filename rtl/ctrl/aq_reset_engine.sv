@@ -39,7 +39,9 @@ module aq_reset_engine
     input  logic           window_busy_i,
     // own results from the feedback network
     input  logic           own_valid_i,
+    // verilator lint_off UNUSEDSIGNAL // the window length and the physical class serve the tracker
     input  result_t        own_result_i,
+    // verilator lint_on UNUSEDSIGNAL
     // triggers to drive_if and its reports
     output logic           trig_valid_o,
     output drive_req_t     trig_o,
@@ -149,7 +151,6 @@ module aq_reset_engine
   engine_window_t request_window;
   engine_window_t issue_window;
   window_len_t    issue_length;
-  logic           issue_deplete;
   meas_tag_t      reset_tag_q;
   logic           reset_deplete_q;
   engine_window_t deferred_window_q;
@@ -177,15 +178,12 @@ module aq_reset_engine
       issue_window.tag = reset_tag_q;
       issue_window.tag.herald = 1'b1;
       issue_length = cfg_i.herald_length;
-      issue_deplete = reset_deplete_q;
     end else if (deferred_issue) begin
       issue_window = deferred_window_q;
       issue_length = deferred_length_q;
-      issue_deplete = deferred_deplete_q;
     end else begin
       issue_window = request_window;
       issue_length = meas_i.length;
-      issue_deplete = meas_i.deplete;
     end
   end
 
@@ -201,7 +199,10 @@ module aq_reset_engine
     if (issue) begin
       win_req_data_o.length <= issue_length;
       win_req_data_o.tag <= issue_window.tag;
-      win_deplete_o <= issue_deplete;
+      win_deplete_o <= herald_issue ? reset_deplete_q : meas_i.deplete;
+      if (deferred_issue) begin
+        win_deplete_o <= deferred_deplete_q;
+      end
     end
     if (accept_shelved) begin
       deferred_window_q <= request_window;
@@ -212,16 +213,33 @@ module aq_reset_engine
 
   // Shelve lead. A shelved window is requested D cycles after the cycle in which it would have been
   // requested without the flag, both for an accepted measure and for a herald. The two never wait at
-  // once, because no measure is accepted while a reset runs or while a deferred window waits.
+  // once, because no measure is accepted while a reset runs or while a deferred window waits. The
+  // counter loads the lead while it is idle, which keeps the acceptance off its load path. Each kind
+  // of issue gets a strobe register of its own, because the strobes select the window, its length
+  // and its due cycle.
   logic                         lead_start;
   logic                         lead_herald;
+  logic                         lead_herald_next;
+  logic                         lead_issue_next;
   logic                         lead_pending_q;
   logic                         lead_herald_q;
   logic [SHELVE_LEAD_WIDTH-1:0] lead_wait_q;
   logic                         lead_issue_q;
+  logic                         deferred_issue_q;
+  logic                         lead_herald_issue_q;
   logic                         deferred_pending;
 
   assign lead_start = accept_shelved || lead_herald;
+
+  always_comb begin
+    if (lead_start) begin
+      lead_herald_next = lead_herald;
+      lead_issue_next = cfg_i.shelve_lead <= SHELVE_LEAD_WIDTH'(1);
+    end else begin
+      lead_herald_next = lead_herald_q;
+      lead_issue_next = lead_pending_q && !lead_issue_q && lead_wait_q == '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,24 +247,34 @@ module aq_reset_engine
       lead_herald_q <= 1'b0;
       lead_wait_q <= '0;
       lead_issue_q <= 1'b0;
+      deferred_issue_q <= 1'b0;
+      lead_herald_issue_q <= 1'b0;
     end else if (clear) begin
       lead_pending_q <= 1'b0;
       lead_herald_q <= 1'b0;
       lead_wait_q <= '0;
       lead_issue_q <= 1'b0;
-    end else if (lead_start) begin
-      lead_pending_q <= 1'b1;
-      lead_herald_q <= lead_herald;
-      lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(2);
-      lead_issue_q <= cfg_i.shelve_lead <= SHELVE_LEAD_WIDTH'(1);
+      deferred_issue_q <= 1'b0;
+      lead_herald_issue_q <= 1'b0;
     end else begin
-      lead_issue_q <= lead_pending_q && !lead_issue_q && lead_wait_q == '0;
-      if (lead_pending_q && !lead_issue_q) lead_wait_q <= lead_wait_q - 1'b1;
-      if (lead_issue_q) lead_pending_q <= 1'b0;
+      lead_herald_q <= lead_herald_next;
+      lead_issue_q <= lead_issue_next;
+      deferred_issue_q <= lead_issue_next && !lead_herald_next;
+      lead_herald_issue_q <= lead_issue_next && lead_herald_next;
+      if (lead_start) begin
+        lead_pending_q <= 1'b1;
+      end else if (lead_issue_q) begin
+        lead_pending_q <= 1'b0;
+      end
+      if (!lead_pending_q) begin
+        lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(2);
+      end else if (!lead_issue_q) begin
+        lead_wait_q <= lead_wait_q - 1'b1;
+      end
     end
   end
 
-  assign deferred_issue = lead_issue_q && !lead_herald_q;
+  assign deferred_issue = deferred_issue_q;
   assign deferred_pending = lead_pending_q && !lead_herald_q;
 
   // In-flight list
@@ -298,11 +326,6 @@ module aq_reset_engine
   assign result_usable = result_ok && !result_adc && !result_bad_state;
   assign result_excited = own_result_i.state == STATE_EXCITED;
   assign result_state = result_ok ? own_result_i.state : STATE_GROUND;
-
-  // The window length of a result serves the tracker only
-  logic unused_result_length;
-
-  assign unused_result_length = ^own_result_i.length;
 
   logic plain_done;
   logic first_done;
@@ -404,11 +427,15 @@ module aq_reset_engine
   // the lead.
   logic                        herald_pending_q;
   logic [HeraldDelayWidth-1:0] herald_wait_q;
+  logic                        herald_point_next;
   logic                        herald_point_q;
+  logic                        herald_plain_issue_q;
   logic [                 1:0] shelve_point_q;
   logic                        shelve_due;
 
-  assign herald_issue = (herald_point_q && !reset_tag_q.shelved) || (lead_issue_q && lead_herald_q);
+  assign herald_point_next = schedule_herald ? herald_next_cycle_q
+      : herald_pending_q && herald_wait_q == '0;
+  assign herald_issue = herald_plain_issue_q || lead_herald_issue_q;
   assign lead_herald = herald_point_q && reset_tag_q.shelved;
   assign shelve_due = shelve_point_q[1];
 
@@ -417,20 +444,22 @@ module aq_reset_engine
       herald_pending_q <= 1'b0;
       herald_wait_q <= '0;
       herald_point_q <= 1'b0;
+      herald_plain_issue_q <= 1'b0;
       shelve_point_q <= '0;
     end else if (clear) begin
       herald_pending_q <= 1'b0;
       herald_wait_q <= '0;
       herald_point_q <= 1'b0;
+      herald_plain_issue_q <= 1'b0;
       shelve_point_q <= '0;
     end else begin
       shelve_point_q <= {shelve_point_q[0], lead_herald};
+      herald_point_q <= herald_point_next;
+      herald_plain_issue_q <= herald_point_next && !reset_tag_q.shelved;
       if (schedule_herald) begin
         herald_pending_q <= !herald_next_cycle_q;
         herald_wait_q <= herald_wait_load_q;
-        herald_point_q <= herald_next_cycle_q;
       end else begin
-        herald_point_q <= herald_pending_q && herald_wait_q == '0;
         if (herald_pending_q) begin
           herald_pending_q <= herald_wait_q != '0;
           herald_wait_q <= herald_wait_q - 1'b1;
@@ -704,15 +733,24 @@ module aq_reset_engine
 
   // Ready and busy. Pending LRU slots do not hold the next measure back. The hold of a shelved
   // measure covers its lead as well, so the next window still starts after this one's last word.
+  // A herald's hold is copied from the configuration ahead of time, to keep the herald strobes off
+  // the subtraction.
   logic        reset_active_next;
   logic        halted_next;
-  window_len_t hold_length;
+  window_len_t                  herald_hold_q;
+  logic [SHELVE_LEAD_WIDTH-1:0] lead_less_one;
+  window_len_t                  hold_load;
 
-  assign hold_length = accept_shelved ? meas_i.length + window_len_t'(cfg_i.shelve_lead)
-      : issue_length;
+  assign lead_less_one = cfg_i.shelve_lead - 1'b1;
+  assign hold_load = !accept ? herald_hold_q
+      : meas_i.shelve ? meas_i.length + window_len_t'(lead_less_one) : meas_i.length - 1'b1;
 
   assign reset_active_next = !clear && (start_reset || (reset_active_q && !record_reset));
   assign halted_next = halt_i || (halted_q && !restart_i);
+
+  always_ff @(posedge clk_i) begin
+    herald_hold_q <= cfg_i.herald_length - 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -722,7 +760,7 @@ module aq_reset_engine
       if (clear) begin
         hold_q <= '0;
       end else if (accept || herald_issue) begin
-        hold_q <= hold_length - 1'b1;
+        hold_q <= hold_load;
       end else if (hold_q != '0) begin
         hold_q <= hold_q - 1'b1;
       end

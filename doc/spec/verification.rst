@@ -127,7 +127,7 @@ table. Property 4 took 243 seconds at its earlier depth of 22, and its last step
 four minutes. ``make formal-bugs`` took 10.8 minutes in the same way, 7.5 of them for the three bugs of
 property 8, which run one after the other in one job, and the four bugs of property 5 took 27, 29, 9
 and 10 seconds. Property 9 came after these runs. On its own (``make formal-run-decoder_sequence``,
-load 11) it took 24 seconds, and its two bugs 2 seconds each.
+load 4) it took 23 seconds, and its two bugs took 3 and 1 seconds.
 Each proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided
 fails the run.
 
@@ -187,7 +187,7 @@ feedback latency        9       abc bmc3, one each    136 s in all, 44 s the lon
 signal path             4       smtbmc yices, cover   30 s
 feedforward             5       smtbmc yices, cover   17 s
 tracker                 6       smtbmc yices, cover   36 s
-decoder beat sequence   6       smtbmc yices, cover   3 s
+decoder beat sequence   6       smtbmc yices, cover   2 s
 ======================= ======= ===================== ==============================
 
 The decoder harness came after that run, and its row gives its own run of
@@ -666,11 +666,11 @@ settings, loads of DEC_SEQ and ``dec_tready_i`` are free in every cycle. The uni
 and decides nothing on it, so the harness drives each qubit's shot input with the count of beats that
 have entered the qubit's queue. A halt beat takes the shot of its halt cycle, one cycle before it
 enters, so in that cycle the count already includes a halt beat that enters then. Every beat in flight
-then carries an identity of its own. The harness
-decides which beats are offered by the rules of Beats and Halt beats, takes the drops from the queues
-(``drop_d`` of the staging queues) and keeps its own copy of the sequence counter. For every beat
-between its FIFO write, which is the arbiter's grant, and the port it keeps the drops counted since
-the previous write, or after a load the number that the beat must take. It asserts that:
+then carries an identity of its own. The harness decides which beats are offered by the rules of Beats
+and Halt beats, takes the drops from the queues (``drop_d`` of the staging queues) and keeps its own
+copy of the sequence counter. For every beat between its FIFO write, which is the arbiter's grant, and
+the port it keeps the drops counted since the previous write, or after a load the number that the beat
+must take. It asserts that:
 
 ======= ========================================================================================
 check   assertion
@@ -707,25 +707,25 @@ The assumptions are:
 Settings and loads may change in every cycle, halts may come in consecutive cycles, and a load may
 meet a write and counted drops in the same cycle.
 
-The proof is unbounded, by k-induction with k = 2 in smtbmc with Bitwuzla. Its helper invariants
-state that the unit holds, from the port register back through the spare, the FIFO and the move
-register, exactly the beats of the harness's shadow with the shadow's numbers, that each qubit's
-beats in the unit carry consecutive identities from the port through its queue, that a lone beat is
-in its queue one cycle after it entered and in the move register one cycle later, and that the counter,
-the drop registers, the halt registers and DEC_STATUS agree with the harness. So DEC_SEQ always reads
-the next number and DEC_STATUS bit 1 is high exactly while a beat waits behind the port register. The
-harness's own records of the numbers follow each other by the same rule as the beats. With yices the
-step took 139 seconds at two qubits and a FIFO of 4 beats, where Bitwuzla took 7. The FIFO size
-sets the time. With 8 beats the proof took 24 seconds on a loaded machine, and with 16 it had not
-finished after two minutes. We ran it once with the FIFO as built, 32 beats, and two qubits
-(``NUM_QUBITS`` of the harness), and it closed in 869 seconds, which is too long for ``make formal``.
+The proof is unbounded, by k-induction with k = 2 in smtbmc with Bitwuzla. Its helper invariants state
+that the unit holds, from the port register back through the spare, the FIFO and the move register,
+exactly the beats of the harness's shadow with the shadow's numbers, that each qubit's beats in the unit
+carry consecutive identities from the port through its queue, that a lone beat is in its queue one cycle
+after it entered and in the move register one cycle later, and that the counter, the drop registers, the
+halt registers and DEC_STATUS agree with the harness. So DEC_SEQ always reads the next number and
+DEC_STATUS bit 1 is high exactly while a beat waits behind the port register. The harness's own records
+of the numbers follow each other by the same rule as the beats. With yices the proof took 139 seconds at
+two qubits and a FIFO of 4 beats, where Bitwuzla took 7. The FIFO size sets the time. With 8 beats the
+proof takes 21 to 24 seconds on the shared machine, and with 16 it had not finished after two minutes.
+We ran it once with the FIFO as built, 32 beats, and two qubits (``NUM_QUBITS`` of the harness), and it
+closed in 869 seconds, which is too long for ``make formal``.
 
-The covers reach a lone halt beat on the port, a beat taken with a number loaded after reset and a
-halt beat taken in step 5, a beat after one drop and one after two drops in step 8, and a full FIFO
-that holds back a waiting queue while the port stalls in step 12 (``c_latency``, ``c_load``,
-``c_halt_beat``, ``c_gap``, ``c_gap_two`` and ``c_fifo_full``). The deliberate test bugs run as bounded checks of depth 10 without the helper
-invariants. A drop that takes no number fails ``a_seq_step`` in step 8, and a grant that leaves its
-beat in the queue sends it twice and fails ``a_once`` in step 5.
+The covers reach a lone halt beat on the port, a beat taken with a number loaded through DEC_SEQ and a
+halt beat taken in step 5, a beat after one drop and one after two drops in step 8, and a full FIFO that
+holds back a waiting queue while the port stalls in step 12 (``c_latency``, ``c_load``, ``c_halt_beat``,
+``c_gap``, ``c_gap_two`` and ``c_fifo_full``). The deliberate test bugs run as bounded checks of depth
+10 without the helper invariants. A drop that takes no number fails ``a_seq_step`` in step 8, and a
+grant that leaves its beat in the queue sends it twice and fails ``a_once`` in step 5.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~

@@ -681,8 +681,10 @@ load    the first beat written after a load of DEC_SEQ, or after reset, carries 
         plus the drops counted since the load (``a_seq_load``)
 once    each qubit's beats leave in the order they entered its queue, each exactly once, and no
         beat leaves that has not entered (``a_once``, ``a_taken_written``, ``a_qubit``)
-drops   the drops counted in cycle c are those of c - 2, and only an offered beat is dropped
-        (``a_drops_counted``, ``a_offer_dropped``)
+drops   the drops counted in cycle c are those of c - 2, and only an offered beat is dropped,
+        only at a queue that holds two beats by the harness's own count of the beats in and out,
+        and only when the arbiter does not move one of them in that cycle (``a_drops_counted``,
+        ``a_offer_dropped``, ``a_drop_full``)
 latency a beat that enters alone while the unit holds no beat is on the port DECODER_LATENCY
         cycles later (``a_latency``)
 stream  ``dec_tvalid_o`` is low in reset and in the first cycle after it, and a beat that is not
@@ -710,22 +712,24 @@ meet a write and counted drops in the same cycle.
 The proof is unbounded, by k-induction with k = 2 in smtbmc with Bitwuzla. Its helper invariants state
 that the unit holds, from the port register back through the spare, the FIFO and the move register,
 exactly the beats of the harness's shadow with the shadow's numbers, that each qubit's beats in the unit
-carry consecutive identities from the port through its queue, that a lone beat is in its queue one cycle
-after it entered and in the move register one cycle later, and that the counter, the drop registers, the
-halt registers and DEC_STATUS agree with the harness. So DEC_SEQ always reads the next number and
-DEC_STATUS bit 1 is high exactly while a beat waits behind the port register. The harness's own records
-of the numbers follow each other by the same rule as the beats. With yices the proof took 139 seconds at
-two qubits and a FIFO of 4 beats, where Bitwuzla took 7. The FIFO size sets the time. With 8 beats the
-proof takes 21 to 24 seconds on the shared machine, and with 16 it had not finished after two minutes.
-We ran it once with the FIFO as built, 32 beats, and two qubits (``NUM_QUBITS`` of the harness), and it
-closed in 869 seconds, which is too long for ``make formal``.
+carry consecutive identities from the port through its queue, that the beats past each queue are exactly
+those that the harness counted out of it, that a lone beat is in its queue one cycle after it entered
+and in the move register one cycle later, and that the counter, the drop registers, the halt registers
+and DEC_STATUS agree with the harness. So DEC_SEQ always reads the next number and DEC_STATUS bit 1 is
+high exactly while a beat waits behind the port register. The harness's own records of the numbers
+follow each other by the same rule as the beats. With yices the proof took 139 seconds at two qubits and
+a FIFO of 4 beats, where Bitwuzla took 7. The FIFO size sets the time. With 8 beats the proof takes 21
+to 24 seconds on the shared machine, and with 16 it had not finished after two minutes. We ran it once
+with the FIFO as built, 32 beats, and two qubits (``NUM_QUBITS`` of the harness), and it closed in 869
+seconds, which is too long for ``make formal``.
 
 The covers reach a lone halt beat on the port, a beat taken with a number loaded through DEC_SEQ and a
 halt beat taken in step 5, a beat after one drop and one after two drops in step 8, and a full FIFO that
 holds back a waiting queue while the port stalls in step 12 (``c_latency``, ``c_load``, ``c_halt_beat``,
 ``c_gap``, ``c_gap_two`` and ``c_fifo_full``). The deliberate test bugs run as bounded checks of depth
-10 without the helper invariants. A drop that takes no number fails ``a_seq_step`` in step 8, and a
-grant that leaves its beat in the queue sends it twice and fails ``a_once`` in step 5.
+10 without the helper invariants. A drop that takes no number fails ``a_seq_step`` in step 8. A grant
+that leaves its beat in the queue fills the queue while the harness counts it emptied, and fails
+``a_drop_full`` in step 3. Without that check it sent the beat twice and failed ``a_once`` in step 5.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~

@@ -234,6 +234,22 @@ module fv_decoder_sequence
     end
   end
 
+  // Beats each qubit's queue has handed to the arbiter, so a full queue is the harness's own count
+  logic [NUM_QUBITS-1:0] moved;
+  id_t  [NUM_QUBITS-1:0] moved_q;
+
+  assign moved = u_port.u_stage.grant;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      moved_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUBITS; q++) begin
+        moved_q[q] <= moved_q[q] + id_t'(moved[q]);
+      end
+    end
+  end
+
   // Beats inside the unit, the one on the port included
   logic [IdWidth+NUM_QUBITS-1:0] in_flight;
 
@@ -292,6 +308,16 @@ module fv_decoder_sequence
         a_seq_step : assert (beat.seq == last_seq_q + seq_t'(1) + shadow_head.gap);
       end else begin
         a_seq_load : assert (beat.seq == shadow_head.gap);
+      end
+    end
+  end
+
+  // A beat is dropped only at a full queue that the arbiter does not serve in the same cycle
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_drop
+    always_comb begin
+      if (rst_ni && dropped[q]) begin
+        a_drop_full : assert (id_t'(entered_q[q] - moved_q[q]) == id_t'(DECODER_QUEUE_DEPTH)
+            && !moved[q]);
       end
     end
   end
@@ -457,6 +483,7 @@ module fv_decoder_sequence
         h_queue_write : assert (u_port.u_stage.g_queue[q].write_sel_q
             == (first_slot ^ queued[0]));
         h_entered : assert (entered_q[q] == ahead[ShadowDepth][q] + id_t'(queued));
+        h_moved : assert (moved_q[q] == ahead[ShadowDepth][q]);
         if (queued != '0) begin
           h_queue_first : assert (u_port.u_stage.g_queue[q].slot_q[first_slot].qubit
               == qubit_id_t'(q));

@@ -2459,7 +2459,7 @@ module regs_tb;
     check(aq_const("PULSE_DEPLETION_SHIFT") == 24 && aq_const("PULSE_DEPLETION_MASK"
           ) == 32'hFF00_0000 && aq_const("DEPLETION_DELAY_SHIFT") == 0 && aq_const(
           "DEPLETION_DELAY_MASK") == 32'h0000_00FF, "header depletion fields");
-    read_ok(reg_addr("VERSION"), 32'h0001_0004);
+    read_ok(reg_addr("VERSION"), 32'h0001_0006);
 
     // The longest delay, copied at a shot start. The other pulse IDs keep their values.
     new_cfg.depletion_pulse = old_cfg.depletion_pulse ^ pulse_id_t'($urandom_range(1, 255));
@@ -2570,7 +2570,7 @@ module regs_tb;
     check(aq_const("SHELVE_MAP_ENTRY_MASK_3") == 32'hC000_0000, "header shelve map entry mask");
     check(aq_const("SHELVE_LEAD_MIN") == 1 && SHELVE_LEAD_MIN == 1, "shelve lead minimum");
     check(aq_const("SHELVE_RESET") == 32'hD401_0000, "header shelve reset value");
-    read_ok(reg_addr("VERSION"), 32'h0001_0004);
+    read_ok(reg_addr("VERSION"), 32'h0001_0006);
 
     // A distinct value in every field, and a map that moves every class, so that a swapped field
     // or entry shows. Physical leakage reads ambiguous here, ambiguous excited, and so on.

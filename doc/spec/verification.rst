@@ -187,7 +187,7 @@ feedback latency        9       abc bmc3, one each    136 s in all, 44 s the lon
 signal path             4       smtbmc yices, cover   30 s
 feedforward             5       smtbmc yices, cover   17 s
 tracker                 6       smtbmc yices, cover   36 s
-decoder beat sequence   6       smtbmc yices, cover   2 s
+decoder beat sequence   7       smtbmc yices, cover   3 s
 ======================= ======= ===================== ==============================
 
 The decoder harness came after that run, and its row gives its own run of
@@ -723,13 +723,14 @@ to 24 seconds on the shared machine, and with 16 it had not finished after two m
 with the FIFO as built, 32 beats, and two qubits (``NUM_QUBITS`` of the harness), and it closed in 869
 seconds, which is too long for ``make formal``.
 
-The covers reach a lone halt beat on the port, a beat taken with a number loaded through DEC_SEQ and a
-halt beat taken in step 5, a beat after one drop and one after two drops in step 8, and a full FIFO that
-holds back a waiting queue while the port stalls in step 12 (``c_latency``, ``c_load``, ``c_halt_beat``,
-``c_gap``, ``c_gap_two`` and ``c_fifo_full``). The deliberate test bugs run as bounded checks of depth
-10 without the helper invariants. A drop that takes no number fails ``a_seq_step`` in step 8. A grant
-that leaves its beat in the queue fills the queue while the harness counts it emptied, and fails
-``a_drop_full`` in step 3. Without that check it sent the beat twice and failed ``a_once`` in step 5.
+The covers reach a lone halt beat on the port, a beat taken with a number loaded through DEC_SEQ, a load
+that meets a write and counted drops in one cycle and a halt beat taken in step 5, a beat after one drop
+and one after two drops in step 8, and a full FIFO that holds back a waiting queue while the port stalls
+in step 12 (``c_latency``, ``c_load``, ``c_load_meets_drops``, ``c_halt_beat``, ``c_gap``, ``c_gap_two``
+and ``c_fifo_full``). The deliberate test bugs run as bounded checks of depth 10 without the helper
+invariants. A drop that takes no number fails ``a_seq_step`` in step 8. A grant that leaves its beat in
+the queue fills the queue while the harness counts it emptied, and fails ``a_drop_full`` in step 3.
+Without that check it sent the beat twice and failed ``a_once`` in step 5.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~

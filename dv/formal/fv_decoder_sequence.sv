@@ -337,8 +337,8 @@ module fv_decoder_sequence
   a_data_held : assert property (@(posedge clk_i) disable iff (!settled_q)
       !$past(tvalid && !tready_i) || tdata == $past(tdata));
 
-  // Covers: a lone halt beat at the port, a number after drops, a halt beat, a loaded number and a
-  // full FIFO holding the queues
+  // Covers: a lone halt beat at the port, a number after drops, a halt beat, a loaded number, a load
+  // that meets a write and counted drops, and a full FIFO holding the queues
   logic load_seen_q;
 
   always_ff @(posedge clk_i) begin
@@ -356,6 +356,7 @@ module fv_decoder_sequence
       c_gap_two : cover (take && !shadow_head.loaded && shadow_head.gap >= seq_t'(2));
       c_halt_beat : cover (take && beat.halt);
       c_load : cover (take && shadow_head.loaded && load_seen_q && last_seq_q != '0);
+      c_load_meets_drops : cover (seq_load_i && write && drops_due != '0);
       c_fifo_full : cover (!u_port.space && |u_port.u_stage.nonempty && tvalid && !tready_i);
     end
   end

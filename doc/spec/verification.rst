@@ -127,7 +127,7 @@ table. Property 4 took 243 seconds at its earlier depth of 22, and its last step
 four minutes. ``make formal-bugs`` took 10.8 minutes in the same way, 7.5 of them for the three bugs of
 property 8, which run one after the other in one job, and the four bugs of property 5 took 27, 29, 9
 and 10 seconds. Property 9 came after these runs. On its own (``make formal-run-decoder_sequence``,
-load 4) it took 23 seconds, and its two bugs took 3 and 1 seconds.
+load 5) it took 22 seconds, and its two bugs took 3 and 1 seconds.
 Each proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided
 fails the run.
 

@@ -718,7 +718,7 @@ and in the move register one cycle later, and that the counter, the drop registe
 and DEC_STATUS agree with the harness. So DEC_SEQ always reads the next number and DEC_STATUS bit 1 is
 high exactly while a beat waits behind the port register. The harness's own records of the numbers
 follow each other by the same rule as the beats. With yices the proof took 139 seconds at two qubits and
-a FIFO of 4 beats, where Bitwuzla took 7. The FIFO size sets the time. With 8 beats the proof takes 21
+a FIFO of 4 beats, where Bitwuzla took 7. The FIFO size sets the time. With 8 beats the proof takes 20
 to 24 seconds on the shared machine, and with 16 it had not finished after two minutes. We ran it once
 with the FIFO as built, 32 beats, and two qubits (``NUM_QUBITS`` of the harness), and it closed in 869
 seconds, which is too long for ``make formal``.

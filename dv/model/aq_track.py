@@ -21,6 +21,10 @@ def package_constants(path=PACKAGE_PATH):
         expression = match.group(2)
         if "$" in expression:
             continue
+        # A conditional a ? b : c, as Python reads it
+        choice = re.fullmatch(r"(.+?)\?(.+?):(.+)", expression.strip(), flags=re.S)
+        if choice:
+            expression = f"({choice.group(2)}) if ({choice.group(1)}) else ({choice.group(3)})"
         constants[match.group(1)] = eval(expression.replace("/", "//"), {}, constants)
     return constants
 

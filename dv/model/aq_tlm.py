@@ -15,6 +15,7 @@ import yaml
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import aq_depletion_corners  # noqa: E402
+import aq_shelve_corners  # noqa: E402
 import aq_signal as sig  # noqa: E402
 import aq_track as track  # noqa: E402
 import aq_track_corners  # noqa: E402
@@ -89,6 +90,7 @@ class Window:
     reset_first: bool = False
     lru: bool = False
     deplete: bool = False
+    shelved: bool = False
     decided: int = -1
     setup: object = None
     abandoned: bool = False
@@ -106,6 +108,15 @@ class Window:
     @property
     def last(self):
         return self.first + self.length - 1
+
+    @property
+    def reported(self):
+        """Class after the discriminator's map, which everything but the tracker sees."""
+        return self.setup.shelve_map[self.decided] if self.shelved else self.decided
+
+    @property
+    def reported_double(self):
+        return self.setup.shelve_map[self.double_state] if self.shelved else self.double_state
 
 
 @dataclass
@@ -140,6 +151,11 @@ class QubitSetup:
     depletion_pulse: int = 0
     depletion_delay: int = 0
     depletion_written: bool = False
+    shelve_pulse: int = 0
+    shelved_pi_pulse: int = 0
+    shelve_lead: int = 1
+    shelve_map: tuple = (0, 1, 1, 3)
+    shelve_written: bool = False
 
     def active_set(self):
         return track.ActiveSet(track=self.track,
@@ -240,6 +256,7 @@ RESUME_MARGIN = 300
 STAGING_DEPTH = 2
 LRU_BIT = PKG["MEASURE_LRU_BIT"]
 DEPLETE_BIT = PKG["MEASURE_DEPLETE_BIT"]
+SHELVE_BIT = PKG["MEASURE_SHELVE_BIT"]
 TABLE_BIT = PKG["ADVANCE_TABLE_BIT"]
 SUBOP_LSB = PKG["EXT_SUBOP_LSB"]
 SUBOP_MASK = (1 << PKG["EXT_SUBOP_WIDTH"]) - 1
@@ -247,9 +264,9 @@ SUBOP_FEEDFORWARD = 0
 FF_TABLES = PKG["FF_TABLES"]
 FF_TABLE_MASK = (1 << PKG["FF_TABLE_WIDTH"]) - 1
 FF_CODE_MASK = (1 << PKG["FF_CODE_WIDTH"]) - 1
-# The SHELVE flag of MEASURE is not built, so it stays a reserved bit. The table form of ADVANCE
-# and FEEDFORWARD have reserved bits of their own
-RESERVED_OPERANDS = {0: 0x1FFFFE, 1: 0x1FFE00, 2: 0x1FF000 & ~(1 << LRU_BIT) & ~(1 << DEPLETE_BIT),
+# The table form of ADVANCE and FEEDFORWARD have reserved bits of their own
+MEASURE_FLAGS = (1 << LRU_BIT) | (1 << SHELVE_BIT) | (1 << DEPLETE_BIT)
+RESERVED_OPERANDS = {0: 0x1FFFFE, 1: 0x1FFE00, 2: 0x1FF000 & ~MEASURE_FLAGS,
                      3: 0, 4: 0, 5: 0x1FFFFF, 6: 0x1FE000}
 RESERVED_TABLE_FORM = 0x1FE00C
 RESERVED_FEEDFORWARD = 0x3FF0C
@@ -264,6 +281,7 @@ class Instruction:
     length: int = 0
     reset: int = 0
     lru: int = 0
+    shelve: int = 0
     deplete: int = 0
     source: int = 0
     index: int = 0
@@ -286,7 +304,7 @@ class Instruction:
             operands = (self.pulse & 0xFF) | (self.phase_reset << 8)
         elif self.op == "measure":
             operands = (self.length & 0x7FF) | (self.reset << 11) | (self.lru << LRU_BIT) \
-                | (self.deplete << DEPLETE_BIT)
+                | (self.shelve << SHELVE_BIT) | (self.deplete << DEPLETE_BIT)
         elif self.op == "branch":
             operands = self.source | (self.index << 4) | (self.states << 8) | (self.target << 12)
         elif self.op == "count":
@@ -317,6 +335,7 @@ def decode(word):
     elif opcode == 2:
         instruction.length, instruction.reset = operands & 0x7FF, (operands >> 11) & 1
         instruction.lru = (operands >> LRU_BIT) & 1
+        instruction.shelve = (operands >> SHELVE_BIT) & 1
         instruction.deplete = (operands >> DEPLETE_BIT) & 1
     elif opcode == 3:
         instruction.source, instruction.index = operands & 0xF, (operands >> 4) & 0xF
@@ -388,13 +407,14 @@ def parse_fields(entry):
         return Instruction(op="play", ts=ts, pulse=int(args[0]),
                            phase_reset=int(len(args) > 1 and args[1] in ("phase", 1, True)))
     if op == "measure":
-        # [ts, measure, length, plain or reset, lru, deplete], where the mode and the flags may be
-        # left out
+        # [ts, measure, length, plain or reset, lru, shelve, deplete], where the mode and the
+        # flags may be left out
         flags = set(args[1:])
-        if not flags <= {"plain", "reset", "lru", "deplete"} or {"plain", "reset"} <= flags:
+        if not flags <= {"plain", "reset", "lru", "shelve", "deplete"} or {"plain", "reset"} <= flags:
             raise ModelError(f"unknown measure flags in {entry}")
         return Instruction(op="measure", ts=ts, length=int(args[0]), reset=int("reset" in flags),
-                           lru=int("lru" in flags), deplete=int("deplete" in flags))
+                           lru=int("lru" in flags), shelve=int("shelve" in flags),
+                           deplete=int("deplete" in flags))
     if op == "branch":
         return Instruction(op="branch", ts=ts, source=int(args[0]), index=int(args[1]),
                            states=state_set(args[2]), target=int(args[3]))
@@ -622,6 +642,10 @@ class Record:
     def q(self):
         return self.window.q if self.window and self.kind <= KIND_RESET else 0
 
+    @property
+    def shelved(self):
+        return int(bool(self.window and self.kind <= KIND_RESET and self.window.shelved))
+
 
 @dataclass
 class Trigger:
@@ -635,6 +659,8 @@ class Trigger:
     dropped: bool = False
     lookup: object = None
     unreported: bool = False
+    # "shelve" for a shelve trigger, "shelved_pi" for the pi of a shelved window
+    mark: str | None = None
 
 
 @dataclass
@@ -785,13 +811,13 @@ class Engine:
         return True
 
     def open_window(self, first, length, shot, herald=False, reset_first=False, lru=False,
-                    deplete=False):
+                    deplete=False, shelved=False):
         drawn = self.model.draw_outcome(self.qubit, first)
         ordinal = self.window_count
         self.window_count += 1
         window = Window(qubit=self.qubit, first=first, length=length, drawn=drawn, herald=herald,
                         reset_first=reset_first, lru=bool(lru), deplete=bool(deplete),
-                        decided=self.model.overrides.get((self.qubit, ordinal), drawn),
+                        shelved=bool(shelved), decided=self.model.overrides.get((self.qubit, ordinal), drawn),
                         setup=self.model.setup_for(self.qubit, shot), shot=shot)
         window.adc_fault = self.model.predicted_fault(self.qubit, first, length)
         self.model.windows.append(window)
@@ -826,21 +852,24 @@ class Engine:
     def result_arrives(self, window, shot, index):
         cycle = window.last + PKG["RESULT_LATENCY"]
         if not window.herald:
-            self.model.feedback[self.qubit] = {"state": window.decided, "shot": shot & 0xFFFFFFFF,
+            self.model.feedback[self.qubit] = {"state": window.reported, "shot": shot & 0xFFFFFFFF,
                                                "index": index, "adc": window.adc_fault,
                                                "cycle": cycle}
             self.model.cleared.pop(self.qubit, None)
         if window.adc_fault:
             self.add_cause(cycle, "adc")
-        if window.decided >= STATES["leakage"]:
+        if window.reported >= STATES["leakage"]:
             self.add_cause(cycle, "state")
             self.count("leakage", cycle + 1)
         return cycle
 
-    def accept(self, cycle, length, reset, index, shot, lru=0, deplete=0):
+    def accept(self, cycle, length, reset, index, shot, lru=0, deplete=0, shelve=0):
+        # A shelved window waits out the lead after the shelve's port cycle c + 5
         first = cycle + WINDOW_START
+        if shelve:
+            first += self.model.setup_for(self.qubit, shot).shelve_lead
         window = self.open_window(first, length, shot, reset_first=bool(reset), lru=lru,
-                                  deplete=deplete)
+                                  deplete=deplete, shelved=shelve)
         arrival = window.last + PKG["RESULT_LATENCY"]
         self.inflight.append((cycle, arrival))
         timestamp = self.model.now_of(first)
@@ -870,10 +899,10 @@ class Engine:
     def lru_slot(self, window, shot):
         """Trigger of a plain measure with the LRU flag, in every case, and its record cycle."""
         setup = self.model.setup_for(self.qubit, shot)
-        leaked = window.decided == STATES["leakage"]
+        leaked = window.reported == STATES["leakage"]
         port = window.last + PKG["FEEDBACK_LATENCY"]
         pulse = setup.lru_pulse if leaked else setup.identity_pulse
-        taken = self.model.trigger(self.qubit, port, pulse, 0, conditional=1, drawn=window.decided,
+        taken = self.model.trigger(self.qubit, port, pulse, 0, conditional=1, drawn=window.reported,
                                    lru=leaked)
         if leaked and taken:
             self.later(port + 2, 0, lambda: self.count("lru", port + 2), record=True)
@@ -883,7 +912,7 @@ class Engine:
         causes = self.accumulated(cycle)
         self.reported |= causes
         self.emit(Record(cycle=cycle, kind=KIND_MEASURE, qubit=self.qubit, shot=shot,
-                         timestamp=timestamp, state=window.decided, causes=causes,
+                         timestamp=timestamp, state=window.reported, causes=causes,
                          discard=int(causes != 0), lru_count=lru_count, window=window))
 
     def run_reset(self, accepted, first_window, shot, index, timestamp):
@@ -893,6 +922,8 @@ class Engine:
         latency = PKG["FEEDBACK_LATENCY"]
         gap = max(1, setup.pulse_slot + setup.settle)
         lru = first_window.lru
+        shelved = first_window.shelved
+        lead = setup.shelve_lead if shelved else 0
         end = first_window.last
         arrival = end + PKG["RESULT_LATENCY"]
         self.later(arrival, 0, lambda: self.result_arrives(first_window, shot, index))
@@ -900,7 +931,7 @@ class Engine:
         lru_count = 0
         heralded = 0
         herald_state = 0
-        leakage_seen = int(first_window.decided >= STATES["leakage"])
+        leakage_seen = int(first_window.reported >= STATES["leakage"])
         gave_up = False
         drive_faults = []
 
@@ -924,8 +955,8 @@ class Engine:
         # ends the attempts by its state
         def ends_by_state(window):
             if lru:
-                return window.decided == STATES["ambiguous"]
-            return window.decided >= STATES["leakage"]
+                return window.reported == STATES["ambiguous"]
+            return window.reported >= STATES["leakage"]
 
         result = first_window
         if result.adc_fault or ends_by_state(result) or shot_error_by(arrival):
@@ -933,18 +964,20 @@ class Engine:
         else:
             rounds = 0
             while True:
-                if result.decided == STATES["excited"]:
-                    pulse = setup.pi_pulse
-                elif result.decided == STATES["leakage"]:
+                mark = None
+                if result.reported == STATES["excited"]:
+                    pulse = setup.shelved_pi_pulse if result.shelved else setup.pi_pulse
+                    mark = "shelved_pi" if result.shelved else None
+                elif result.reported == STATES["leakage"]:
                     pulse = setup.lru_pulse
                 else:
                     pulse = setup.identity_pulse
-                leaked = result.decided == STATES["leakage"]
+                leaked = result.reported == STATES["leakage"]
                 port = end + latency
                 attempts += 1
                 self.later(port - 2, 0, lambda c=port - 2: self.count("attempts", c), record=True)
-                if model.trigger(self.qubit, port, pulse, 0, conditional=1, drawn=result.decided,
-                                 lru=leaked):
+                if model.trigger(self.qubit, port, pulse, 0, conditional=1, drawn=result.reported,
+                                 lru=leaked, mark=mark):
                     if leaked:
                         lru_count += 1
                         self.later(port + 2, 0, lambda c=port + 2: self.count("lru", c), record=True)
@@ -955,15 +988,25 @@ class Engine:
                     break
                 heralded = 1
                 herald_first = end + latency + gap + 1
+                if shelved:
+                    # The shelve takes the herald window's place, which follows a lead later. It is
+                    # withheld after a shot error found up to the cycle before its port cycle
+                    if not shot_error_by(herald_first - 1):
+                        if not model.trigger(self.qubit, herald_first, setup.shelve_pulse, 0,
+                                             conditional=1, mark="shelve"):
+                            drive_faults.append(herald_first + 1)
+                    else:
+                        model.withheld.append((self.qubit, shot, herald_first))
+                    herald_first += lead
                 herald = self.open_window(herald_first, setup.herald_length, shot, herald=True,
-                                          lru=lru, deplete=first_window.deplete)
+                                          lru=lru, deplete=first_window.deplete, shelved=shelved)
                 end = herald.last
                 arrival = end + PKG["RESULT_LATENCY"]
                 self.later(arrival, 0, lambda w=herald: self.result_arrives(w, shot, index))
-                herald_state = herald.decided
-                if herald.decided >= STATES["leakage"]:
+                herald_state = herald.reported
+                if herald.reported >= STATES["leakage"]:
                     leakage_seen = 1
-                if herald.decided != STATES["ground"] or herald.adc_fault:
+                if herald.reported != STATES["ground"] or herald.adc_fault:
                     self.later(arrival + 1, 0, lambda c=arrival + 1: self.count("herald_fail", c),
                                record=True)
                 if herald.adc_fault or ends_by_state(herald):
@@ -972,7 +1015,7 @@ class Engine:
                 if shot_error_by(arrival):
                     gave_up = True
                     break
-                if herald.decided == STATES["ground"]:
+                if herald.reported == STATES["ground"]:
                     break
                 if rounds >= setup.retry_limit + 1:
                     gave_up = True
@@ -981,7 +1024,7 @@ class Engine:
                 result = herald
 
         member = end + PKG["RESULT_LATENCY"] + PKG["ENGINE_LATENCY"]
-        rounds_cycles = latency + gap + setup.herald_length if setup.herald_enable else 0
+        rounds_cycles = latency + gap + setup.herald_length + lead if setup.herald_enable else 0
         model.resets.append((self.qubit, shot, first_window.last, end, setup.retry_limit,
                              rounds_cycles))
         record_cycle = end + latency + 2
@@ -998,7 +1041,7 @@ class Engine:
             causes = self.accumulated(record_cycle)
             self.reported |= causes
             self.emit(Record(cycle=record_cycle, kind=KIND_RESET, qubit=self.qubit, shot=shot,
-                             timestamp=timestamp, state=first_window.decided,
+                             timestamp=timestamp, state=first_window.reported,
                              herald_state=herald_state, attempts=attempts,
                              leakage_seen=leakage_seen, heralded=heralded, causes=causes,
                              discard=int(gave_up or causes != 0), lru_count=lru_count,
@@ -1174,10 +1217,12 @@ class Lane:
                 request = self.pending
                 self.pending = None
                 self.engine.accept(now, request["length"], request["reset"], request["index"],
-                                   self.shot, request["lru"], request["deplete"])
+                                   self.shot, request["lru"], request["deplete"], request["shelve"])
                 self.earliest = max(self.earliest, now)
             elif now == self.pending["present"]:
                 self.late(now + 1)
+                if self.pending["shelve"]:
+                    self.model.late_shelves.append((self.qubit, self.shot, now))
 
         if self.state == DRAINING:
             if (now >= self.wait_act + 2 and not self.engine.busy(now)
@@ -1232,7 +1277,13 @@ class Lane:
             self.measures = min(self.measures + 1, INDEX_NONE)
             self.pending = {"present": now + PKG["LANE_ISSUE_DEPTH"], "length": instruction.length,
                             "reset": instruction.reset, "lru": instruction.lru,
-                            "deplete": instruction.deplete, "index": index}
+                            "deplete": instruction.deplete, "shelve": instruction.shelve,
+                            "index": index}
+            # The shelve takes its drive slot at the act like a PLAY, even when the request waits
+            if instruction.shelve:
+                setup = self.model.setup_for(self.qubit, self.shot)
+                self.model.trigger(self.qubit, now + PKG["PLAY_LATENCY"], setup.shelve_pulse, 0,
+                                   conditional=0, busy_from=now + 1, mark="shelve")
             if instruction.reset:
                 self.state = RESET_WAIT
         elif op == "branch":
@@ -1464,6 +1515,7 @@ def qubit_setups(case):
             raise ModelError(f"qubit {q}: no pulse ID {depletion_pulse}")
         if not 0 <= depletion_delay <= PKG["DEPLETION_DELAY_MAX"]:
             raise ModelError(f"qubit {q}: depletion delay {depletion_delay} out of range")
+        shelving = shelve_settings(cfg, q)
         setups.append(QubitSetup(
             index=q, feedline=q // per_feedline, freq=freq, phase=phase, shift=shift,
             coef_a=tuple(coef_a), coef_b=tuple(coef_b), coef_c=tuple(coef_c),
@@ -1481,8 +1533,31 @@ def qubit_setups(case):
             track=tracking or track.TrackSettings(), track_written=tracking is not None,
             drift=drift, drift_from=int((cfg.get("drift") or {}).get("from", 0)),
             depletion_pulse=depletion_pulse, depletion_delay=depletion_delay,
-            depletion_written="depletion_pulse" in cfg or "depletion_delay" in cfg))
+            depletion_written="depletion_pulse" in cfg or "depletion_delay" in cfg, **shelving))
     return setups
+
+
+SHELVE_FIELDS = ("shelve_pulse", "shelved_pi_pulse", "shelve_lead", "shelve_map")
+SHELVE_RESET = {"shelve_pulse": 0, "shelved_pi_pulse": 0, "shelve_lead": 1,
+                "shelve_map": ("ground", "excited", "excited", "ambiguous")}
+
+
+def shelve_settings(cfg, qubit):
+    """Shelving fields of a qubit, at the SHELVE register's reset value where the case gives none.
+    The map lists the reported class of ground, excited, leakage and ambiguous in that order."""
+    fields = {name: cfg.get(name, SHELVE_RESET[name]) for name in SHELVE_FIELDS}
+    for name in ("shelve_pulse", "shelved_pi_pulse"):
+        if not 0 <= int(fields[name]) < 1 << PKG["PULSE_ID_WIDTH"]:
+            raise ModelError(f"qubit {qubit}: no pulse ID {fields[name]}")
+    lead = int(fields["shelve_lead"])
+    if not PKG["SHELVE_LEAD_MIN"] <= lead < 1 << PKG["SHELVE_LEAD_WIDTH"]:
+        raise ModelError(f"qubit {qubit}: shelve lead {lead} out of range")
+    mapping = tuple(STATES[v] if isinstance(v, str) else int(v) for v in fields["shelve_map"])
+    if len(mapping) != len(STATES) or not all(0 <= v < len(STATES) for v in mapping):
+        raise ModelError(f"qubit {qubit}: a shelve map has one class for each of the four")
+    return {"shelve_pulse": int(fields["shelve_pulse"]),
+            "shelved_pi_pulse": int(fields["shelved_pi_pulse"]), "shelve_lead": lead,
+            "shelve_map": mapping, "shelve_written": any(name in cfg for name in SHELVE_FIELDS)}
 
 
 def tracking_settings(spec, qubit, freq, phase, tone_phase, points, kernel_i, kernel_q, shift,
@@ -1622,6 +1697,8 @@ class Model:
         self.deadline_hits = 0
         self.cleared = {}
         self.lookups = []
+        self.withheld = []
+        self.late_shelves = []
         self.ff_accesses = []
         self.tables = [FfTable(n) for n in range(FF_TABLES)]
         for setup in table_setups(case):
@@ -1883,13 +1960,14 @@ class Model:
         access.seen_resp = 0 if taken else HDR.RESP_SLVERR
 
     def trigger(self, qubit, port, pulse, phase_reset, conditional, drawn=-1, lru=False,
-                busy_from=None, lookup=None):
+                busy_from=None, lookup=None, mark=None):
         """A trigger due at the drive port. Returns whether the port's ready takes it, which for
         an engine trigger is whether it was played. A lane trigger keeps its lane draining from
         `busy_from`, the cycle after its act."""
         ready = (qubit, port) not in self.ready_low
         trigger = Trigger(port=port, qubit=qubit, pulse=pulse, phase_reset=phase_reset,
-                          conditional=conditional, drawn=drawn, lru=lru, lookup=lookup)
+                          conditional=conditional, drawn=drawn, lru=lru, lookup=lookup,
+                          mark=mark)
         meeting = [t for t in self.triggers if t.qubit == qubit and t.port == port]
         if any(bool(t.conditional) == bool(conditional) for t in meeting):
             kind = "engine" if conditional else "lane"
@@ -2086,8 +2164,18 @@ def qubit_config_writes(script, setup, feedforward):
     if setup.depletion_written:
         script.write("QCFG_DEPLETION", pack(setup.depletion_delay, "AQ_DEPLETION_DELAY_MASK",
                                             "AQ_DEPLETION_DELAY_SHIFT"), q)
+    if setup.shelve_written:
+        script.write("QCFG_SHELVE", shelve_word(setup), q)
     if setup.track_written:
         tracking_writes(script, setup)
+
+
+def shelve_word(setup):
+    mapping = sum((reported << HDR.SHELVE_MAP_ENTRY_SHIFT(physical)) & HDR.SHELVE_MAP_ENTRY_MASK(physical)
+                  for physical, reported in enumerate(setup.shelve_map))
+    return (pack(setup.shelve_pulse, "AQ_SHELVE_PULSE_MASK", "AQ_SHELVE_PULSE_SHIFT")
+            | pack(setup.shelved_pi_pulse, "AQ_SHELVE_PI_MASK", "AQ_SHELVE_PI_SHIFT")
+            | pack(setup.shelve_lead, "AQ_SHELVE_LEAD_MASK", "AQ_SHELVE_LEAD_SHIFT") | mapping)
 
 
 def tracking_writes(script, setup):
@@ -2742,7 +2830,7 @@ def simulate_checked(case, origin=0, script=None):
             problems.append(f"qubit {w.qubit} window at {w.first}: ADC fault {w.adc_fault},"
                             f" predicted {predicted}")
     problems += check_expectations(case, model) + tracking_expectations(case, model)
-    problems += depletion_expectations(case, model)
+    problems += depletion_expectations(case, model) + shelve_expectations(case, model)
     try:
         problems += track_timed.expectations(case, model)
     except track_timed.TimedError as error:
@@ -2837,9 +2925,14 @@ def check_expectations(case, model):
                 if r.causes != causes:
                     problems.append(f"{want}: record at {r.cycle} has causes {r.causes:#x}")
             for name in ("discard", "attempts", "herald_state", "heralded", "leakage_seen",
-                         "state", "lru_count"):
+                         "state", "lru_count", "shelved"):
                 if name in want and getattr(r, name) != want[name]:
                     problems.append(f"{want}: record at {r.cycle} has {name} {getattr(r, name)}")
+        # The states of the records found, in the order they come
+        if "states" in want:
+            states = [r.state for r in sorted(found, key=lambda r: r.cycle)]
+            if states != [STATES[name] for name in want["states"]]:
+                problems.append(f"{want}: records have states {states}")
     for want in case.get("expect_branches", []):
         qubit = int(want["qubit"])
         for name, value in (("hits", True), ("misses", False)):
@@ -2893,6 +2986,37 @@ def depletion_expectations(case, model):
                 seen = None if end is None else end - strobe
                 problems.append(f"qubit {qubit}: shot {shot} ends at {seen}, the case says"
                                 f" {want['shot_end']}")
+    return problems
+
+
+def shelve_expectations(case, model):
+    """Drive triggers and windows of a qubit in one shot as a case gives them by hand, in cycles
+    after the shot's strobe: `drive` lists [port cycle, pulse] of every trigger on the port,
+    `dropped` the port cycles of those that the channel drops, `withheld` the port cycles of herald
+    shelves the engine kept back, `windows` [first word, last word] of every window, and `late`
+    whether a shelved request found the engine not ready."""
+    problems = []
+    for want in case.get("expect_shelve", []):
+        qubit = int(want["qubit"])
+        shot = int(want.get("shot", 0))
+        strobe = model.strobe_cycles[shot]
+        following = [c for c in model.strobe_cycles if c > strobe]
+        end = following[0] if following else 1 << 60
+        where = f"qubit {qubit} in shot {shot}"
+        own = sorted((t for t in model.triggers if t.qubit == qubit and strobe <= t.port < end),
+                     key=lambda t: t.port)
+        seen = {
+            "drive": [[t.port - strobe, t.pulse] for t in own],
+            "dropped": [t.port - strobe for t in own
+                        if t.dropped or (qubit, t.port) in model.ready_low],
+            "withheld": [c - strobe for q, n, c in model.withheld if q == qubit and n == shot],
+            "windows": [[w.first - strobe, w.last - strobe] for w in model.windows
+                        if w.qubit == qubit and w.shot == shot and not w.abandoned],
+            "late": any(q == qubit and n == shot for q, n, _ in model.late_shelves),
+        }
+        for name, value in seen.items():
+            if name in want and value != want[name]:
+                problems.append(f"{where}: {name} {value}, the case says {want[name]}")
     return problems
 
 
@@ -3001,7 +3125,8 @@ def generate(case_path, out_dir):
     for phase in phases:
         for w in sorted(decided_windows(phase), key=lambda w: (w.last, w.qubit)):
             kind = 2 if not (w.reset_first or w.herald) else int(w.lru)
-            outcomes.append(f"{w.qubit} {w.decided} {w.setup.pi_pulse} {w.setup.identity_pulse} "
+            pi = w.setup.shelved_pi_pulse if w.shelved else w.setup.pi_pulse
+            outcomes.append(f"{w.qubit} {w.reported} {pi} {w.setup.identity_pulse} "
                             f"{w.setup.lru_pulse} {kind}")
     (out / "outcomes.txt").write_text("".join(line + "\n" for line in outcomes))
 
@@ -3083,6 +3208,7 @@ def generate(case_path, out_dir):
     write_corners(out / "corners.txt", phases, records)
     aq_track_corners.append_tracking_corners(out / "corners.txt", phases)
     aq_depletion_corners.append_depletion_corners(out / "corners.txt", phases)
+    aq_shelve_corners.append_shelve_corners(out / "corners.txt", phases)
     for number, phase in enumerate(phases):
         summary(phase, out, f" (run {number + 1} of {len(phases)})" if len(phases) > 1 else "")
     return phases
@@ -3259,20 +3385,20 @@ def write_corners(path, phases, records):
 
 def write_records(path, records, full):
     """Expected records of every qubit in emission order, with the double-model I/Q, the last
-    window word of a measure record and the cycle of the descriptor."""
+    window word of a measure record, the cycle of the descriptor and the fields of beat 1."""
     lines = []
     # A run cut by a reset comes first, so the consumer drops what is left of it at the reset
     for r in sorted(records, key=lambda r: (not r.cut, r.cycle, r.qubit)):
         w = r.window if r.kind <= KIND_RESET else None
         i, q = (r.i, r.q) if full else (0, 0)
         i_double, q_double = (w.i_double, w.q_double) if w and full else (0.0, 0.0)
-        double_state, margin = (w.double_state, min(w.margin, 1e9)) if w else (r.state, 1e9)
+        double_state, margin = (w.reported_double, min(w.margin, 1e9)) if w else (r.state, 1e9)
         last = w.last if w and r.kind == KIND_MEASURE else -1
         lines.append(f"{r.qubit} {r.kind} {r.shot} {r.timestamp} {r.state} {r.herald_state} "
                      f"{r.attempts} {r.leakage_seen} {r.heralded} {r.causes} {r.discard} "
                      f"{i} {q} {i_double:.4f} {q_double:.4f} {2 if r.cut else 3 if r.must_drop else int(not r.delivered)} "
                      f"{double_state} {margin:.3f} {last} {r.cycle} {r.lru_count if full else 0} "
-                     f"{r.epoch if full else 0} {r.alarm if full else 0}")
+                     f"{r.epoch if full else 0} {r.alarm if full else 0} {r.shelved if full else 0}")
     path.write_text("".join(line + "\n" for line in lines))
 
 

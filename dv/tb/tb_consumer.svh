@@ -31,6 +31,7 @@
     // Boundary epoch and tracking alarm of the qubit when the record was built
     int epoch;
     int alarm;
+    int shelved;
   } expected_t;
 
   // A record of the ring or a drop, in the order of its qubit
@@ -78,12 +79,12 @@
     path = {dir, "/records.txt"};
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %d %f %d %d %d %d %d\n",
+    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %f %f %d %d %f %d %d %d %d %d %d\n",
                    qubit, entry.kind, entry.shot, entry.timestamp, entry.state, entry.herald_state,
                    entry.attempts, entry.leakage_seen, entry.heralded, entry.causes, entry.discard,
                    entry.i, entry.q, entry.i_double, entry.q_double, entry.droppable,
                    entry.double_state, entry.margin, entry.window_last, entry.descriptor,
-                   entry.lru_count, entry.epoch, entry.alarm) == 23) begin
+                   entry.lru_count, entry.epoch, entry.alarm, entry.shelved) == 24) begin
       expected[qubit].push_back(entry);
     end
     $fclose(fd);
@@ -228,14 +229,15 @@
       q = longint'($signed(beat1[63:32]));
       compare("I", qubit, number, longint'(i), longint'(want.i));
       compare("Q", qubit, number, longint'(q), longint'(want.q));
-      // Word 2 carries the LRU count in bits 3:0, the epoch in 15:8 and the alarm in bit 16, and
-      // the rest of words 2 and 3 is reserved
+      // Word 2 carries the LRU count in bits 3:0, the shelved bit in bit 4, the epoch in 15:8 and
+      // the alarm in bit 16, and the rest of words 2 and 3 is reserved
       compare("LRU count", qubit, number, longint'(beat1[64+:LRU_COUNT_WIDTH]),
               longint'(want.lru_count));
+      compare("shelved", qubit, number, longint'(beat1[64+LRU_COUNT_WIDTH]), longint'(want.shelved));
       compare("epoch", qubit, number, longint'(beat1[72+:TRACK_EPOCH_WIDTH]), longint'(want.epoch));
       compare("tracking alarm", qubit, number, longint'(beat1[80]), longint'(want.alarm));
       compare("reserved bits", qubit, number,
-              longint'(beat1[71:64+LRU_COUNT_WIDTH] != 0 || beat1[127:81] != 0), longint'(0));
+              longint'(beat1[71:65+LRU_COUNT_WIDTH] != 0 || beat1[127:81] != 0), longint'(0));
       // Away from the boundaries the decision must be that of the double model
       if (want.margin > 2.0 && want.kind <= 1 && int'(beat0[119:118]) != want.double_state)
         fail($sformatf("record %0d of qubit %0d: state %0d, double model %0d at %.1f LSB from a boundary",

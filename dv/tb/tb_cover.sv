@@ -103,6 +103,9 @@ module tb_cover
   int depletion_ready;
   int depletion_pending;
   int depletion_event;
+  int shelve_window;
+  int shelve_class;
+  int shelve_event;
 
   covergroup opcodes;
     opcode: coverpoint opcode {
@@ -452,6 +455,40 @@ module tb_cover
     }
   endgroup
 
+  // Shelved windows by the full record of their measure: a plain measure, the first window of a
+  // reset and, when the reset used a round, its herald windows
+  covergroup shelve_windows;
+    window: coverpoint shelve_window {
+      bins plain = {1};
+      bins first = {2};
+      bins herald = {3};
+    }
+  endgroup
+
+  // Shelved windows by their physical class, so by the map entry that reported them, as the model
+  // found them
+  covergroup shelve_maps;
+    entry: coverpoint shelve_class {
+      bins ground = {STATE_GROUND};
+      bins excited = {STATE_EXCITED};
+      bins leakage = {STATE_LEAKAGE};
+      bins ambiguous = {STATE_AMBIGUOUS};
+    }
+  endgroup
+
+  // Shelving events as the model found them: shelved_pi at the port, a shelve dropped for a low
+  // ready, a lane's shelve dropped for an engine trigger in its port cycle, a shelved request late
+  // for the previous window, and a herald shelve withheld after a shot error
+  covergroup shelve_events;
+    event_id: coverpoint shelve_event {
+      bins pi_played = {1};
+      bins dropped_ready = {2};
+      bins dropped_engine = {3};
+      bins late = {4};
+      bins withheld = {5};
+    }
+  endgroup
+
   opcodes opcodes_seen = new();
   causes_alone causes_alone_seen = new();
   cause_pairs cause_pairs_seen = new();
@@ -482,6 +519,9 @@ module tb_cover
   depletion_readies depletion_readies_seen = new();
   depletion_pendings depletion_pendings_seen = new();
   depletion_events depletion_events_seen = new();
+  shelve_windows shelve_windows_seen = new();
+  shelve_maps shelve_maps_seen = new();
+  shelve_events shelve_events_seen = new();
 
   // Register addresses
   longint retry_addr[NumQubits];
@@ -1316,6 +1356,20 @@ module tb_cover
     record_epoch[qubit] = epoch;
   endfunction
 
+  // Shelved bit of a full record, beat 1 word 2 bit 4
+  function automatic void shelve_record_seen(input logic [AXI_DATA_WIDTH-1:0] head,
+                                             input logic [AXI_DATA_WIDTH-1:0] tail);
+    int kind;
+    kind = int'(head[117:116]);
+    if (!tail[64+LRU_COUNT_WIDTH]) return;
+    shelve_window = kind == int'(REC_MEASURE) ? 1 : kind == int'(REC_RESET) ? 2 : 0;
+    shelve_windows_seen.sample();
+    if (kind == int'(REC_RESET) && head[31] && head[125:122] != 0) begin
+      shelve_window = 3;
+      shelve_windows_seen.sample();
+    end
+  endfunction
+
   longint burst_addr[$];
   int burst_beats[$];
   logic [AXI_DATA_WIDTH-1:0] first_beat;
@@ -1357,6 +1411,7 @@ module tb_cover
         end else begin
           lru_record_seen(first_beat, beat, 1'b1);
           track_record_seen(first_beat, beat);
+          shelve_record_seen(first_beat, beat);
         end
         beat_number++;
         if (beat_number == burst_beats[0]) begin
@@ -1392,6 +1447,10 @@ module tb_cover
           end
           if (name.substr(0, 5) == "track_") begin
             tracking_corner(name, count);
+            continue;
+          end
+          if (name.substr(0, 6) == "shelve_") begin
+            shelve_corner(name, count);
             continue;
           end
           if (name == "depletion_halt_pending") begin
@@ -1430,6 +1489,31 @@ module tb_cover
       if (name.substr(0, 7) == "ff_miss_") ff_misses_seen.sample();
       else ff_events_seen.sample();
     end
+  endtask
+
+  task automatic shelve_corner(input string name, input int count);
+    bit map_entry;
+    map_entry = 1'b1;
+    case (name)
+      "shelve_map_ground": shelve_class = int'(STATE_GROUND);
+      "shelve_map_excited": shelve_class = int'(STATE_EXCITED);
+      "shelve_map_leakage": shelve_class = int'(STATE_LEAKAGE);
+      "shelve_map_ambiguous": shelve_class = int'(STATE_AMBIGUOUS);
+      default: map_entry = 1'b0;
+    endcase
+    if (map_entry) begin
+      repeat (count) shelve_maps_seen.sample();
+      return;
+    end
+    case (name)
+      "shelve_pi_played": shelve_event = 1;
+      "shelve_dropped_ready": shelve_event = 2;
+      "shelve_dropped_engine": shelve_event = 3;
+      "shelve_late": shelve_event = 4;
+      "shelve_withheld": shelve_event = 5;
+      default: $fatal(1, "corners.txt: unknown corner %s", name);
+    endcase
+    repeat (count) shelve_events_seen.sample();
   endtask
 
   task automatic tracking_corner(input string name, input int count);

@@ -50,10 +50,11 @@ DEPTH = PKG["INSTR_DEPTH"]
 # Time the software recovery of a failed stream burst may take after shot 0, kept free of timed writes
 RECOVERY_SPAN = 3000
 
-# Operand bits of each opcode that must be 0. MEASURE bit 13 belongs to a feature this release
-# does not build. The table form of ADVANCE and FEEDFORWARD have reserved bits of their own
+# Operand bits of each opcode that must be 0. The table form of ADVANCE and FEEDFORWARD have
+# reserved bits of their own
 MEASURE_DEPLETE_BIT = PKG["MEASURE_DEPLETE_BIT"]
-RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: (13, *range(MEASURE_DEPLETE_BIT + 1, 21)),
+MEASURE_SHELVE_BIT = PKG["MEASURE_SHELVE_BIT"]
+RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: range(MEASURE_DEPLETE_BIT + 1, 21),
                  5: range(0, 21), 6: range(13, 21)}
 ADVANCE_TABLE_RESERVED = (2, 3)
 FEEDFORWARD_RESERVED = (2, 3, *range(8, 18))
@@ -150,6 +151,21 @@ MIN_WINDOW = PKG["MIN_WINDOW"]
 DEPLETION_PENDING = PKG["DEPLETION_PENDING"]
 DEPLETION_DELAY_MAX = PKG["DEPLETION_DELAY_MAX"]
 
+# Chances of the shelving draws, from a stream of their own like the depletion draws
+SHELVE_CASE_CHANCE = 0.7
+SHELVE_QUBIT_CHANCE = 0.5
+SHELVE_PLAIN_CHANCE = 0.4
+SHELVE_RESET_CHANCE = 0.5
+SHELVE_RESET_MAP_CHANCE = 0.35
+SHELVE_READY_LOW_CHANCE = 0.15
+
+# Leads by kind: the smallest, a few cycles and the longest or any, and the reset map
+SHELVE_LEADS = (("least", 0.3), ("small", 0.4), ("longest", 0.1), ("any", 0.2))
+SHELVE_SMALL = (2, 16)
+SHELVE_LEAD_MIN = PKG["SHELVE_LEAD_MIN"]
+SHELVE_LEAD_MAX = (1 << PKG["SHELVE_LEAD_WIDTH"]) - 1
+RESET_MAP = ("ground", "excited", "excited", "ambiguous")
+
 
 class Qubit:
     """Fixed settings of one qubit for the whole case."""
@@ -177,19 +193,27 @@ class Qubit:
         self.identity_pulse = 0x40 + index
         self.delay = None
         self.readout_pulse = None
+        self.shelving = None
 
-    def round_length(self):
-        return FEEDBACK_LATENCY + max(1, self.pulse_slot + self.settle) + self.herald_length
+    @property
+    def lead(self):
+        """Shelve lead of the qubit, 0 without shelving settings."""
+        return self.shelving["shelve_lead"] if self.shelving else 0
 
-    def reset_span(self, length):
+    def round_length(self, shelved=False):
+        return FEEDBACK_LATENCY + max(1, self.pulse_slot + self.settle) + self.herald_length \
+            + (self.lead if shelved else 0)
+
+    def reset_span(self, length, shelved=False):
         """Longest time from a reset measure's act cycle to its member's arrival."""
-        return self.last_window(length) + RESULT_LATENCY + ENGINE_LATENCY
+        return self.last_window(length, shelved) + RESULT_LATENCY + ENGINE_LATENCY
 
-    def last_window(self, length):
-        """Longest time from a reset measure's act cycle to the last word of its last window."""
-        last = MEAS_LEAD - 1 + length
+    def last_window(self, length, shelved=False):
+        """Longest time from a reset measure's act cycle to the last word of its last window.
+        A shelved window opens the lead later, and so does every herald window."""
+        last = MEAS_LEAD - 1 + length + (self.lead if shelved else 0)
         if self.herald:
-            last += (self.retry_limit + 1) * self.round_length()
+            last += (self.retry_limit + 1) * self.round_length(shelved)
         return last
 
     def settings(self):
@@ -202,6 +226,8 @@ class Qubit:
                           settle=self.settle, herald_length=self.herald_length)
         if self.delay is not None:
             fields.update(depletion_pulse=self.readout_pulse, depletion_delay=self.delay)
+        if self.shelving:
+            fields.update(self.shelving)
         return fields
 
 
@@ -213,10 +239,11 @@ class LaneWriter:
     instruction can act on time, and `shift` collects the moves of T0 by loops within the
     current segment, so that `start + shift + ts` estimates an act cycle after the strobe."""
 
-    def __init__(self, rng, qubit, ff, tables, dp):
+    def __init__(self, rng, qubit, ff, tables, dp, sh):
         self.rng = rng
         self.ff = ff
         self.dp = dp
+        self.sh = sh
         self.tables = tables
         self.qubit = qubit
         self.words = []
@@ -235,6 +262,7 @@ class LaneWriter:
         self.anchored = True
         self.anchors = []
         self.plays = []
+        self.shelve_ports = []
         self.lru_ports = []
         self.lookups = []
         self.deplete_spans = []
@@ -271,6 +299,12 @@ class LaneWriter:
             return False
         return self.dp.random() < (DEPLETE_RESET_CHANCE if reset else DEPLETE_PLAIN_CHANCE)
 
+    def shelve(self, reset=False):
+        """Whether a measure of a qubit with shelving settings has the SHELVE flag."""
+        if self.qubit.shelving is None:
+            return False
+        return self.sh.random() < (SHELVE_RESET_CHANCE if reset else SHELVE_PLAIN_CHANCE)
+
     def depletion_trigger(self, ts, last):
         """The trigger of a window whose last word comes `last` cycles after `ts` acts. The lane
         drains until its fault report, and while the lane is on the strobe's time the window's
@@ -281,10 +315,17 @@ class LaneWriter:
         if self.anchored:
             self.deplete_spans.append((end, port))
 
-    def emit_measure(self, ts, length, reset=False, lru=False, deplete=False):
-        flags = ["reset" if reset else "plain"] if reset or lru or deplete else []
-        flags += ["lru"] * bool(lru) + ["deplete"] * bool(deplete)
+    def emit_measure(self, ts, length, reset=False, lru=False, deplete=False, shelve=False):
+        # The shelve flag goes before lru, which the leaky-qubit draw looks for last
+        flags = ["reset" if reset else "plain"] if reset or lru or deplete or shelve else []
+        flags += ["shelve"] * bool(shelve) + ["lru"] * bool(lru) + ["deplete"] * bool(deplete)
         self.emit(ts, "measure", length, *flags)
+        if shelve:
+            # The shelve is a lane trigger of the act cycle, kept apart from the plays so that
+            # its ready draws come from the shelving stream
+            if self.anchored:
+                self.shelve_ports.append(self.now(ts) + PLAY_LATENCY)
+            self.busy_until = max(self.busy_until, self.now(ts) + PLAY_LATENCY + 1)
 
     def lane_trigger(self, ts):
         if self.anchored:
@@ -318,9 +359,11 @@ class LaneWriter:
     def measure_length(self):
         return self.rng.choice((8, 12, 16, 20, 24, 32, 48, 64))
 
-    def measure(self, early=False, length=None, ts=None, lru=None):
+    def measure(self, early=False, length=None, ts=None, lru=None, shelve=None):
         """Plain measure, or with `early` one that acts before the previous window is done, so
-        its request waits for meas_ready and the shot is late. A given `ts` must be on time."""
+        its request waits for meas_ready and the shot is late. A given `ts` must be on time.
+        Returns the timestamp and the window's length, which for a shelved measure includes the
+        lead, so callers place what follows the window as for a longer one."""
         length = length or self.measure_length()
         if ts is not None:
             start = ts
@@ -333,7 +376,11 @@ class LaneWriter:
         if lru is None:
             lru = self.rng.random() < LRU_PLAIN_CHANCE
         deplete = self.deplete()
-        self.emit_measure(ts, length, lru=lru, deplete=deplete)
+        if shelve is None:
+            shelve = self.shelve()
+        self.emit_measure(ts, length, lru=lru, deplete=deplete, shelve=shelve)
+        if shelve:
+            length += self.qubit.lead
         if deplete:
             self.depletion_trigger(start, MEAS_LEAD - 1 + length)
             self.depleted = (start, length)
@@ -361,9 +408,9 @@ class LaneWriter:
             return
         first_length = self.measure_length()
         ts = max(self.stamp(), self.measure_free)
-        self.measure(length=first_length, ts=ts, lru=True)
+        _, first_span = self.measure(length=first_length, ts=ts, lru=True)
         gap = self.rng.randint(0, 3)
-        self.measure(ts=ts + first_length + gap, lru=self.rng.random() < 0.25)
+        self.measure(ts=ts + first_span + gap, lru=self.rng.random() < 0.25)
 
     def depletion_burst(self, count):
         """Back-to-back windows of MIN_WINDOW words with the flag. At the longest delay, 64 of
@@ -539,7 +586,7 @@ class LaneWriter:
         if not self.anchored:
             return
         self.measure(length=length, ts=max(ts, self.earliest, self.measure_free),
-                     lru=self.ff.random() < 0.2)
+                     lru=self.ff.random() < 0.2, shelve=False)
         hold = self.round["deadline"] + FF_HIT_SPAN - min(MEASURE_LENGTHS) - RESULT_ARRIVAL
         self.measure_free = max(self.measure_free, hold)
         self.stop_from = self.round["deadline"] + FF_HIT_SPAN
@@ -692,18 +739,22 @@ class LaneWriter:
             ts = max(self.stamp(), self.measure_free)
             lru = self.qubit.lru_fits and self.rng.random() < LRU_RESET_CHANCE
             deplete = self.deplete(reset=True)
-            self.emit_measure(ts, length, reset=True, lru=lru, deplete=deplete)
+            shelve = self.shelve(reset=True)
+            self.anchored = anchored
+            self.emit_measure(ts, length, reset=True, lru=lru, deplete=deplete, shelve=shelve)
+            self.anchored = False
+            first = length + (self.qubit.lead if shelve else 0)
             # The first round's trigger, lru on a leakage result
             if lru and anchored:
-                self.lru_ports.append(self.now(ts) + length + LRU_SLOT_DELAY)
+                self.lru_ports.append(self.now(ts) + first + LRU_SLOT_DELAY)
             # The first window's trigger on the strobe's time, and the last herald's for the drain
             if deplete:
                 self.anchored = anchored
-                self.depletion_trigger(ts, MEAS_LEAD - 1 + length)
+                self.depletion_trigger(ts, MEAS_LEAD - 1 + first)
                 self.anchored = False
-                self.depletion_trigger(ts, self.qubit.last_window(length))
+                self.depletion_trigger(ts, self.qubit.last_window(length, shelve))
             self.shot_measures += 1
-            arrival = self.now(ts) + self.qubit.reset_span(length)
+            arrival = self.now(ts) + self.qubit.reset_span(length, shelve)
             self.busy_until = max(self.busy_until, arrival + 8)
             return arrival
         # The barrier waits for the last window so the next segment measures freely
@@ -791,12 +842,13 @@ def emit_illegal(rng, lane, kind):
 
 
 def reserved_bit(rng, opcode):
-    """A reserved bit of the opcode. MEASURE draws from bits 13 to 20 as it did before DEPLETE
-    took bit 14, and gives bit 13 in its place, so that every seed keeps its later draws."""
+    """A reserved bit of the opcode. MEASURE draws from bits 13 to 20 as it did before SHELVE
+    and DEPLETE took bits 13 and 14, and gives bit 15 in their place, so that every seed keeps its
+    later draws and its halt."""
     if opcode != 2:
         return rng.choice(RESERVED_BITS[opcode])
     bit = rng.choice(range(13, 21))
-    return 13 if bit == MEASURE_DEPLETE_BIT else bit
+    return MEASURE_DEPLETE_BIT + 1 if bit in (MEASURE_SHELVE_BIT, MEASURE_DEPLETE_BIT) else bit
 
 
 def partition_groups(rng, count):
@@ -849,6 +901,28 @@ def draw_depletion(dp, qubits, shot_count):
             qubit.delay = dp.randint(100, DEPLETION_DELAY_MAX)
         count = dp.randint(8, 40)
     return {"shot": dp.randrange(shot_count), "qubit": qubit.index, "count": count}
+
+
+def draw_shelving(sh, qubits):
+    """Shelving settings of some qubits: a lead of 1, a few cycles, the longest or any, pulses
+    that no engine trigger or lookup of the channel plays, and the reset map or any other."""
+    if sh.random() >= SHELVE_CASE_CHANCE:
+        return
+    for qubit in qubits:
+        if sh.random() >= SHELVE_QUBIT_CHANCE:
+            continue
+        kind = sh.choices([name for name, _ in SHELVE_LEADS], [weight for _, weight in SHELVE_LEADS])[0]
+        lead = {"least": SHELVE_LEAD_MIN, "small": sh.randint(*SHELVE_SMALL),
+                "longest": SHELVE_LEAD_MAX, "any": sh.randint(SHELVE_LEAD_MIN, SHELVE_LEAD_MAX)}[kind]
+        taken = {0x80 + qubit.index, 0x40 + qubit.index, 0xC0 + qubit.index, qubit.lru_pulse,
+                 *qubit.ff_pulses}
+        pulse, pi = sh.sample([p for p in range(256) if p not in taken], 2)
+        if sh.random() < SHELVE_RESET_MAP_CHANCE:
+            mapping = list(RESET_MAP)
+        else:
+            mapping = [sh.choice(STATES) for _ in STATES]
+        qubit.shelving = {"shelve_pulse": pulse, "shelved_pi_pulse": pi, "shelve_lead": lead,
+                          "shelve_map": mapping}
 
 
 def meet_pending(dp, command, spans, members):
@@ -1215,7 +1289,9 @@ def generate(seed, build=None):
 
     tables = draw_tables(ff, count)
     dp = random.Random(f"depletion {seed}")
-    lanes = [LaneWriter(rng, qubits[q], ff, tables, dp) for q in range(count)]
+    sh = random.Random(f"shelving {seed}")
+    draw_shelving(sh, qubits)
+    lanes = [LaneWriter(rng, qubits[q], ff, tables, dp, sh) for q in range(count)]
     shot_count = rng.randint(2, 4)
     burst = draw_depletion(dp, qubits, shot_count)
 
@@ -1284,6 +1360,9 @@ def generate(seed, build=None):
                     drive_low.append([lane.qubit.index, shot, port])
             for port in lane.lru_ports:
                 if rng.random() < LRU_READY_LOW_CHANCE:
+                    drive_low.append([lane.qubit.index, shot, port])
+            for port in lane.shelve_ports:
+                if sh.random() < SHELVE_READY_LOW_CHANCE:
                     drive_low.append([lane.qubit.index, shot, port])
         for _ in range(rng.randint(0, 3)):
             drive_low.append([rng.randrange(count), shot, rng.randint(10, durations[-1])])
@@ -1605,6 +1684,8 @@ def features(case):
                     found.add("deplete reset" if entry[3] == "reset" else "deplete plain")
                     if entry[2] == MIN_WINDOW:
                         found.add("deplete burst")
+                if "shelve" in entry[3:]:
+                    found.add("shelve reset" if entry[3] == "reset" else "shelve plain")
             elif entry[1] == "count" and entry[4] == DEPTH - 2:
                 found.add("illegal runoff")
     for q, draw in case["draw"].items():
@@ -1670,6 +1751,14 @@ def features(case):
     for entry in case.get("host", []):
         if entry[2] in ("snap@", "track_status@"):
             found.add(entry[2].rstrip("@"))
+
+    # Shelving
+    for fields in case["qubits"].values():
+        if fields.get("shelve_lead") in (SHELVE_LEAD_MIN, SHELVE_LEAD_MAX):
+            found.add(f"shelve lead {fields['shelve_lead']}")
+        if "shelve_map" in fields:
+            found.add("shelve reset map" if tuple(fields["shelve_map"]) == RESET_MAP
+                      else "shelve other map")
     return sorted(found)
 
 
@@ -1739,6 +1828,36 @@ def model_phases(case):
     return phases, ends
 
 
+def shelving_outcomes(case):
+    """What the model makes of a case's shelving, over every run: shelved windows by kind and by
+    physical class, shelves at the port by kind, those dropped by a low ready or by an engine
+    trigger, herald shelves withheld after a shot error, shelved_pi triggers and late shelved
+    requests."""
+    phases, ends = model_phases(case)
+    names = ("plain", "first", "herald", "lane shelves", "herald shelves", "dropped ready",
+             "dropped engine", "withheld", "shelved pi", "late", *(f"class {name}" for name in STATES))
+    counts = dict.fromkeys(names, 0)
+    for model, end in zip(phases, ends):
+        for w in model.windows:
+            if w.shelved and not w.abandoned and w.first < end:
+                counts["herald" if w.herald else "first" if w.reset_first else "plain"] += 1
+                counts[f"class {STATES[w.decided]}"] += 1
+        for t in model.triggers:
+            if t.port >= end:
+                continue
+            if t.mark == "shelve":
+                counts["herald shelves" if t.conditional else "lane shelves"] += 1
+                if t.dropped:
+                    counts["dropped engine"] += 1
+                elif (t.qubit, t.port) in model.ready_low:
+                    counts["dropped ready"] += 1
+            elif t.mark == "shelved_pi":
+                counts["shelved pi"] += 1
+        counts["withheld"] += sum(1 for _, _, c in model.withheld if c < end)
+        counts["late"] += sum(1 for _, _, c in model.late_shelves if c < end)
+    return counts
+
+
 def depletion_outcomes(case):
     """What the model's readout channels make of a case, over every run: windows with the flag by
     kind, triggers at the port, dropped by a low ready or let out by a flush in their port cycle,
@@ -1798,13 +1917,18 @@ def main(argv=None):
                         help="run the model on the case and count what its tracking does")
     parser.add_argument("--depletion", action="store_true",
                         help="run the model on the case and count what its readout channels do")
+    parser.add_argument("--shelving", action="store_true",
+                        help="run the model on the case and count its shelving events")
     args = parser.parse_args(argv)
     if args.features:
         print(f"{args.seed}: " + ", ".join(features(generate(args.seed, args.build))))
         return 0
-    if args.tracking or args.depletion:
+    if args.tracking or args.depletion or args.shelving:
         case = generate(args.seed, args.build)
-        counts = tracking_outcomes(case) if args.tracking else depletion_outcomes(case)
+        if args.shelving:
+            counts = shelving_outcomes(case)
+        else:
+            counts = tracking_outcomes(case) if args.tracking else depletion_outcomes(case)
         print(f"{args.seed}: " + ", ".join(f"{name} {count}" for name, count in counts.items()))
         return 0
     if not args.out:

@@ -847,6 +847,33 @@ A port cycle's count is final once the delay has passed it, because any later tr
 a window that ended after it. With a delay of 0 no trigger is ever pending, so those qubits count for
 no pending bin.
 
+The ports do not show the physical class of a window or why a shelve was dropped, so most shelving
+bins come from the model's list of what happened in the case. Only the window bins are read from the
+ring, from the shelved bit of full records. The bins are:
+
+=================================== ============== ===================================================
+bin                                 taken from     hit by
+=================================== ============== ===================================================
+``shelve_windows``: ``plain``,      records        a full measure or reset record with the shelved
+``first``                                          bit set
+``shelve_windows``: ``herald``      records        a shelved reset record with heralded set and at
+                                                   least one attempt, so a shelved herald window
+``shelve_maps``: ``ground``,        model          ``shelve_map_<class>``: a shelved window whose
+``excited``, ``leakage``,                          physical class used that entry of the map
+``ambiguous``
+``shelve_events``: ``pi_played``    model          ``shelve_pi_played``: shelved_pi at the drive port
+                                                   after an excited result of a shelved window
+``shelve_events``:                  model          ``shelve_dropped_ready``: a shelve of either kind
+``dropped_ready``                                  that met a low ready in its port cycle
+``shelve_events``:                  model          ``shelve_dropped_engine``: a lane's shelve that met
+``dropped_engine``                                 an engine trigger in its port cycle and was dropped
+``shelve_events``: ``late``         model          ``shelve_late``: a shelved request that found the
+                                                   engine not ready because its shelve would play on
+                                                   or before the last word of the previous window
+``shelve_events``: ``withheld``     model          ``shelve_withheld``: a herald shelve that the
+                                                   engine kept back after a shot error
+=================================== ============== ===================================================
+
 Depletion cases
 ~~~~~~~~~~~~~~~
 
@@ -882,8 +909,51 @@ case                     what it shows
                          with a trigger per window, a readout fault in the LRU record's cycle, and
                          drive and readout faults in one cycle
 ``small_depl``           the 1 x 4 build with plain, reset and LRU measures and two dropped triggers
-``illegal_causes``       MEASURE bit 14 runs as the flag, bit 13 (SHELVE) still halts
+``illegal_causes``       MEASURE bits 13 and 14 run as flags, and reserved bits 15 and 17 still halt
 ======================== ================================================================================
+
+Shelving cases
+~~~~~~~~~~~~~~
+
+Each shelving case gives the drive triggers, dropped triggers, withheld herald shelves and windows of
+its qubits as cycles after the strobe, worked out from the tables of Excited-state shelving, and the
+states of its records in order (``expect_shelve`` and ``expect``). The model checks these numbers
+before the case runs, as for the depletion cases. The testbench then compares every trigger with the
+model by cycle and pulse, every record field including the shelved bit, and the I and Q of every full
+record with the double-precision model, which a window opened one cycle off would miss by far more
+than 1 LSB. For example, in ``shelve_plain`` lane 0 acts at ts 20 with a lead of 30, so its shelve is
+at the port in T0 + 26 and its window covers T0 + 56 to T0 + 71.
+
+======================== ================================================================================
+case                     what it shows
+======================== ================================================================================
+``shelve_plain``         plain shelved measures reading every physical class through three maps, with
+                         leads of 1, 30 and 255, and a lane without the flag whose results are not mapped
+``shelve_reset``         heralded shelved resets at retry limits 0 and 3 in one group, with shelves,
+                         shelved_pi, identity triggers and windows in their cycles, the feedback
+                         latency of both branches at the ports and the release within
+                         E0 + (limit + 1) x R' + 32
+``shelve_late``          the late rule: a shelve inside the previous window and on its last word are
+                         late, one cycle later is on time, each with the window D after c + 5
+``shelve_withhold``      on the 1 x 4 build, herald shelves withheld after a drive fault of the round's
+                         trigger and after readout faults found in H(k) - 8 and H(k) - 1, a shelve
+                         that plays after a fault found in H(k), and each reset giving up at its
+                         herald's result
+``shelve_drive``         a lane's shelve and a herald's shelve dropped by a low ready, and a lane's
+                         shelve dropped for the LRU slot in its port cycle
+``shelve_branch``        branches on a shelved result at its earliest deadline E + 19, which hit and
+                         test the reported class, and one cycle earlier, which time out
+``shelve_lru``           the LRU test on the reported class under the reset map and under a map that
+                         keeps leakage, depletion at the shifted E, and all three flags in one reset
+``shelve_track``         the tracker following the physical class while the records show the swapped one
+``shelve_apply``         a map and pulse change applied in a shot, taken at the next shot start, and a
+                         SHELVE write with a lead of 0 refused with SLVERR
+======================== ================================================================================
+
+A herald's shelve never meets a lane trigger at the ports. The lane acts nothing after a MEASURE in
+reset mode until the group is released, and its member arrives only after the last herald's result,
+so the rule that the engine's shelve wins is left to the engine unit test. The rule that a lane's
+trigger loses to an engine trigger is shown with the LRU slot in ``shelve_drive``.
 
 Random cases
 ~~~~~~~~~~~~
@@ -891,8 +961,8 @@ Random cases
 ``dv/model/aq_random.py`` writes a case from a seed. The features that came after release 1.0 draw
 from random streams of their own, seeded from the seed and the feature's name, so a new feature
 leaves the draws of the earlier ones as they were wherever its own choices do not move a timestamp or
-a shot's length. ``--features`` lists what a case holds, and ``--tracking`` and ``--depletion`` run
-the model on it and count what the feature did.
+a shot's length. ``--features`` lists what a case holds, and ``--tracking``, ``--depletion`` and
+``--shelving`` run the model on it and count what the feature did.
 
 Depletion is drawn in most cases. About 60% of the qubits get a delay and a pulse, and about half of
 their plain measures and 60% of their resets carry the flag. The delays are drawn as follows:
@@ -921,6 +991,23 @@ on a random share of the cycles, which the testbench keeps out of every port cyc
 three spans of 2 to 40 cycles per shot, which can meet a trigger. In the other 30% a quarter of the
 triggers of windows on the strobe's time meet a low ready in their port cycle, and one in three of
 those lows sits in the cycle before or after instead, where it marks nothing.
+
+Shelving is drawn in 70% of the cases. Half of the qubits then get shelving settings: two pulses that
+neither their engine nor their lookups play, and the reset map in 35% of them or four classes drawn
+freely otherwise. About 40% of their plain measures and half of their resets carry the flag, but never
+the lead measure of a planned feedforward round, whose deadline would move. A shelved window counts
+as one longer by the lead wherever the generator places what follows it, so branches, loops and
+barriers stay on time. A shelve on the strobe's time meets a low ready in 15% of the cases. The leads
+are drawn as follows:
+
+========== ====== ==================================================================
+lead       share  what it gives
+========== ====== ==================================================================
+1          30%    SHELVE_LEAD_MIN, the window right after the shelve
+2 to 16    40%    a short lead
+255        10%    the longest lead
+1 to 255   20%    any lead
+========== ====== ==================================================================
 
 Mutants
 ~~~~~~~

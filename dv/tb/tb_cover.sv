@@ -58,7 +58,7 @@ module tb_cover
   localparam int OpAdvanceTable = 9;
   localparam logic [20:0] FeedforwardReserved = 21'h03_FF0C;
   localparam logic [20:0] AdvanceTableReserved = 21'h1F_E00C;
-  localparam logic [20:0] MeasureReserved = 21'h1F_A000;
+  localparam logic [20:0] MeasureReserved = 21'h1F_8000;
   // Kinds of feedforward register
   localparam int FfNone = 0;
   localparam int FfCtrl = 1;
@@ -883,10 +883,12 @@ module tb_cover
     if (op != OP_MEASURE || !low[MEASURE_DEPLETE_BIT] || (low[20:0] & MeasureReserved) != '0 ||
         length < int'(MIN_WINDOW) || length > int'(MaxWindow))
       return;
-    if (low[11]) begin
+    // A shelved reset's herald windows are a lead further apart than the rounds this module
+    // computes, so such resets count for no depletion bin
+    if (low[11] && !low[MEASURE_SHELVE_BIT]) begin
       deplete_reset_at[q][pc] = length;
       deplete_reset_count[q][length]++;
-    end else begin
+    end else if (!low[11]) begin
       deplete_plain_at[q][pc] = length;
       deplete_plain_count[q][length]++;
     end

@@ -1216,6 +1216,13 @@ class Lane:
             if self.engine.ready(now):
                 request = self.pending
                 self.pending = None
+                # Only a shelved request accepted in A + 1 takes its drive slot, like a PLAY of
+                # the act cycle. A late one plays no shelve
+                if request["shelve"] and now == request["present"]:
+                    setup = self.model.setup_for(self.qubit, self.shot)
+                    self.model.trigger(self.qubit, now - PKG["LANE_ISSUE_DEPTH"] + PKG["PLAY_LATENCY"],
+                                       setup.shelve_pulse, 0, conditional=0, busy_from=now,
+                                       mark="shelve")
                 self.engine.accept(now, request["length"], request["reset"], request["index"],
                                    self.shot, request["lru"], request["deplete"], request["shelve"])
                 self.earliest = max(self.earliest, now)
@@ -1279,11 +1286,6 @@ class Lane:
                             "reset": instruction.reset, "lru": instruction.lru,
                             "deplete": instruction.deplete, "shelve": instruction.shelve,
                             "index": index}
-            # The shelve takes its drive slot at the act like a PLAY, even when the request waits
-            if instruction.shelve:
-                setup = self.model.setup_for(self.qubit, self.shot)
-                self.model.trigger(self.qubit, now + PKG["PLAY_LATENCY"], setup.shelve_pulse, 0,
-                                   conditional=0, busy_from=now + 1, mark="shelve")
             if instruction.reset:
                 self.state = RESET_WAIT
         elif op == "branch":

@@ -236,3 +236,24 @@ test-random-known: $(foreach b,$(BUILDS),$(call top_binary,$(b)))
 	done
 
 test: test-random
+
+# Sweep of many random seeds in Verilator alone, with the model's count of each seed's shelving
+# events. A seed that fails is written down and the sweep goes on, and the summary fails at the end
+SWEEP_SEEDS ?= $(shell seq 1000 1199)
+SWEEP_DIR := $(RANDOM_DIR)/sweep
+
+.PHONY: sweep-random
+sweep-random: $(addprefix $(SWEEP_DIR)/,$(addsuffix .txt,$(SWEEP_SEEDS)))
+	@cat $^ > $(SWEEP_DIR)/summary.txt
+	@awk '{ n[$$3]++ } END { for (r in n) printf "%s %d\n", r, n[r] }' $(SWEEP_DIR)/summary.txt | sort
+	@! grep -q -v ' pass ' $(SWEEP_DIR)/summary.txt
+
+$(SWEEP_DIR)/%.txt: $(foreach b,$(BUILDS),$(call top_binary,$(b)))
+	mkdir -p $(SWEEP_DIR)/cases
+	$(PYTHON) dv/model/aq_random.py --seed $* --out $(SWEEP_DIR)/random_$*.yaml
+	build=$$(sed -n 's/^build: *//p' $(SWEEP_DIR)/random_$*.yaml); \
+	if ! $(PYTHON) dv/model/aq_tlm.py $(SWEEP_DIR)/random_$*.yaml --out $(SWEEP_DIR)/cases \
+	    > $(SWEEP_DIR)/random_$*.model.log 2>&1; then result=model; \
+	elif $(VL_DIR)/top-$$build/tb_qcu $(VERILATOR_RUN_FLAGS) +case=$(SWEEP_DIR)/cases/random_$* \
+	    > $(SWEEP_DIR)/random_$*.log 2>&1; then result=pass; else result=fail; fi; \
+	echo "$* $$build $$result $$($(PYTHON) dv/model/aq_random.py --seed $* --shelving | cut -d: -f2)" > $@

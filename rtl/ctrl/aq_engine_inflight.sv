@@ -25,6 +25,9 @@ module aq_engine_inflight
     output logic           pop_o,
     output engine_window_t due_window_o,
     output time_t          due_timestamp_o,
+    // oldest window whose result has not arrived before this cycle
+    output logic           oldest_valid_o,
+    output engine_window_t oldest_window_o,
     // occupancy
     output logic           empty_o,
     output logic           room_o
@@ -167,6 +170,11 @@ module aq_engine_inflight
       due_timestamp_q <= head_timestamp;
     end
   end
+
+  // Oldest window, still the head in the cycle of its result. An entry pushed in the previous cycle
+  // is still in the write register.
+  assign oldest_valid_o = count_q != '0;
+  assign oldest_window_o = head_written ? head.window : write_entry_q.window;
 
   assign pop_o = due_q;
   assign due_window_o = due_window_q;

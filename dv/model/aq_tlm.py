@@ -817,7 +817,8 @@ class Engine:
         self.window_count += 1
         window = Window(qubit=self.qubit, first=first, length=length, drawn=drawn, herald=herald,
                         reset_first=reset_first, lru=bool(lru), deplete=bool(deplete),
-                        shelved=bool(shelved), decided=self.model.overrides.get((self.qubit, ordinal), drawn),
+                        shelved=bool(shelved),
+                        decided=self.model.overrides.get((self.qubit, ordinal), drawn),
                         setup=self.model.setup_for(self.qubit, shot), shot=shot)
         window.adc_fault = self.model.predicted_fault(self.qubit, first, length)
         self.model.windows.append(window)
@@ -990,7 +991,8 @@ class Engine:
                 herald_first = end + latency + gap + 1
                 if shelved:
                     # The shelve takes the herald window's place, which follows a lead later. It is
-                    # withheld after a shot error found up to the cycle before its port cycle
+                    # withheld after a shot error found from the acceptance up to the cycle before
+                    # its port cycle
                     if not shot_error_by(herald_first - 1):
                         if not model.trigger(self.qubit, herald_first, setup.shelve_pulse, 0,
                                              conditional=1, mark="shelve"):

@@ -256,4 +256,4 @@ $(SWEEP_DIR)/%.txt: $(foreach b,$(BUILDS),$(call top_binary,$(b)))
 	    > $(SWEEP_DIR)/random_$*.model.log 2>&1; then result=model; \
 	elif $(VL_DIR)/top-$$build/tb_qcu $(VERILATOR_RUN_FLAGS) +case=$(SWEEP_DIR)/cases/random_$* \
 	    > $(SWEEP_DIR)/random_$*.log 2>&1; then result=pass; else result=fail; fi; \
-	echo "$* $$build $$result $$($(PYTHON) dv/model/aq_random.py --seed $* --shelving | cut -d: -f2)" > $@
+	echo "$* $$build $$result $$(sed -n 's/.* shelving: //p' $(SWEEP_DIR)/random_$*.model.log)" > $@

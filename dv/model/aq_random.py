@@ -15,6 +15,7 @@ import yaml
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import aq_tlm  # noqa: E402
 import aq_depletion_corners  # noqa: E402
+import aq_shelve_corners  # noqa: E402
 import aq_track  # noqa: E402
 from aq_tlm import package_constants  # noqa: E402
 
@@ -1829,33 +1830,9 @@ def model_phases(case):
 
 
 def shelving_outcomes(case):
-    """What the model makes of a case's shelving, over every run: shelved windows by kind and by
-    physical class, shelves at the port by kind, those dropped by a low ready or by an engine
-    trigger, herald shelves withheld after a shot error, shelved_pi triggers and late shelved
-    requests."""
+    """What the model makes of a case's shelving, over every run."""
     phases, ends = model_phases(case)
-    names = ("plain", "first", "herald", "lane shelves", "herald shelves", "dropped ready",
-             "dropped engine", "withheld", "shelved pi", "late", *(f"class {name}" for name in STATES))
-    counts = dict.fromkeys(names, 0)
-    for model, end in zip(phases, ends):
-        for w in model.windows:
-            if w.shelved and not w.abandoned and w.first < end:
-                counts["herald" if w.herald else "first" if w.reset_first else "plain"] += 1
-                counts[f"class {STATES[w.decided]}"] += 1
-        for t in model.triggers:
-            if t.port >= end:
-                continue
-            if t.mark == "shelve":
-                counts["herald shelves" if t.conditional else "lane shelves"] += 1
-                if t.dropped:
-                    counts["dropped engine"] += 1
-                elif (t.qubit, t.port) in model.ready_low:
-                    counts["dropped ready"] += 1
-            elif t.mark == "shelved_pi":
-                counts["shelved pi"] += 1
-        counts["withheld"] += sum(1 for _, _, c in model.withheld if c < end)
-        counts["late"] += sum(1 for _, _, c in model.late_shelves if c < end)
-    return counts
+    return aq_shelve_corners.shelve_counts(phases, ends)
 
 
 def depletion_outcomes(case):

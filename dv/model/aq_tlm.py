@@ -3215,6 +3215,9 @@ def generate(case_path, out_dir):
     aq_shelve_corners.append_shelve_corners(out / "corners.txt", phases)
     for number, phase in enumerate(phases):
         summary(phase, out, f" (run {number + 1} of {len(phases)})" if len(phases) > 1 else "")
+    shelving = aq_shelve_corners.shelve_counts(phases, [phase.cut for phase in phases])
+    if any(shelving.values()):
+        print(f"{out} shelving: " + ", ".join(f"{k} {v}" for k, v in shelving.items()))
     return phases
 
 

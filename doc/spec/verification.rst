@@ -933,8 +933,9 @@ case                     what it shows
                          shelved_pi, identity triggers and windows in their cycles, the feedback
                          latency of both branches at the ports and the release within
                          E0 + (limit + 1) x R' + 32
-``shelve_late``          the late rule: a shelve inside the previous window and on its last word are
-                         late, one cycle later is on time, each with the window D after c + 5
+``shelve_late``          the late rule: measures whose shelve would land inside the previous window or
+                         on its last word are late and play no shelve, one cycle later the measure is
+                         on time, and each window opens D after c + 5
 ``shelve_withhold``      on the 1 x 4 build, herald shelves withheld after a drive fault of the round's
                          trigger and after readout faults found in H(k) - 8 and H(k) - 1, a shelve
                          that plays after a fault found in H(k), and each reset giving up at its
@@ -997,8 +998,8 @@ neither their engine nor their lookups play, and the reset map in 35% of them or
 freely otherwise. About 40% of their plain measures and half of their resets carry the flag, but never
 the lead measure of a planned feedforward round, whose deadline would move. A shelved window counts
 as one longer by the lead wherever the generator places what follows it, so branches, loops and
-barriers stay on time. A shelve on the strobe's time meets a low ready in 15% of the cases. The leads
-are drawn as follows:
+barriers stay on time. Of the shelves on the strobe's time, 15% meet a low ready in their port cycle.
+The leads are drawn as follows:
 
 ========== ====== ==================================================================
 lead       share  what it gives

@@ -964,6 +964,8 @@ from random streams of their own, seeded from the seed and the feature's name, s
 leaves the draws of the earlier ones as they were wherever its own choices do not move a timestamp or
 a shot's length. ``--features`` lists what a case holds, and ``--tracking``, ``--depletion`` and
 ``--shelving`` run the model on it and count what the feature did.
+``make sweep-random`` runs many seeds (1000 to 1199 unless SWEEP_SEEDS names others) in Verilator
+alone and writes one line per seed with its result and the model's count of its shelving events.
 
 Depletion is drawn in most cases. About 60% of the qubits get a delay and a pulse, and about half of
 their plain measures and 60% of their resets carry the flag. The delays are drawn as follows:

@@ -7,7 +7,9 @@ keeps each fault, its severity, the fix that went into the plan and the test or 
 test named as not yet covered does not exist yet, and the fault stays open for verification until it does.
 Findings 1 to 11 come from the review of the first plan and findings 12 to 17 from a second review of the
 plan against the requirements, made once the whole signal path ran. The later features were reviewed in
-the same way before their design, and their findings join the table as each feature is built.
+the same way before their design, and their findings join the table as each feature is built. Findings
+31 to 33 come from the review of the plan for shelving and the decoder port, 34 to 39 from the review
+of the shelving section of the specification and 40 to 49 from that of the decoder port section.
 
 .. list-table::
    :header-rows: 1
@@ -270,3 +272,142 @@ the same way before their design, and their findings join the table as each feat
        channel, and the error paths of the reset list the readout fault.
      - Top case ``depl_ready_low`` (a reset that gives up on a readout fault) and the engine unit test
        (``make test-engine``).
+   * - 31
+     - Lane 3 played into a drive channel whose ready was low (shot marked, record discarded) and then
+       measured. The decoder beat of that measurement held its state and ADC fault but no cause, so
+       the decoder used a syndrome from a gate that never played. A halt of qubit 5's group with its
+       window open gave neither a beat nor a gap on the port.
+     - high
+     - Each beat carries the shot's causes as they stand in its result's arrival cycle (the record
+       cut-off rule), and a halt or restart sends one numbered halt beat for every member in the
+       port's mask with a window outstanding.
+     - Top cases ``dec_causes`` (channel, late and timeout on the beats), ``dec_halt`` (a halt and a
+       restart with windows open, halt beats in sequence, other groups untouched) and
+       ``dec_halt_edges``.
+   * - 32
+     - MEASURE L 64 at ts 10 (window 1016 to 1079), then MEASURE SHELVE L 64 at ts 44 with a lead of
+       30. The shelve played in 1050 inside the open window, and nothing was marked, so the first
+       window's I/Q and the tracker's centroid took the corrupted samples.
+     - medium
+     - A shelved measure is on time only if its shelve's port cycle follows the previous window's last
+       word, which is the engine's acceptance rule in A + 1. Otherwise it is late and plays no shelve.
+     - Top case ``shelve_late`` (the review's pair, the shelve on the last word, both late and without
+       a shelve, and the pair one cycle further apart, on time).
+   * - 33
+     - Round 1's trigger met a low ready in 1023 (fault found in 1024), and the engine still played
+       the herald's shelve in 1039.
+     - low
+     - The engine withholds a herald's shelve once an error that ends the retries is found, and the
+       drive channel cancels one in its stages. The herald window and the give-up cycle stay.
+     - Top case ``shelve_withhold`` (a low ready on a round trigger and a depletion readout fault
+       before a shelved herald, no shelve after the error, give-up in its cycle) and the engine unit
+       test (``make test-engine``, errors found two, one and zero cycles before the shelve).
+   * - 34
+     - A MEASURE SHELVE at ts 10 halted its group, because the halt table still listed bit 13 as
+       reserved, the lane's request to the engine had no shelve field, and no unit was given the
+       job of sending the shelve.
+     - high
+     - Bit 13 leaves the reserved list, the request carries the flag, and the shelve of a shelved
+       MEASURE is listed as a lane trigger with its pulse from the qubit's configuration.
+     - Top cases ``shelve_plain`` and ``illegal_causes`` (bit 13 runs, bit 15 halts) and the lane unit
+       test (``make test-lane``).
+   * - 35
+     - A late shelved measure still played its shelve in A + 6, inside the previous window, and the
+       tracker, which ignores shot causes, took the disturbed result.
+     - medium
+     - A shelved measure that is not accepted in A + 1 reserves no drive slot. Its window opens
+       shelve_lead after its later acceptance, without a shelve, and the shot is late.
+     - Top case ``shelve_late`` and the lane unit test (``make test-lane``).
+   * - 36
+     - A play into a channel that was not ready, found before a shelved reset was accepted, would
+       have withheld every herald shelve of that reset although the error ends no retry, so the reset
+       would retry with unshelved heralds and play shelved_pi to a qubit never shelved.
+     - medium
+     - Only errors that end the retries, found from the reset's acceptance on, withhold a herald's
+       shelve.
+     - Engine unit test (``make test-engine``: a late cause three cycles before the acceptance leaves
+       every shelve in place, and errors found two or one cycles before the shelve stop it).
+   * - 37
+     - A MEASURE SHELVE of 4 words with a lead of 200 followed by a WAIT. If the window counted as in
+       flight only from its request to the ADC interface, the shot would end and take the next
+       strobe before the window opened, and a halt in the lead would not abandon it.
+     - medium
+     - A shelved window is in flight from its acceptance, for busy, the in-flight limit, idle and the
+       flush.
+     - Engine unit test (``make test-engine``: busy through the lead, and a halt while a window is
+       held back, whose request never reaches the ADC interface).
+   * - 38
+     - With a retry limit of 7, counting herald shelves as attempts would give 16, which does not fit
+       the record's 4-bit field.
+     - low
+     - Herald shelves count neither in the record's attempts nor in the ATTEMPTS counter.
+     - Top case ``shelve_reset`` (attempts of every reset record).
+   * - 39
+     - After reset and no APPLY, the register section gave the active SHELVE set as 0 (a lead of 0
+       and every shelved result mapped to ground), the shelving section 0xD4010000.
+     - low
+     - The active set resets to 0xD4010000 like its shadow, and both sections say so.
+     - Register unit test (``make test-regs``, the shadow and the active set of every qubit).
+   * - 40
+     - A result due in the halt cycle h was dropped by the flush and no longer counted as
+       outstanding, so it gave neither a beat nor a halt beat.
+     - high
+     - The outstanding windows are judged in h, and a window whose result would arrive in h counts.
+     - Top cases ``dec_halt`` and ``dec_halt_edges``.
+   * - 41
+     - A measure still waiting for ``meas_ready``, or a herald round already decided but not yet
+       triggered, gave no halt beat.
+     - medium
+     - A lane's window counts from the cycle its request is presented and a herald from the cycle
+       after the result that schedules it.
+     - Top case ``dec_halt_edges``.
+   * - 42
+     - A DEC_HERALD write during a herald round decided whether a halt beat appeared, because the
+       cycle in which the herald bit was read was not given.
+     - low
+     - The herald bit is read in h + 1 with the mask and the enable.
+     - Top case ``dec_halt_edges``.
+   * - 43
+     - With the counter at 41, a drop in 100 and a beat that arrives in 101 got 41 and 42 in one
+       reading and 42 and 41 in the other, because the FIFO write cycle was not given.
+     - medium
+     - A beat is written into the FIFO in t + 1 at the earliest, and the specification gives the
+       example.
+     - Top case ``dec_counters`` and the decoder unit test (``make test-decoder``).
+   * - 44
+     - A full FIFO read in the same cycle as the arbiter's write could take or refuse it, which
+       changes the drops once the port is past its limit.
+     - medium
+     - The arbiter writes only when the FIFO is not full at the start of the cycle.
+     - Top cases ``dec_ready_low`` and ``dec_overload``.
+   * - 45
+     - The output slice and its capacity were not given, so a batch after a long stall could drop
+       14 or 15 beats, and ``dec_tready_i`` had no row in the port timing table.
+     - low
+     - The slice holds the port beat and one spare, the FIFO read depends only on the registered
+       spare, and the port timing table has the row.
+     - Top case ``dec_ready_low`` (14 drops) and the decoder unit test (``make test-decoder``).
+   * - 46
+     - A write of 0 to DEC_DROP_COUNT meeting three drops could read 0 to 3, because the cycle in
+       which drops count was not given.
+     - medium
+     - Drops reach the register block as an event input, and a load keeps the drops of its cycle on
+       top.
+     - Top case ``dec_counters``.
+   * - 47
+     - COUNTER_CLEAR cleared DEC_DROP_COUNT in the decoder section but not in the command table.
+     - low
+     - The command table lists DEC_DROP_COUNT.
+     - Top case ``dec_ready_low`` (COUNTER_CLEAR after 14 drops).
+   * - 48
+     - After 65,535 drops two beats carry the same sequence number, against the claim that no number
+       is given twice.
+     - low
+     - The numbers are stated modulo 2\ :sup:`16`, and DEC_DROP_COUNT gives the whole count.
+     - Top case ``dec_counters`` (the numbers wrap through 0 after a load of 0xFFF0).
+   * - 49
+     - The arbiter's first qubit after reset was not given, so the numbers of the first burst of 16
+       results could not be predicted.
+     - low
+     - The arbiter starts at qubit 0 after reset.
+     - Top cases ``dec_rate32`` and ``dec_reset`` (16 results in one cycle after reset).

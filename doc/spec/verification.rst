@@ -720,8 +720,8 @@ high exactly while a beat waits behind the port register. The harness's own reco
 follow each other by the same rule as the beats. With yices the proof took 139 seconds at two qubits and
 a FIFO of 4 beats, where Bitwuzla took 7. The FIFO size sets the time. With 8 beats the proof takes 20
 to 24 seconds on the shared machine, and with 16 it had not finished after two minutes. We ran it once
-with the FIFO as built, 32 beats, and two qubits (``NUM_QUBITS`` of the harness), before ``a_drop_full``
-was added, and it closed in 869 seconds, which is too long for ``make formal``.
+with the FIFO as built, 32 beats, and two qubits (``NUM_QUBITS`` of the harness), and it closed in 808
+seconds, which is too long for ``make formal``.
 
 The covers reach a lone halt beat on the port, a beat taken with a number loaded through DEC_SEQ, a load
 that meets a write and counted drops in one cycle and a halt beat taken in step 5, a beat after one drop

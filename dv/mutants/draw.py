@@ -35,7 +35,9 @@ off_by_one reaches into bit selects (when the line has no other constant).
 The table is written once. Later draws add rows with --add and a new seed, and never change or
 remove the rows already there. A later draw can be aimed at the files that earlier draws missed:
 --files keeps the candidate lines of the named files, and --changed-since REV adds every candidate
-line that changed between REV and --rev. The draw line in the table's header records both.
+line that changed between REV and --rev. --within then drops every line outside the files it names,
+so that a span of commits that also holds another feature can be drawn for one of them. The draw
+line in the table's header records all three.
 """
 
 import argparse
@@ -547,6 +549,15 @@ def focus(pools, files, since, rev):
             for pool, entries in pools.items()}
 
 
+def within(pools, files, rev):
+    """Keep only the candidates of the named files."""
+    present = set(git("ls-tree", "-r", "--name-only", rev, "rtl").split())
+    missing = sorted(f for f in files if f not in present)
+    if missing:
+        sys.exit(f"no such file: {', '.join(missing)}")
+    return {pool: [e for e in entries if e[0] in files] for pool, entries in pools.items()}
+
+
 def shuf_command(count, seed):
     source = f"openssl enc -aes-256-ctr -pass pass:{seed} -nosalt -pbkdf2 </dev/zero 2>/dev/null"
     return f"shuf -n {count} --random-source=<({source})"
@@ -630,6 +641,7 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
     parser.add_argument("--files", nargs="+", default=[], help="draw only from these files ...")
     parser.add_argument("--changed-since", metavar="REV", help="... and from lines changed since REV")
+    parser.add_argument("--within", nargs="+", default=[], help="keep only the lines of these files")
     args = parser.parse_args()
 
     rev = git("rev-parse", args.rev).strip()
@@ -637,6 +649,8 @@ def main():
     since = git("rev-parse", args.changed_since).strip() if args.changed_since else None
     if args.files or since:
         pools = focus(pools, set(args.files), since, rev)
+    if args.within:
+        pools = within(pools, set(args.within), rev)
     if args.list:
         for pool, entries in pools.items():
             for path, number, kind, line, options in entries:
@@ -671,6 +685,8 @@ def main():
         aim += " --files " + " ".join(args.files)
     if since:
         aim += f" --changed-since {since}"
+    if args.within:
+        aim += " --within " + " ".join(sorted(args.within))
     header.append(f"# draw: dv/mutants/draw.py{' --add ' + seed if args.add else ''} --count {args.count}{aim} "
                   f"--rev {rev} rows M{first:02d}-M{next_id - 1:02d} (each pool: {command})")
     write_table(args.table, header, rows)

@@ -8,6 +8,7 @@ module fv_discard
     input logic    meas_long_i,
     input logic    meas_reset_i,
     input logic    meas_lru_i,
+    input logic    meas_shelve_i,
     input logic    shot_start_i,
     input logic    shot_end_i,
     input cause_t  lane_cause_i,
@@ -21,6 +22,7 @@ module fv_discard
     input logic    herald_long_i,
     input logic    retry_limit_i,
     input logic    herald_enable_i,
+    input logic    shelve_long_i,
     input logic    halt_i,
     input logic    restart_i,
     input logic    release_i
@@ -71,6 +73,7 @@ module fv_discard
       .meas_long_i    (meas_long_i),
       .meas_reset_i   (meas_reset_i),
       .meas_lru_i     (meas_lru_i),
+      .meas_shelve_i  (meas_shelve_i),
       .shot_start_i   (shot_start_i),
       .shot_end_i     (shot_end_i),
       .lane_cause_i   (lane_cause_i),
@@ -84,6 +87,7 @@ module fv_discard
       .herald_long_i  (herald_long_i),
       .retry_limit_i  (retry_limit_i),
       .herald_enable_i(herald_enable_i),
+      .shelve_long_i  (shelve_long_i),
       .release_i      (release_i),
       .halt_i         (halt_i),
       .restart_i      (restart_i),
@@ -101,6 +105,7 @@ module fv_discard
       .exhausted_o    (exhausted),
       .round_o        (round),
       .limit_o        (limit),
+      .shelved_o      (),
       .causes_o       (causes),
       .halted_o       (halted)
   );
@@ -178,6 +183,9 @@ module fv_discard
       c_lru_reset :
       cover (record_valid && record.kind == REC_RESET && record.lru_count != '0 && !gave_up
              && record.discard);
+      c_shelved_exhausted :
+      cover (record_valid && record.kind == REC_RESET && record.shelved && record.causes.exhausted
+             && limit == 3'd1);
     end
   end
 

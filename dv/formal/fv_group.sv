@@ -11,6 +11,7 @@ module fv_group
     input logic    [NUM_QUBITS-1:0] meas_valid_i,
     input logic    [NUM_QUBITS-1:0] meas_long_i,
     input logic    [NUM_QUBITS-1:0] meas_lru_i,
+    input logic    [NUM_QUBITS-1:0] meas_shelve_i,
     input cause_t  [NUM_QUBITS-1:0] lane_cause_i,
     input qstate_e [NUM_QUBITS-1:0] result_state_i,
     input logic    [NUM_QUBITS-1:0] result_adc_i,
@@ -22,6 +23,7 @@ module fv_group
     input logic    [NUM_QUBITS-1:0] herald_long_i,
     input logic    [NUM_QUBITS-1:0] retry_limit_i,
     input logic    [NUM_QUBITS-1:0] herald_enable_i,
+    input logic    [NUM_QUBITS-1:0] shelve_long_i,
     input logic    [NUM_QUBITS-1:0] halt_req_i
 );
 
@@ -62,6 +64,7 @@ module fv_group
   logic         [NUM_QUBITS-1:0] exhausted;
   logic         [           5:0] round          [NUM_QUBITS];
   logic         [           2:0] limit          [NUM_QUBITS];
+  logic         [NUM_QUBITS-1:0] shelved;
   cause_t       [NUM_QUBITS-1:0] causes;
 
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_member
@@ -77,6 +80,7 @@ module fv_group
         .meas_long_i    (meas_long_i[q]),
         .meas_reset_i   (1'b1),
         .meas_lru_i     (meas_lru_i[q]),
+        .meas_shelve_i  (meas_shelve_i[q]),
         .shot_start_i   (1'b0),
         .shot_end_i     (1'b0),
         .lane_cause_i   (lane_cause_i[q]),
@@ -90,6 +94,7 @@ module fv_group
         .herald_long_i  (herald_long_i[q]),
         .retry_limit_i  (retry_limit_i[q]),
         .herald_enable_i(herald_enable_i[q]),
+        .shelve_long_i  (shelve_long_i[q]),
         .release_i      (release_member[q]),
         .halt_i         (halt_member[q]),
         .restart_i      (restart_member[q]),
@@ -107,6 +112,7 @@ module fv_group
         .exhausted_o    (exhausted[q]),
         .round_o        (round[q]),
         .limit_o        (limit[q]),
+        .shelved_o      (shelved[q]),
         .causes_o       (causes[q]),
         .halted_o       (halted[q])
     );
@@ -173,6 +179,18 @@ module fv_group
     end
   end
 
+  // Round of each member, R' = R + D for a shelved reset
+  logic [7:0] member_round[NUM_QUBITS];
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_round
+    logic [7:0] slot;
+
+    assign slot = 8'(pulse_slot_i[q]) + 8'(settle_i[q]);
+    assign member_round[q] = 8'(FEEDBACK_LATENCY) + (slot == '0 ? 8'd1 : slot) + 8'(MIN_WINDOW)
+        + 8'(herald_long_i[q])
+        + (shelved[q] ? 8'(SHELVE_LEAD_MIN) + 8'(shelve_long_i[q]) : 8'd0);
+  end
+
   // Property 1: E0 of the latest member, largest limit and longest round of the running members
   logic       all_ended;
   logic       any_running;
@@ -189,17 +207,12 @@ module fv_group
     max_limit = '0;
     max_round = '0;
     for (int q = 0; q < NUM_QUBITS; q++) begin
-      logic [7:0] slot;
-      logic [7:0] round_length;
-      slot = 8'(pulse_slot_i[q]) + 8'(settle_i[q]);
-      round_length = 8'(FEEDBACK_LATENCY) + (slot == '0 ? 8'd1 : slot) + 8'(MIN_WINDOW)
-          + 8'(herald_long_i[q]);
       if (running_i[q]) begin
         any_running = 1'b1;
         all_ended &= first_ended[q];
         min_age   = (age[q] < min_age) ? age[q] : min_age;
         max_limit = (3'(retry_limit_i[q]) > max_limit) ? 3'(retry_limit_i[q]) : max_limit;
-        max_round = (round_length > max_round) ? round_length : max_round;
+        max_round = (member_round[q] > max_round) ? member_round[q] : max_round;
       end
     end
     bound = (10'(max_limit) + 10'd1) * 10'(max_round) + 10'(GROUP_MARGIN_LIMIT);
@@ -221,6 +234,32 @@ module fv_group
       end
       if (release_member != '0) begin
         a_release_together : assert (release_member == {NUM_QUBITS{1'b1}});
+      end
+    end
+  end
+
+  // Each member arrives n x R' + 21 cycles after its E0, with n the herald windows it used. A
+  // member of this harness arrives once, before the release.
+  logic [NUM_QUBITS-1:0] arrived_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      arrived_q <= '0;
+    end else begin
+      arrived_q <= engine_arrive;
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_arrival
+    logic [31:0] heralds;
+
+    assign heralds = herald_enable_i[q] ? 32'(round[q]) : 32'd0;
+
+    always_comb begin
+      if (rst_ni && PROPERTY == 1 && running_i[q] && engine_arrive[q] && !arrived_q[q]
+          && !released_q) begin
+        a_arrival_time : assert (first_ended[q] && 32'(age[q]) == heralds * 32'(member_round[q])
+                                 + RESULT_LATENCY + ENGINE_LATENCY - 1);
       end
     end
   end
@@ -257,14 +296,13 @@ module fv_group
   end
 
   for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_bound
-    logic [7:0]  slot;
     logic [31:0] round_length;
     logic [31:0] herald_length;
     logic [31:0] result_age;
+    logic [31:0] lead;
 
-    assign slot = 8'(pulse_slot_i[q]) + 8'(settle_i[q]);
-    assign round_length = FEEDBACK_LATENCY + 32'(slot == '0 ? 8'd1 : slot) + MIN_WINDOW
-        + 32'(herald_long_i[q]);
+    assign round_length = 32'(member_round[q]);
+    assign lead = shelved[q] ? SHELVE_LEAD_MIN + 32'(shelve_long_i[q]) : 32'd0;
     assign herald_length = MIN_WINDOW + 32'(herald_long_i[q]);
     assign result_age = 32'(round[q]) * round_length + RESULT_LATENCY - 1;
 
@@ -272,7 +310,8 @@ module fv_group
       if (rst_ni && PROPERTY == 1 && running_i[q] && !released_q) begin
         if (g_member[q].u_member.reset_on_q) begin
           assert (g_member[q].u_member.first_pending_q || first_ended[q]
-                  || g_member[q].u_member.u_engine.win_req_o);
+                  || g_member[q].u_member.u_engine.win_req_o
+                  || g_member[q].u_member.u_engine.lead_pending_q);
         end
         if (g_member[q].u_member.u_engine.finish_timer_q != '0 || engine_arrive[q]) begin
           assert (first_ended[q]);
@@ -286,11 +325,17 @@ module fv_group
           if (g_member[q].u_member.reset_on_q) begin
             if (g_member[q].u_member.u_engine.u_inflight.count_q != '0) begin
               assert (32'(age[q]) + 32'(g_member[q].u_member.offset[0]) == result_age);
-            end else if (g_member[q].u_member.u_engine.herald_issue_q) begin
-              assert (32'(age[q]) + herald_length + DueToResult == result_age);
+            end else if (g_member[q].u_member.u_engine.herald_point_q) begin
+              assert (32'(age[q]) + lead + herald_length + DueToResult == result_age);
+            end else if (g_member[q].u_member.u_engine.lead_pending_q) begin
+              // a shelved herald window waits out the lead after the point
+              assert (g_member[q].u_member.u_engine.lead_herald_q
+                      && 32'(age[q]) + (g_member[q].u_member.u_engine.lead_issue_q ? 0
+                         : 32'(g_member[q].u_member.u_engine.lead_wait_q) + 1)
+                         + herald_length + DueToResult == result_age);
             end else begin
               assert (g_member[q].u_member.u_engine.herald_pending_q
-                      && 32'(age[q]) + 32'(g_member[q].u_member.u_engine.herald_wait_q) + 1
+                      && 32'(age[q]) + 32'(g_member[q].u_member.u_engine.herald_wait_q) + 1 + lead
                          + herald_length + DueToResult == result_age);
             end
           end else begin
@@ -324,12 +369,15 @@ module fv_group
   end
 `endif
 
-  // Reach: the first release after a herald round, and releases after a member ran out of rounds
+  // Reach: the first release after a herald round, releases after a member ran out of rounds, and
+  // one after a shelved member with the longer lead ran out of them
   always_comb begin
     if (rst_ni) begin
       c_release_second_round : cover (release_member != '0 && round[0] == 6'd2);
       c_release_exhausted_0 : cover (release_member != '0 && exhausted[0] && limit[0] == 3'd0);
       c_release_exhausted_1 : cover (release_member != '0 && exhausted[0] && limit[0] == 3'd1);
+      c_release_shelved : cover (release_member != '0 && exhausted[0] && limit[0] == 3'd1
+                                 && shelved[0] && shelve_long_i[0]);
     end
   end
 

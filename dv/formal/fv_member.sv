@@ -22,6 +22,7 @@ module fv_member
     input  logic               meas_long_i,
     input  logic               meas_reset_i,
     input  logic               meas_lru_i,
+    input  logic               meas_shelve_i,
     input  logic               shot_start_i,
     input  logic               shot_end_i,
     input  cause_t             lane_cause_i,
@@ -35,6 +36,7 @@ module fv_member
     input  logic               herald_long_i,
     input  logic               retry_limit_i,
     input  logic               herald_enable_i,
+    input  logic               shelve_long_i,
     // group
     input  logic               release_i,
     input  logic               halt_i,
@@ -55,6 +57,7 @@ module fv_member
     output logic               exhausted_o,
     output logic         [5:0] round_o,
     output logic         [2:0] limit_o,
+    output logic               shelved_o,
     output cause_t             causes_o,
     output logic               halted_o
 );
@@ -77,6 +80,9 @@ module fv_member
     cfg.pi_pulse = pulse_id_t'(1);
     cfg.identity_pulse = pulse_id_t'(2);
     cfg.lru_pulse = pulse_id_t'(3);
+    cfg.shelve_pulse = pulse_id_t'(4);
+    cfg.shelved_pi_pulse = pulse_id_t'(5);
+    cfg.shelve_lead = SHELVE_LEAD_WIDTH'(SHELVE_LEAD_MIN) + SHELVE_LEAD_WIDTH'(shelve_long_i);
     cfg.group = '0;
   end
 
@@ -100,20 +106,24 @@ module fv_member
     meas.length = window_len_t'(MIN_WINDOW) + window_len_t'(meas_long_i);
     meas.mode = meas_reset_i ? MEAS_RESET : MEAS_PLAIN;
     meas.lru = meas_lru_i;
+    meas.shelve = meas_shelve_i;
     meas.index = '0;
   end
 
   assign meas_valid = meas_valid_i;
   // Drive channel: a trigger is on the port DRIVE_DEPTH after its request, and is reported as
-  // played in the next cycle if the port was ready. A flush drops it.
+  // played in the next cycle if the port was ready. A flush drops it, and the engine's cancel drops
+  // it in the stage before the port.
   logic [DRIVE_DEPTH:0] trigger_line_q;
   logic                 drive_played;
+  logic                 trig_cancel;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || halt_i) begin
       trigger_line_q <= '0;
     end else begin
       trigger_line_q <= {trigger_line_q[DRIVE_DEPTH-1:0], trig_valid_o};
+      trigger_line_q[DRIVE_DEPTH-1] <= trigger_line_q[DRIVE_DEPTH-2] && !trig_cancel;
     end
   end
 
@@ -142,6 +152,7 @@ module fv_member
       .own_result_i  (own_result),
       .trig_valid_o  (trig_valid_o),
       .trig_o        (trig),
+      .trig_cancel_o (trig_cancel),
       .drive_fault_i (drive_fault_i),
       .drive_played_i(drive_played),
       .readout_fault_i(1'b0),
@@ -152,7 +163,10 @@ module fv_member
       .record_valid_o(record_valid_o),
       .record_o      (record_o),
       .counter_o     (counter),
-      .cause_event_o (cause_event_o)
+      .cause_event_o (cause_event_o),
+      .causes_o      (),
+      .dec_lane_o    (),
+      .dec_herald_o  ()
   );
 
   // Lane stub: stopped lanes measure nothing, and a running one waits at the reset's implicit barrier
@@ -222,6 +236,7 @@ module fv_member
   scheduled_t [ScheduleDepth-1:0] schedule_q;
   logic                           accepted_reset_q;
   logic                           accepted_lru_q;
+  logic                           accepted_shelve_q;
   kind_e                          issue_kind;
   logic       [   IndexWidth-1:0] insert_at;
   scheduled_t                     due;
@@ -248,11 +263,13 @@ module fv_member
     end
     // a herald takes the flag of its reset, the last measure accepted
     if (!rst_ni) begin
-      accepted_reset_q <= 1'b0;
-      accepted_lru_q   <= 1'b0;
+      accepted_reset_q  <= 1'b0;
+      accepted_lru_q    <= 1'b0;
+      accepted_shelve_q <= 1'b0;
     end else if (accept) begin
-      accepted_reset_q <= meas.mode == MEAS_RESET;
-      accepted_lru_q   <= meas.lru;
+      accepted_reset_q  <= meas.mode == MEAS_RESET;
+      accepted_lru_q    <= meas.lru;
+      accepted_shelve_q <= meas.shelve;
     end
   end
 
@@ -363,6 +380,7 @@ module fv_member
 
   assign round_o = rounds_q;
   assign limit_o = RETRY_WIDTH'(retry_limit_i);
+  assign shelved_o = accepted_shelve_q;
 
   // Causes of the shot, from every source the specification names
   cause_t events;
@@ -406,6 +424,11 @@ module fv_member
   meas_tag_t   slot_tag [Slots];
   logic [31:0] scheduled;
   logic [31:0] queued_lru;
+  logic [31:0] lead_length;
+  logic        deferred_pending;
+
+  assign lead_length = SHELVE_LEAD_MIN + 32'(shelve_long_i);
+  assign deferred_pending = u_engine.lead_pending_q && !u_engine.lead_herald_q;
 
   always_comb begin
     queued_lru = '0;
@@ -446,7 +469,9 @@ module fv_member
         h_halted_quiet : assert (u_engine.u_inflight.count_q == '0 && !u_engine.win_req_o
                                  && !u_engine.u_inflight.write_q && !reset_on_q
                                  && !u_engine.reset_active_q && u_engine.finish_timer_q == '0
-                                 && !u_engine.herald_pending_q && !u_engine.herald_issue_q);
+                                 && !u_engine.herald_pending_q && !u_engine.herald_point_q
+                                 && !u_engine.lead_pending_q && !u_engine.lead_issue_q
+                                 && u_engine.shelve_point_q == '0);
       end
       h_count : assert (32'(u_engine.u_inflight.count_q) <= Slots
                         && 32'(u_engine.u_inflight.count_q) == scheduled + 32'(u_engine.win_req_o));
@@ -475,9 +500,13 @@ module fv_member
           if (j > 0) begin
             assert (32'(offset[j]) >= 32'(offset[j-1]) + MIN_WINDOW);
           end
-          // the newest window holds the next issue back for its length
+          // the newest window holds the next issue back for its length, unless a shelved window
+          // waits behind it, which then holds the issue back for its lead and length
           if (j + 1 == 32'(u_engine.u_inflight.count_q)) begin
-            if (u_engine.hold_q != '0) begin
+            if (deferred_pending) begin
+              assert (32'(offset[j]) + 32'(u_engine.deferred_length_q) + lead_length - 1
+                      <= 32'(u_engine.hold_q) + DueToResult);
+            end else if (u_engine.hold_q != '0) begin
               assert (32'(offset[j]) == 32'(u_engine.hold_q) + DueToResult);
             end else begin
               assert (32'(offset[j]) <= DueToResult);
@@ -485,7 +514,7 @@ module fv_member
           end
           // a reset's window is always the newest, because nothing is accepted while it runs
           if (slot_kind[j] != 2'd0) begin
-            assert (reset_on_q && j + 1 == 32'(u_engine.u_inflight.count_q)
+            assert (reset_on_q && j + 1 == 32'(u_engine.u_inflight.count_q) && !deferred_pending
                     && (slot_kind[j] == 2'd1 || (slot_kind[j] == 2'd2 && herald_enable_i)));
             assert ((slot_kind[j] == 2'd1) == (rounds_q == '0));
           end
@@ -498,7 +527,7 @@ module fv_member
       if (u_engine.u_inflight.count_q != '0) begin
         h_head_due : assert (u_engine.u_inflight.due_q == (offset[0] == '0));
       end else begin
-        h_idle : assert (!u_engine.u_inflight.due_q && u_engine.hold_q == '0);
+        h_idle : assert (!u_engine.u_inflight.due_q && (u_engine.hold_q == '0 || deferred_pending));
       end
       if (u_engine.u_inflight.due_q) begin
         h_due_copy : assert (2'(u_engine.u_inflight.due_window_q.kind) == slot_kind[0]
@@ -516,14 +545,49 @@ module fv_member
       if (reset_on_q) begin
         h_reset_state : assert (error_q == u_engine.error_q
                                 && u_engine.reset_lru_q == accepted_lru_q
+                                && u_engine.reset_tag_q.shelved == accepted_shelve_q
                                 && 32'(rounds_q) == 32'(u_engine.attempts_q)
                                 && 32'(rounds_q) <= 32'(retry_limit_i) + 1);
       end
-      if (u_engine.herald_pending_q || u_engine.herald_issue_q) begin
+      if (u_engine.herald_pending_q || u_engine.herald_point_q) begin
         h_herald : assert (reset_on_q && herald_enable_i && rounds_q != '0
                            && u_engine.u_inflight.count_q == '0
                            && !u_engine.win_req_o && u_engine.hold_q == '0
-                           && !(u_engine.herald_pending_q && u_engine.herald_issue_q));
+                           && !(u_engine.herald_pending_q && u_engine.herald_point_q)
+                           && !u_engine.lead_pending_q);
+      end
+
+      // a shelved window waits out the lead with nothing else in flight to issue, the lane's
+      // window with the flags of its measure and a herald's with its reset
+      if (u_engine.lead_issue_q) begin
+        h_lead_issue : assert (u_engine.lead_pending_q);
+      end
+      if (u_engine.lead_pending_q) begin
+        h_lead : assert (accepted_shelve_q && !u_engine.win_req_o && !u_engine.meas_ready_q
+                         && !u_engine.herald_pending_q && !u_engine.herald_point_q
+                         && (u_engine.lead_issue_q || 32'(u_engine.lead_wait_q) + 2 <= lead_length));
+      end
+      if (deferred_pending) begin
+        h_deferred : assert (32'(u_engine.deferred_length_q) >= MIN_WINDOW
+                             && 32'(u_engine.deferred_length_q) <= MaxLength
+                             && u_engine.deferred_window_q.kind
+                                == (accepted_reset_q ? WINDOW_RESET : WINDOW_PLAIN)
+                             && u_engine.deferred_window_q.lru == accepted_lru_q
+                             && u_engine.deferred_window_q.tag.shelved
+                             && !u_engine.deferred_window_q.tag.herald
+                             && reset_on_q == accepted_reset_q
+                             && (!accepted_reset_q || (u_engine.attempts_q == '0 && rounds_q == '0))
+                             && 32'(u_engine.hold_q) == 32'(u_engine.deferred_length_q)
+                                + (u_engine.lead_issue_q ? 0 : 32'(u_engine.lead_wait_q) + 1)
+                             && 32'(u_engine.u_inflight.count_q) < Slots);
+      end
+      if (u_engine.lead_pending_q && u_engine.lead_herald_q) begin
+        h_lead_herald : assert (reset_on_q && herald_enable_i && rounds_q != '0
+                                && u_engine.u_inflight.count_q == '0 && u_engine.hold_q == '0);
+      end
+      if (u_engine.shelve_point_q != '0) begin
+        h_shelve_point : assert (reset_on_q && herald_enable_i && accepted_shelve_q
+                                 && rounds_q != '0);
       end
       if (u_engine.finish_timer_q != '0) begin
         h_finish : assert (u_engine.reset_active_q && decided_o
@@ -540,15 +604,15 @@ module fv_member
       // a lane with a single reset has nothing left once it is decided
       if (SINGLE_RESET) begin
         if (reset_on_q || u_engine.u_inflight.count_q != '0 || u_engine.win_req_o
-            || decided_o) begin
+            || u_engine.lead_pending_q || decided_o) begin
           h_single_accepted : assert (accepted_q);
         end
         h_single_window : assert (u_engine.u_inflight.count_q <= 1
                                   && (u_engine.u_inflight.count_q == '0 || slot_kind[0] != 2'd0));
         if (decided_o) begin
           h_single_done : assert (!reset_on_q && u_engine.u_inflight.count_q == '0
-                                  && !u_engine.win_req_o
-                                  && !u_engine.herald_pending_q && !u_engine.herald_issue_q);
+                                  && !u_engine.win_req_o && !u_engine.lead_pending_q
+                                  && !u_engine.herald_pending_q && !u_engine.herald_point_q);
         end
         if (u_engine.arrive_o) begin
           h_single_arrive : assert (decided_o);

@@ -50,6 +50,14 @@ PROPERTIES = {
             "what": "herald rounds allowed up to limit + 1 instead of limit",
             "old": "assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit);",
             "new": "assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit) + 1'b1;",
+        }, {
+            "key": "shelved_herald_late",
+            "file": "rtl/ctrl/aq_reset_engine.sv",
+            "what": "a shelved herald window opens one cycle after H(k) + D",
+            "old": "      lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(2);\n"
+                   "      lead_issue_q <= cfg_i.shelve_lead <= SHELVE_LEAD_WIDTH'(1);\n",
+            "new": "      lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(lead_herald ? 1 : 2);\n"
+                   "      lead_issue_q <= cfg_i.shelve_lead <= SHELVE_LEAD_WIDTH'(1) && !lead_herald;\n",
         }],
     },
     "group_release": {
@@ -208,25 +216,30 @@ PROPERTIES = {
 # Depths of the sby files (@DEPTH:name@), as expressions over the constants of the package that
 # the proof reads. FIRST_E0 is the earliest cycle after reset in which a reset's first window can
 # have its last word on the port, and ROUND_MIN and ROUND_MAX are the shortest and longest herald
-# rounds that the harnesses allow. A proof whose depth is a plain number does not depend on the
-# package.
+# rounds that the harnesses allow without shelving. LEAD_MAX is the longest shelve lead that they
+# allow, which a shelved reset adds to its first window and to every round. A proof whose depth is a
+# plain number does not depend on the package.
 DEPTH_TERMS = {
     "FIRST_E0": "2 + ENGINE_REQ_DEPTH + WINDOW_LEAD + MIN_WINDOW - 1",
     "ROUND_MIN": "FEEDBACK_LATENCY + 1 + MIN_WINDOW",
     "ROUND_MAX": "FEEDBACK_LATENCY + 2 + MIN_WINDOW + 1",
+    "LEAD_MAX": "SHELVE_LEAD_MIN + 1",
     "SIGNAL_WINDOW": "WINDOW_LEAD + MIN_WINDOW + 3 - 1 + RESULT_LATENCY",
 }
 DEPTHS = {
-    # deadline of the latest E0 + (limit + 1) x ROUND_MAX + GROUP_MARGIN_LIMIT, limit 1
-    "group_bound": "FIRST_E0 + 2 * ROUND_MAX + GROUP_MARGIN_LIMIT + 1 + 2",
-    # release after two herald rounds of the longest kind and a long first window
-    "group_release": "FIRST_E0 + 1 + 2 * ROUND_MAX + RESULT_LATENCY + ENGINE_LATENCY"
-                     " + BARRIER_LATENCY + 6",
-    "group_cover": "FIRST_E0 + 2 * ROUND_MAX + GROUP_MARGIN_LIMIT + 1 + 7",
-    # exhausted reset record with limit 1, after the last drive fault report
-    "discard": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH + 2 + 1",
-    "discard_cover": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH"
-                     " + 2 + 14",
+    # deadline of the latest E0 + (limit + 1) x R'_max + GROUP_MARGIN_LIMIT, limit 1, with the
+    # longest shelved rounds
+    "group_bound": "FIRST_E0 + LEAD_MAX + 2 * (ROUND_MAX + LEAD_MAX) + GROUP_MARGIN_LIMIT + 1 + 2",
+    # release after two shelved herald rounds of the longest kind and a long first window
+    "group_release": "FIRST_E0 + LEAD_MAX + 1 + 2 * (ROUND_MAX + LEAD_MAX) + RESULT_LATENCY"
+                     " + ENGINE_LATENCY + BARRIER_LATENCY + 6",
+    "group_cover": "FIRST_E0 + LEAD_MAX + 2 * (ROUND_MAX + LEAD_MAX) + GROUP_MARGIN_LIMIT + 1 + 7",
+    # exhausted reset record with limit 1, after the last drive fault report, shelved with the
+    # shortest lead
+    "discard": "FIRST_E0 + 3 * SHELVE_LEAD_MIN + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH"
+               " + DRIVE_DEPTH + 2 + 1",
+    "discard_cover": "FIRST_E0 + 3 * SHELVE_LEAD_MIN + 2 * ROUND_MIN + RESULT_LATENCY"
+                     " + ENGINE_DEPTH + DRIVE_DEPTH + 2 + 14",
     # trigger of the herald round at the drive port
     "feedback_latency": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 1",
     "feedback_latency_cover": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 9",

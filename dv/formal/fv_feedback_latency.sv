@@ -1,5 +1,5 @@
-// Trigger latency of resets and LRU slots through the feedback network and drive channel, and of
-// depletion triggers through the readout channel
+// Trigger latency of resets, LRU slots and herald shelves through the feedback network and drive
+// channel, and of depletion triggers through the readout channel
 
 module fv_feedback_latency
   import aq_pkg::*;
@@ -14,6 +14,7 @@ module fv_feedback_latency
     input logic                                  meas_reset_i,
     input logic                                  meas_lru_i,
     input logic                                  meas_deplete_i,
+    input logic                                  meas_shelve_i,
     input logic      [     MEAS_INDEX_WIDTH-1:0] meas_index_i,
     input logic                                  shot_start_i,
     input logic                                  shot_end_i,
@@ -40,7 +41,10 @@ module fv_feedback_latency
     input pulse_id_t                             identity_pulse_i,
     input pulse_id_t                             lru_pulse_i,
     input pulse_id_t                             depletion_pulse_i,
-    input logic      [DEPLETION_DELAY_WIDTH-1:0] depletion_delay_i
+    input logic      [DEPLETION_DELAY_WIDTH-1:0] depletion_delay_i,
+    input pulse_id_t                             shelve_pulse_i,
+    input pulse_id_t                             shelved_pi_pulse_i,
+    input logic                                  shelve_long_i
 );
 
   // Result at the feedback input this many cycles after the window's last word
@@ -83,6 +87,9 @@ module fv_feedback_latency
     cfg.lru_pulse = lru_pulse_i;
     cfg.depletion_pulse = depletion_pulse_i;
     cfg.depletion_delay = depletion_delay_i;
+    cfg.shelve_pulse = shelve_pulse_i;
+    cfg.shelved_pi_pulse = shelved_pi_pulse_i;
+    cfg.shelve_lead = SHELVE_LEAD_WIDTH'(SHELVE_LEAD_MIN) + SHELVE_LEAD_WIDTH'(shelve_long_i);
   end
 
   qubit_cfg_t cfg_q;
@@ -103,6 +110,7 @@ module fv_feedback_latency
   result_t         own_result;
   logic            trig_valid;
   drive_req_t      trig;
+  logic            trig_cancel;
   logic            drive_fault;
   logic            drive_played;
   logic            arrive;
@@ -132,6 +140,7 @@ module fv_feedback_latency
     meas.mode = meas_reset_i ? MEAS_RESET : MEAS_PLAIN;
     meas.lru = meas_lru_i;
     meas.deplete = meas_deplete_i;
+    meas.shelve = meas_shelve_i;
     meas.index = meas_index_i;
     lane_cause = '0;
     lane_cause.late = lane_late_i;
@@ -161,6 +170,7 @@ module fv_feedback_latency
       .own_result_i   (own_result),
       .trig_valid_o   (trig_valid),
       .trig_o         (trig),
+      .trig_cancel_o  (trig_cancel),
       .drive_fault_i  (drive_fault),
       .drive_played_i (drive_played),
       .readout_fault_i(readout_fault),
@@ -171,7 +181,10 @@ module fv_feedback_latency
       .record_valid_o (record_valid),
       .record_o       (record),
       .counter_o      (counter),
-      .cause_event_o  (cause_event)
+      .cause_event_o  (cause_event),
+      .causes_o       (),
+      .dec_lane_o     (),
+      .dec_herald_o   ()
   );
 
   aq_feedback #(
@@ -205,6 +218,7 @@ module fv_feedback_latency
       .ff_i               ('0),
       .trig_valid_i       (trig_valid),
       .trig_i             (trig),
+      .trig_cancel_i      (trig_cancel),
       .flush_i            (halt_i),
       .drive_valid_o      (drive_valid),
       .drive_pulse_o      (drive_pulse),
@@ -259,6 +273,10 @@ module fv_feedback_latency
       assume (cfg == cfg_q);
       assume (pi_pulse_i != identity_pulse_i && lru_pulse_i != pi_pulse_i
               && lru_pulse_i != identity_pulse_i);
+      assume (shelved_pi_pulse_i != pi_pulse_i && shelved_pi_pulse_i != identity_pulse_i
+              && shelved_pi_pulse_i != lru_pulse_i);
+      assume (shelve_pulse_i != pi_pulse_i && shelve_pulse_i != identity_pulse_i
+              && shelve_pulse_i != lru_pulse_i && shelve_pulse_i != shelved_pi_pulse_i);
       // shortest windows and slots, so a herald round's trigger lies within the proof's depth
       assume (pulse_slot_i == '0 && settle_i == '0 && herald_extra_i == '0);
       assume (retry_limit_i <= 2'd1);
@@ -289,6 +307,7 @@ module fv_feedback_latency
     kind_e kind;
     logic lru;
     logic deplete;
+    logic shelved;
     meas_tag_t tag;
   } scheduled_t;
 
@@ -296,6 +315,7 @@ module fv_feedback_latency
   logic                                   accepted_reset_q;
   logic                                   accepted_lru_q;
   logic                                   accepted_deplete_q;
+  logic                                   accepted_shelve_q;
   kind_e                                  issue_kind;
   logic       [$clog2(ScheduleDepth)-1:0] insert_at;
   scheduled_t                             due;
@@ -331,6 +351,7 @@ module fv_feedback_latency
         schedule_q[insert_at].kind <= issue_kind;
         schedule_q[insert_at].lru <= accepted_lru_q;
         schedule_q[insert_at].deplete <= win_deplete;
+        schedule_q[insert_at].shelved <= accepted_shelve_q;
         schedule_q[insert_at].tag <= win_req_data.tag;
         busy_line_q <= '1;
       end
@@ -340,10 +361,12 @@ module fv_feedback_latency
       accepted_reset_q   <= 1'b0;
       accepted_lru_q     <= 1'b0;
       accepted_deplete_q <= 1'b0;
+      accepted_shelve_q  <= 1'b0;
     end else if (meas_valid_i && meas_ready) begin
       accepted_reset_q   <= meas.mode == MEAS_RESET;
       accepted_lru_q     <= meas.lru;
       accepted_deplete_q <= meas.deplete;
+      accepted_shelve_q  <= meas.shelve;
     end
   end
 
@@ -357,10 +380,12 @@ module fv_feedback_latency
 
   // Decision model at the result's arrival at the engine. With the LRU flag a leakage result is
   // usable by a reset and plays the lru pulse, and a plain measure triggers whatever its result.
+  // An excited result of a shelved window plays shelved_pi in place of pi.
   typedef enum logic [1:0] {
-    PULSE_IDENTITY = 2'd0,
-    PULSE_PI       = 2'd1,
-    PULSE_LRU      = 2'd2
+    PULSE_IDENTITY   = 2'd0,
+    PULSE_PI         = 2'd1,
+    PULSE_LRU        = 2'd2,
+    PULSE_SHELVED_PI = 2'd3
   } pulse_e;
 
   logic   leaked;
@@ -375,12 +400,14 @@ module fv_feedback_latency
   assign deciding = due.valid && due.kind != KIND_PLAIN;
   assign plain_slot = due.valid && due.kind == KIND_PLAIN && due.lru;
   assign pulse = leaked ? PULSE_LRU
-               : (deciding && result_state_i == STATE_EXCITED) ? PULSE_PI : PULSE_IDENTITY;
+               : !(deciding && result_state_i == STATE_EXCITED) ? PULSE_IDENTITY
+               : due.shelved ? PULSE_SHELVED_PI : PULSE_PI;
 
   function automatic pulse_id_t pulse_id(pulse_e code);
     case (code)
       PULSE_PI: return pi_pulse_i;
       PULSE_LRU: return lru_pulse_i;
+      PULSE_SHELVED_PI: return shelved_pi_pulse_i;
       default: return identity_pulse_i;
     endcase
   endfunction
@@ -442,6 +469,8 @@ module fv_feedback_latency
     logic   usable;
     pulse_e pulse;
     logic   expect_fire;
+    logic   shelved;
+    logic   clean;
   } pending_t;
 
   pending_t [PortDelay-1:0] pending_q;
@@ -465,7 +494,35 @@ module fv_feedback_latency
       pending_q[PortDelay-1].usable <= usable || plain_slot;
       pending_q[PortDelay-1].pulse <= pulse;
       pending_q[PortDelay-1].expect_fire <= plain_slot || (expect_fire && clean_q && !error_now);
+      pending_q[PortDelay-1].shelved <= due.shelved;
+      pending_q[PortDelay-1].clean <= clean_q && !error_now;
       dirty_q[PortDelay-1] <= error_now || halt_i || restart_i;
+    end
+  end
+
+  // Herald shelves. A round that fires with heralding on puts the shelve of its herald on the port
+  // two cycles after its trigger (pulse slot and settle 0, taken as 1). A shot error found in any
+  // cycle after the decision and before the shelve's port cycle withholds it, and a flush cancels it.
+  localparam int unsigned ShelveDelay = PortDelay + 2;
+
+  logic [ShelveDelay-1:0] shelve_q;
+  logic [ShelveDelay-1:0] shelve_dirty_q;
+  logic                   shelve_due;
+
+  assign shelve_due = shelve_q[0] && !shelve_dirty_q[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      shelve_q <= '0;
+      shelve_dirty_q <= '0;
+    end else begin
+      for (int d = 0; d + 1 < ShelveDelay; d++) begin
+        shelve_q[d] <= shelve_q[d+1] && !halt_i;
+        shelve_dirty_q[d] <= shelve_dirty_q[d+1] || error_now;
+      end
+      shelve_q[ShelveDelay-1] <= deciding && expect_fire && clean_q && !error_now
+          && herald_enable_i && due.shelved && !halt_i;
+      shelve_dirty_q[ShelveDelay-1] <= 1'b0;
     end
   end
 
@@ -475,9 +532,16 @@ module fv_feedback_latency
       // a trigger at the port comes exactly FEEDBACK_LATENCY after a usable deciding window or the
       // window of a plain measure with the LRU flag
       if (drive_valid) begin
-        a_trigger_timing : assert (at_port.valid && at_port.usable);
-        a_trigger_branch : assert (drive_pulse == pulse_id(at_port.pulse));
+        a_trigger_timing : assert ((at_port.valid && at_port.usable) || shelve_due);
+        a_trigger_branch : assert (drive_pulse
+                                   == (shelve_due ? shelve_pulse_i : pulse_id(at_port.pulse)));
         a_trigger_phase : assert (!drive_phase_reset);
+      end
+      // a herald shelve is on the port in its cycle unless an error came first, and never with a
+      // trigger
+      if (shelve_due) begin
+        a_shelve_sent : assert (drive_valid);
+        a_shelve_alone : assert (!at_port.valid);
       end
       // every plain slot, and every clean round that decides to pulse, reaches the port then
       if (at_port.valid && at_port.expect_fire && (at_port.plain || !dirty_q[0])) begin
@@ -519,6 +583,7 @@ module fv_feedback_latency
       // every window of a measure with the flag asks for a trigger, heralds included
       if (win_req) begin
         a_deplete_flag : assert (win_deplete == accepted_deplete_q);
+        a_shelved_tag : assert (win_req_data.tag.shelved == accepted_shelve_q);
       end
       // no two windows of the qubit share a port cycle, so the line holds every trigger
       if (flagged) begin
@@ -544,6 +609,7 @@ module fv_feedback_latency
     logic valid;
     kind_e kind;
     logic lru;
+    logic shelved;
     meas_tag_t tag;
     logic delivered;
     qstate_e state;
@@ -557,8 +623,8 @@ module fv_feedback_latency
       passed_q <= '0;
     end else begin
       passed_q <= {passed_q[FEEDBACK_DEPTH-2:0],
-                   passed_t'{due.valid, due.kind, due.lru, due.tag, feed_valid, result_state_i,
-                             result_adc_i}};
+                   passed_t'{due.valid, due.kind, due.lru, due.shelved, due.tag, feed_valid,
+                             result_state_i, result_adc_i}};
     end
   end
 
@@ -569,6 +635,11 @@ module fv_feedback_latency
   meas_tag_t   slot_tag  [Slots];
   logic [31:0] scheduled;
   logic        deciding_passed;
+  logic [31:0] lead_length;
+  logic        deferred_pending;
+
+  assign lead_length = SHELVE_LEAD_MIN + 32'(shelve_long_i);
+  assign deferred_pending = u_engine.lead_pending_q && !u_engine.lead_herald_q;
 
   always_comb begin
     scheduled = '0;
@@ -598,9 +669,34 @@ module fv_feedback_latency
   end
 
   // Trigger pipeline of the engine and the drive channel, by the model's pulse
-  logic [1:0] engine_pulse_at_fire;
+  logic [2:0] engine_pulse_at_fire;
 
-  assign engine_pulse_at_fire = 2'(u_engine.fire_pulse_q);
+  assign engine_pulse_at_fire = 3'(u_engine.fire_pulse_q);
+
+  // The engine's view of each shelve in the line: it fired the round if no error came up to its
+  // decision, FEEDBACK_DEPTH after the model's, and it requested the shelve if none came before
+  // the request's cycle
+  localparam int unsigned FireIndex = ShelveDelay - FEEDBACK_DEPTH;
+  localparam int unsigned RecordDelay = ENGINE_DEPTH + DRIVE_DEPTH + 2;
+
+  logic [ShelveDelay-1:0] shelve_fired_q;
+  logic                   shelve_sent_q;
+  logic [ShelveDelay-1:0] shelve_engine;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      shelve_fired_q <= '0;
+      shelve_sent_q <= 1'b0;
+    end else begin
+      for (int d = 0; d + 1 < ShelveDelay; d++) begin
+        shelve_fired_q[d] <= shelve_fired_q[d+1] && !(error_now && d + 1 >= FireIndex);
+      end
+      shelve_fired_q[ShelveDelay-1] <= 1'b1;
+      shelve_sent_q <= shelve_q[DRIVE_DEPTH] && !shelve_dirty_q[DRIVE_DEPTH] && !halt_i;
+    end
+  end
+
+  assign shelve_engine = shelve_q & shelve_fired_q;
 
   always_comb begin
     if (rst_ni) begin
@@ -608,7 +704,10 @@ module fv_feedback_latency
       if (halted_q) begin
         h_halted_quiet : assert (u_engine.u_inflight.count_q == '0 && !u_engine.win_req_o
                                  && !u_engine.u_inflight.write_q && !u_engine.reset_active_q
-                                 && !u_engine.herald_pending_q && !u_engine.herald_issue_q);
+                                 && !u_engine.herald_pending_q && !u_engine.herald_point_q
+                                 && !u_engine.lead_pending_q && !u_engine.lead_issue_q
+                                 && u_engine.shelve_point_q == '0 && !u_engine.shelve_stage_q
+                                 && shelve_q == '0);
       end
       h_count : assert (32'(u_engine.u_inflight.count_q) <= Slots
                         && 32'(u_engine.u_inflight.count_q) == scheduled + 32'(u_engine.win_req_o));
@@ -645,7 +744,10 @@ module fv_feedback_latency
             assert (32'(offset[j]) >= 32'(offset[j-1]) + MIN_WINDOW);
           end
           if (j + 1 == 32'(u_engine.u_inflight.count_q)) begin
-            if (u_engine.hold_q != '0) begin
+            if (deferred_pending) begin
+              assert (32'(offset[j]) + 32'(u_engine.deferred_length_q) + lead_length - 1
+                      <= 32'(u_engine.hold_q) + DueToResult);
+            end else if (u_engine.hold_q != '0) begin
               assert (32'(offset[j]) == 32'(u_engine.hold_q) + DueToResult);
             end else begin
               assert (32'(offset[j]) <= DueToResult);
@@ -653,7 +755,7 @@ module fv_feedback_latency
           end
           if (slot_kind[j] != 2'd0) begin
             assert (reset_on_q && u_engine.reset_active_q && u_engine.finish_timer_q == '0
-                    && j + 1 == 32'(u_engine.u_inflight.count_q)
+                    && j + 1 == 32'(u_engine.u_inflight.count_q) && !deferred_pending
                     && (slot_kind[j] == 2'd1 || (slot_kind[j] == 2'd2 && herald_enable_i)));
             assert ((slot_kind[j] == 2'd1) == (u_engine.attempts_q == '0));
           end
@@ -662,7 +764,7 @@ module fv_feedback_latency
       if (u_engine.u_inflight.count_q != '0) begin
         h_head_due : assert (u_engine.u_inflight.due_q == (offset[0] == '0));
       end else begin
-        h_idle : assert (!u_engine.u_inflight.due_q && u_engine.hold_q == '0);
+        h_idle : assert (!u_engine.u_inflight.due_q && (u_engine.hold_q == '0 || deferred_pending));
       end
       if (u_engine.u_inflight.due_q) begin
         h_due_copy : assert (2'(u_engine.u_inflight.due_window_q.kind) == slot_kind[0]
@@ -670,15 +772,22 @@ module fv_feedback_latency
                              && u_engine.u_inflight.due_window_q.tag == slot_tag[0]);
       end
 
-      // the windows of a reset carry its LRU flag, which the engine keeps apart
+      // the windows of a reset carry its LRU and SHELVE flags, which the engine keeps apart, and
+      // every window's tag carries its shelved flag
       for (int d = 0; d < ScheduleDepth; d++) begin
         if (schedule_q[d].valid && schedule_q[d].kind != KIND_PLAIN) begin
-          assert (schedule_q[d].lru == accepted_lru_q);
+          assert (schedule_q[d].lru == accepted_lru_q && schedule_q[d].shelved == accepted_shelve_q);
+        end
+        if (schedule_q[d].valid) begin
+          assert (schedule_q[d].tag.shelved == schedule_q[d].shelved);
         end
       end
       for (int d = 0; d < FEEDBACK_DEPTH; d++) begin
         if (passed_q[d].valid && passed_q[d].kind != KIND_PLAIN) begin
-          assert (passed_q[d].lru == accepted_lru_q);
+          assert (passed_q[d].lru == accepted_lru_q && passed_q[d].shelved == accepted_shelve_q);
+        end
+        if (passed_q[d].valid) begin
+          assert (passed_q[d].tag.shelved == passed_q[d].shelved);
         end
       end
 
@@ -694,6 +803,23 @@ module fv_feedback_latency
                 == (passed_q[d].valid && (passed_q[d].kind != KIND_PLAIN || passed_q[d].lru)));
         assert (result_fault_q[FEEDBACK_DEPTH-1-d]
                 == (passed_q[d].valid && (!passed_q[d].delivered || passed_q[d].adc_fault)));
+        // until the engine decides a round, its attempts lag the model's rounds by the model's
+        // decision, or the engine has seen the error that kept the model from firing
+        if (pending_q[PortDelay-1-d].valid && !pending_q[PortDelay-1-d].plain
+            && u_engine.reset_active_q && u_engine.finish_timer_q == '0) begin
+          assert (u_engine.error_q
+                  == (!pending_q[PortDelay-1-d].clean || dirty_q[PortDelay-1-d]));
+          if (pending_q[PortDelay-1-d].clean) begin
+            assert (32'(u_engine.attempts_q) + 32'(pending_q[PortDelay-1-d].expect_fire)
+                    == 32'(rounds_q));
+            assert (pending_q[PortDelay-1-d].expect_fire
+                    == (pending_q[PortDelay-1-d].usable
+                        && (passed_q[d].kind == KIND_RESET
+                            || ((passed_q[d].state == STATE_EXCITED
+                                 || (passed_q[d].state == STATE_LEAKAGE && passed_q[d].lru))
+                                && 32'(u_engine.attempts_q) <= 32'(retry_limit_i)))));
+          end
+        end
         // a round that is still expected to fire has met no error since the model decided it
         if (pending_q[PortDelay-1-d].valid && !pending_q[PortDelay-1-d].plain
             && pending_q[PortDelay-1-d].expect_fire && !dirty_q[PortDelay-1-d]) begin
@@ -705,7 +831,8 @@ module fv_feedback_latency
                   || pending_q[PortDelay-1-d].pulse != PULSE_IDENTITY);
         end
         if (pending_q[PortDelay-1-d].valid) begin
-          assert (pending_q[PortDelay-1-d].plain == (passed_q[d].kind == KIND_PLAIN));
+          assert (pending_q[PortDelay-1-d].plain == (passed_q[d].kind == KIND_PLAIN)
+                  && pending_q[PortDelay-1-d].shelved == passed_q[d].shelved);
           if (pending_q[PortDelay-1-d].plain) begin
             assert (pending_q[PortDelay-1-d].usable && pending_q[PortDelay-1-d].expect_fire);
           end else begin
@@ -716,8 +843,8 @@ module fv_feedback_latency
           end
           assert (pending_q[PortDelay-1-d].pulse
                   == (passed_q[d].delivered && passed_q[d].state == STATE_LEAKAGE ? PULSE_LRU
-                      : !pending_q[PortDelay-1-d].plain && passed_q[d].state == STATE_EXCITED
-                      ? PULSE_PI : PULSE_IDENTITY));
+                      : !(!pending_q[PortDelay-1-d].plain && passed_q[d].state == STATE_EXCITED)
+                      ? PULSE_IDENTITY : passed_q[d].shelved ? PULSE_SHELVED_PI : PULSE_PI));
         end
       end
 
@@ -728,17 +855,17 @@ module fv_feedback_latency
         if (pending_q[d].valid && pending_q[d].plain) begin
           assert (pending_q[d].usable && pending_q[d].expect_fire);
         end
-        if (pending_q[d].valid && pending_q[d].pulse == PULSE_PI) begin
+        if (pending_q[d].valid
+            && (pending_q[d].pulse == PULSE_PI || pending_q[d].pulse == PULSE_SHELVED_PI)) begin
           assert (!pending_q[d].plain);
         end
-        assert (pending_q[d].pulse != 2'd3);
       end
 
       // after the decision the trigger moves through the engine's two stages and the drive channel
       if (u_engine.fire_q) begin
         h_fire : assert (pending_q[PortDelay-FEEDBACK_DEPTH-1].valid
                          && pending_q[PortDelay-FEEDBACK_DEPTH-1].usable
-                         && engine_pulse_at_fire == 2'(pending_q[PortDelay-FEEDBACK_DEPTH-1].pulse)
+                         && engine_pulse_at_fire == 3'(pending_q[PortDelay-FEEDBACK_DEPTH-1].pulse)
                          && u_engine.fire_slot_q == pending_q[PortDelay-FEEDBACK_DEPTH-1].plain);
       end
       if (pending_q[PortDelay-FEEDBACK_DEPTH-1].valid
@@ -747,17 +874,26 @@ module fv_feedback_latency
               || !dirty_q[PortDelay-FEEDBACK_DEPTH-1])) begin
         h_fired : assert (u_engine.fire_q);
       end
-      if (trig_valid) begin
+      // and a round fires only where the model expected it, since a shelve follows every one
+      if (u_engine.fire_q && !u_engine.fire_slot_q) begin
+        h_fire_expected : assert (pending_q[PortDelay-FEEDBACK_DEPTH-1].expect_fire);
+      end
+      if (reset_on_q && u_engine.reset_active_q && u_engine.finish_timer_q == '0 && !clean_q
+          && !deciding_passed) begin
+        h_unclean : assert (u_engine.error_q);
+      end
+      if (trig_valid && !(shelve_q[DRIVE_DEPTH] && !shelve_dirty_q[DRIVE_DEPTH])) begin
         h_trigger : assert (pending_q[DRIVE_DEPTH].valid && pending_q[DRIVE_DEPTH].usable
                             && trig.pulse == pulse_id(pending_q[DRIVE_DEPTH].pulse)
-                            && !trig.phase_reset);
+                            && !trig.phase_reset
+                            && u_engine.trig_pulse_q == 3'(pending_q[DRIVE_DEPTH].pulse));
       end
       if (pending_q[DRIVE_DEPTH].valid && pending_q[DRIVE_DEPTH].expect_fire
           && (pending_q[DRIVE_DEPTH].plain || !dirty_q[DRIVE_DEPTH])) begin
         h_triggered : assert (trig_valid);
       end
       for (int d = 0; d + 1 < DRIVE_DEPTH; d++) begin
-        if (u_drive.stage_valid_q[d][0]) begin
+        if (u_drive.stage_valid_q[d][0] && !(shelve_q[DRIVE_DEPTH-1-d] && shelve_sent_q)) begin
           assert (pending_q[DRIVE_DEPTH-1-d].valid && pending_q[DRIVE_DEPTH-1-d].usable
                   && !u_drive.stage_collision_q[d][0] && u_drive.stage_engine_q[d][0]
                   && u_drive.stage_request_q[d][0].pulse
@@ -771,12 +907,13 @@ module fv_feedback_latency
       end
 
       // the reset's decision state
-      if (u_engine.herald_pending_q || u_engine.herald_issue_q) begin
+      if (u_engine.herald_pending_q || u_engine.herald_point_q) begin
         h_herald : assert (reset_on_q && herald_enable_i && u_engine.attempts_q != '0
                            && u_engine.reset_active_q && u_engine.finish_timer_q == '0
                            && u_engine.u_inflight.count_q == '0 && !u_engine.win_req_o
                            && u_engine.hold_q == '0
-                           && !(u_engine.herald_pending_q && u_engine.herald_issue_q));
+                           && !(u_engine.herald_pending_q && u_engine.herald_point_q)
+                           && !u_engine.lead_pending_q);
       end
       if (reset_on_q && clean_q && u_engine.reset_active_q && u_engine.finish_timer_q == '0) begin
         h_clean : assert (!u_engine.error_q
@@ -785,17 +922,164 @@ module fv_feedback_latency
       end
       if (u_engine.reset_active_q) begin
         h_reset_on : assert (reset_on_q && 32'(u_engine.attempts_q) <= 32'(retry_limit_i) + 1
-                             && u_engine.reset_lru_q == accepted_lru_q && accepted_reset_q);
+                             && u_engine.reset_lru_q == accepted_lru_q && accepted_reset_q
+                             && u_engine.reset_tag_q.shelved == accepted_shelve_q);
       end
       if (u_engine.meas_ready_q) begin
         h_ready : assert (!u_engine.reset_active_q && !u_engine.halted_q && !u_engine.win_req_o
+                          && !u_engine.lead_pending_q
                           && u_engine.hold_q == '0
                           && 32'(u_engine.u_inflight.count_q) < Slots);
       end
       if (u_engine.finish_timer_q != '0) begin
         h_finish : assert (u_engine.reset_active_q && u_engine.u_inflight.count_q == '0
                            && !u_engine.win_req_o && !u_engine.herald_pending_q
-                           && !u_engine.herald_issue_q);
+                           && !u_engine.herald_point_q && !u_engine.lead_pending_q
+                           && u_engine.shelve_point_q == '0
+                           && (shelve_q & shelve_fired_q) == '0);
+      end
+
+      // a shelved window waits out the lead with nothing else to issue, the lane's window with the
+      // flags of its measure and a herald's with its reset
+      if (u_engine.lead_issue_q) begin
+        h_lead_issue : assert (u_engine.lead_pending_q);
+      end
+      if (u_engine.lead_pending_q) begin
+        h_lead : assert (accepted_shelve_q && !u_engine.win_req_o && !u_engine.meas_ready_q
+                         && !u_engine.herald_pending_q && !u_engine.herald_point_q
+                         && (u_engine.lead_issue_q || 32'(u_engine.lead_wait_q) + 2 <= lead_length));
+      end
+      if (deferred_pending) begin
+        h_deferred : assert (32'(u_engine.deferred_length_q) == MIN_WINDOW
+                             && u_engine.deferred_window_q.kind
+                                == (accepted_reset_q ? WINDOW_RESET : WINDOW_PLAIN)
+                             && u_engine.deferred_window_q.lru == accepted_lru_q
+                             && u_engine.deferred_window_q.tag.shelved
+                             && !u_engine.deferred_window_q.tag.herald
+                             && u_engine.deferred_deplete_q == accepted_deplete_q
+                             && (!accepted_reset_q || (u_engine.attempts_q == '0 && rounds_q == '0))
+                             && u_engine.reset_active_q == accepted_reset_q
+                             && 32'(u_engine.hold_q) == 32'(u_engine.deferred_length_q)
+                                + (u_engine.lead_issue_q ? 0 : 32'(u_engine.lead_wait_q) + 1)
+                             && 32'(u_engine.u_inflight.count_q) < Slots
+                             && shelve_q == '0);
+      end
+
+      // once the reset's first result has fired, only its herald windows are in flight
+      if (u_engine.reset_active_q && u_engine.attempts_q != '0) begin
+        h_after_first : assert (u_engine.u_inflight.count_q <= 1
+                                && (u_engine.u_inflight.count_q == '0 || slot_kind[0] == 2'd2));
+      end
+      // with pulse slot and settle 0 the herald point follows the decision at once
+      h_herald_next : assert (u_engine.pulse_slot_q == '0 && u_engine.settle_q == '0
+                              && u_engine.herald_next_cycle_q && !u_engine.herald_pending_q);
+      if (u_engine.lead_pending_q && u_engine.lead_herald_q) begin
+        h_lead_herald : assert (reset_on_q && herald_enable_i && u_engine.attempts_q != '0
+                                && u_engine.u_inflight.count_q == '0 && u_engine.hold_q == '0);
+      end
+
+      // decisions of resets are a round apart, so the next deciding window is still far off
+      for (int e = 0; e < PortDelay; e++) begin
+        if (pending_q[e].valid && !pending_q[e].plain) begin
+          for (int p = 0; p < ScheduleDepth; p++) begin
+            if (p < e + ScheduleDepth - PortDelay && schedule_q[p].valid) begin
+              assert (schedule_q[p].kind == KIND_PLAIN);
+            end
+          end
+          for (int f = 0; f < FEEDBACK_DEPTH; f++) begin
+            if (passed_q[f].valid) begin
+              assert (passed_q[f].kind == KIND_PLAIN || f + e + 1 == PortDelay);
+            end
+          end
+        end
+      end
+
+      // each shelve in the line follows the engine's herald point, lead and shelve stages, and the
+      // engine's error flag holds the errors that the line has seen since the decision
+      h_shelve_single : assert ((shelve_q & (shelve_q - 1'b1)) == '0);
+      for (int d = 0; d < ShelveDelay; d++) begin
+        if (shelve_q[d]) begin
+          if (d >= FireIndex) begin
+            assert (shelve_fired_q[d] == !shelve_dirty_q[d]);
+          end else if (!shelve_dirty_q[d]) begin
+            assert (shelve_fired_q[d]);
+          end
+          // a round that the engine did not fire was its final decision, and the reset record
+          // follows it
+          if (d < FireIndex && d > 0 && !shelve_fired_q[d]) begin
+            assert (u_engine.reset_active_q
+                    && 32'(u_engine.finish_timer_q) + FireIndex == 32'(d) + RecordDelay);
+          end
+        end
+        // Until the engine decides the round, and after it if the round fired, the reset is open
+        // and nothing else decides or triggers. The window of the round crosses the network until
+        // the engine decides, and after that only the herald window may be in flight, requested
+        // after the lead. A round that did not fire ends the reset, and its shelve is withheld.
+        if (shelve_q[d] && (shelve_fired_q[d] || d >= FireIndex)) begin
+          assert (reset_on_q && accepted_shelve_q && herald_enable_i && rounds_q != '0
+                  && u_engine.reset_tag_q.shelved && u_engine.reset_active_q
+                  && u_engine.finish_timer_q == '0);
+          if (d < FireIndex) begin
+            assert (u_engine.error_q == shelve_dirty_q[d] && u_engine.attempts_q == rounds_q);
+          end
+          for (int e = 0; e < PortDelay; e++) begin
+            if (e + 2 != d) begin
+              assert (!pending_q[e].valid || pending_q[e].plain);
+            end
+          end
+          for (int e = 0; e < FEEDBACK_DEPTH; e++) begin
+            if (e + d != ShelveDelay - 1) begin
+              assert (!passed_q[e].valid);
+            end
+          end
+          for (int e = 0; e < ScheduleDepth - ShelveDelay; e++) begin
+            assert (!schedule_q[e].valid);
+          end
+          if (d >= FireIndex) begin
+            assert (u_engine.u_inflight.count_q == 1 && !u_engine.win_req_o);
+          end else if (32'(d) + lead_length > FireIndex - 2) begin
+            assert (u_engine.u_inflight.count_q == '0 && !u_engine.win_req_o);
+          end else begin
+            assert (u_engine.u_inflight.count_q == 1 && slot_kind[0] == 2'd2
+                    && 32'(offset[0]) + FireIndex
+                       == WINDOW_LEAD + MIN_WINDOW - 1 + RESULT_LATENCY + 32'(d) + lead_length + 2);
+          end
+        end
+        // the shelve and the trigger of a round are placed together, two cycles apart
+        if (d >= 2) begin
+          assert (shelve_q[d] == (pending_q[d-2].valid && !pending_q[d-2].plain
+                                  && pending_q[d-2].expect_fire && herald_enable_i
+                                  && pending_q[d-2].shelved));
+          if (shelve_q[d]) begin
+            assert (dirty_q[d-2] == shelve_dirty_q[d]);
+          end
+        end
+      end
+      h_shelve_herald_point : assert ((u_engine.herald_point_q && u_engine.reset_tag_q.shelved)
+                                      == shelve_engine[FireIndex-1]);
+      h_shelve_point : assert (u_engine.shelve_point_q
+                               == {shelve_engine[FireIndex-3], shelve_engine[FireIndex-2]});
+      h_shelve_lead : assert ((u_engine.lead_pending_q && u_engine.lead_herald_q)
+                              == (shelve_engine[FireIndex-2]
+                                  || (lead_length == 2 && shelve_engine[FireIndex-3])));
+      h_shelve_lead_issue : assert ((u_engine.lead_issue_q && u_engine.lead_herald_q)
+                                    == shelve_engine[FireIndex-1-lead_length]);
+      h_shelve_request : assert ((shelve_q[DRIVE_DEPTH] && !shelve_dirty_q[DRIVE_DEPTH])
+                                 == (trig_valid && u_engine.trig_pulse_q == 3'd4));
+      if (shelve_q[DRIVE_DEPTH] && !shelve_dirty_q[DRIVE_DEPTH]) begin
+        h_shelve_pulse : assert (trig.pulse == shelve_pulse_i && !trig.phase_reset
+                                 && !pending_q[DRIVE_DEPTH].valid);
+      end
+      h_shelve_stage : assert (u_engine.shelve_stage_q == (shelve_q[DRIVE_DEPTH-1] && shelve_sent_q));
+      if (shelve_q[DRIVE_DEPTH-1] && shelve_sent_q) begin
+        h_shelve_channel : assert (u_drive.stage_valid_q[0][0] && u_drive.stage_engine_q[0][0]
+                                   && !u_drive.stage_collision_q[0][0]
+                                   && u_drive.stage_request_q[0][0].pulse == shelve_pulse_i
+                                   && !u_drive.stage_request_q[0][0].phase_reset
+                                   && !pending_q[DRIVE_DEPTH-1].valid);
+      end
+      if (shelve_sent_q) begin
+        h_shelve_sent : assert (shelve_q[DRIVE_DEPTH-1]);
       end
     end
   end
@@ -879,7 +1163,9 @@ module fv_feedback_latency
 
   // Reach: the trigger of a herald round, a first round with the identity pulse, the lru pulse of a
   // herald round and both pulses of plain slots, and depletion triggers of a herald window, dropped
-  // by a low ready, on the port in a halt's cycle and two at once in the line.
+  // by a low ready, on the port in a halt's cycle and two at once in the line. For shelving the
+  // shelved_pi pulse of a first and a herald round, the second herald's shelve, and a shelve whose
+  // error comes in its request cycle or in the cycle before its port cycle.
   //
   // A reach run sets REACH and lets abc's bmc3 find the first step in which the cover holds, one
   // cover at a time. smtbmc's cover mode needed over half an hour for the herald round covers once
@@ -903,6 +1189,12 @@ module fv_feedback_latency
       `FV_REACH(8, c_lru_plain, drive_valid && at_port.plain && drive_pulse == lru_pulse_i)
       `FV_REACH(9, c_lru_plain_identity,
                 drive_valid && at_port.plain && drive_pulse == identity_pulse_i)
+      `FV_REACH(10, c_shelved_pi, drive_valid && rounds_q == 3'd1 && drive_pulse == shelved_pi_pulse_i)
+      `FV_REACH(11, c_shelved_retry,
+                drive_valid && rounds_q == 3'd2 && drive_pulse == shelved_pi_pulse_i)
+      `FV_REACH(12, c_herald_shelve, drive_valid && rounds_q == 3'd2 && drive_pulse == shelve_pulse_i)
+      `FV_REACH(13, c_shelve_withheld, shelve_q[2] && !shelve_dirty_q[2] && error_now)
+      `FV_REACH(14, c_shelve_cancelled, shelve_q[1] && !shelve_dirty_q[1] && error_now)
     end
   end
 

@@ -134,19 +134,20 @@ PROPERTIES = {
         # covers in the order of the harness's REACH numbers, each shown by a run of its own
         "reach": ["c_depletion_herald", "c_depletion_dropped", "c_depletion_flush_port",
                   "c_depletion_two", "c_retry", "c_identity", "c_lru_retry", "c_lru_plain",
-                  "c_lru_plain_identity"],
+                  "c_lru_plain_identity", "c_shelved_pi", "c_shelved_retry", "c_herald_shelve",
+                  "c_shelve_withheld", "c_shelve_cancelled"],
         "bugs": [{
             "key": "excited_early",
             "file": "rtl/ctrl/aq_reset_engine.sv",
             "what": "an excited result raises the trigger one cycle early",
-            "old": "      trig_valid_o <= fire_q && !clear;",
-            "new": "      trig_valid_o <= (fire_q || (fire && result_excited)) && !clear;",
+            "old": "      trig_valid_o <= (fire_q || shelve_fire) && !clear;",
+            "new": "      trig_valid_o <= (fire_q || shelve_fire || (fire && result_excited)) && !clear;",
         }, {
             "key": "lru_slot_late",
             "file": "rtl/ctrl/aq_reset_engine.sv",
             "what": "a plain measure's LRU slot reaches the port one cycle late",
-            "old": "      trig_valid_o <= fire_q && !clear;",
-            "new": "      trig_valid_o <= ((fire_q && !fire_slot_q) || trig_slot_q) && !clear;",
+            "old": "      trig_valid_o <= (fire_q || shelve_fire) && !clear;",
+            "new": "      trig_valid_o <= ((fire_q && !fire_slot_q) || shelve_fire || trig_slot_q) && !clear;",
         }, {
             "key": "depletion_late",
             "file": "rtl/ctrl/aq_readout_if.sv",
@@ -159,6 +160,18 @@ PROPERTIES = {
             "what": "a flush leaves the depletion triggers in the delay line",
             "old": "assign line_d = flush_i[q] ? '0 : line_shifted | line_insert;",
             "new": "assign line_d = line_shifted | line_insert;",
+        }, {
+            "key": "shelved_pi",
+            "file": "rtl/ctrl/aq_reset_engine.sv",
+            "what": "an excited result of a shelved window plays pi",
+            "old": "fire_pulse = due_window.tag.shelved ? PULSE_SHELVED_PI : PULSE_PI;",
+            "new": "fire_pulse = PULSE_PI;",
+        }, {
+            "key": "shelve_uncancelled",
+            "file": "rtl/ctrl/aq_drive_if.sv",
+            "what": "the drive channel ignores the engine's cancel of a herald's shelve",
+            "old": "assign cancel = trig_cancel_i & stage_engine_q[CancelStage];",
+            "new": "assign cancel = '0;",
         }],
     },
     "feedforward": {
@@ -240,9 +253,10 @@ DEPTHS = {
                " + DRIVE_DEPTH + 2 + 1",
     "discard_cover": "FIRST_E0 + 3 * SHELVE_LEAD_MIN + 2 * ROUND_MIN + RESULT_LATENCY"
                      " + ENGINE_DEPTH + DRIVE_DEPTH + 2 + 14",
-    # trigger of the herald round at the drive port
-    "feedback_latency": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 1",
-    "feedback_latency_cover": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 9",
+    # shelve of the second herald at the drive port, with the longest lead
+    "feedback_latency": "FIRST_E0 + LEAD_MAX + FEEDBACK_LATENCY + ROUND_MIN + LEAD_MAX + 2 + 1",
+    "feedback_latency_cover": "FIRST_E0 + LEAD_MAX + FEEDBACK_LATENCY + ROUND_MIN + LEAD_MAX + 2"
+                              " + 9",
     # two of the longest windows in a row from the first cycle after reset
     "signal_path": "2 * SIGNAL_WINDOW + 2",
     # a hit on a result that entered the network in the first cycle, at the port and its report

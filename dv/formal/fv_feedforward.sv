@@ -170,6 +170,7 @@ module fv_feedforward
       .ff_i               (ff_trig),
       .trig_valid_i       (trig_valid_i),
       .trig_i             (trig_i),
+      .trig_cancel_i      ('0),
       .flush_i            (flush_i),
       .drive_valid_o      (drive_valid),
       .drive_pulse_o      (drive_pulse),

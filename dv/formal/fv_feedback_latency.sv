@@ -944,6 +944,14 @@ module fv_feedback_latency
       if (u_engine.lead_issue_q) begin
         h_lead_issue : assert (u_engine.lead_pending_q);
       end
+      // the issue strobes are registered copies of the lead's and the herald point's
+      h_issue_strobes : assert (u_engine.deferred_issue_q
+                                == (u_engine.lead_issue_q && !u_engine.lead_herald_q)
+                                && u_engine.lead_herald_issue_q
+                                   == (u_engine.lead_issue_q && u_engine.lead_herald_q)
+                                && u_engine.herald_plain_issue_q
+                                   == (u_engine.herald_point_q && !u_engine.reset_tag_q.shelved)
+                                && u_engine.herald_hold_q == cfg.herald_length - 1'b1);
       if (u_engine.lead_pending_q) begin
         h_lead : assert (accepted_shelve_q && !u_engine.win_req_o && !u_engine.meas_ready_q
                          && !u_engine.herald_pending_q && !u_engine.herald_point_q

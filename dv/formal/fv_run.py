@@ -51,13 +51,11 @@ PROPERTIES = {
             "old": "assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit);",
             "new": "assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit) + 1'b1;",
         }, {
-            "key": "shelved_herald_late",
+            "key": "lead_long",
             "file": "rtl/ctrl/aq_reset_engine.sv",
-            "what": "a shelved herald window opens one cycle after H(k) + D",
-            "old": "      lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(2);\n"
-                   "      lead_issue_q <= cfg_i.shelve_lead <= SHELVE_LEAD_WIDTH'(1);\n",
-            "new": "      lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(lead_herald ? 1 : 2);\n"
-                   "      lead_issue_q <= cfg_i.shelve_lead <= SHELVE_LEAD_WIDTH'(1) && !lead_herald;\n",
+            "what": "a lead of 2 or more holds a shelved window one cycle too long",
+            "old": "lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(2);",
+            "new": "lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(1);",
         }],
     },
     "group_release": {

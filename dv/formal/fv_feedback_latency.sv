@@ -1173,7 +1173,8 @@ module fv_feedback_latency
   // herald round and both pulses of plain slots, and depletion triggers of a herald window, dropped
   // by a low ready, on the port in a halt's cycle and two at once in the line. For shelving the
   // shelved_pi pulse of a first and a herald round, the second herald's shelve, and a shelve whose
-  // error comes in its request cycle or in the cycle before its port cycle.
+  // first error comes in the cycle before its request, in its request cycle or in the cycle before
+  // its port cycle.
   //
   // A reach run sets REACH and lets abc's bmc3 find the first step in which the cover holds, one
   // cover at a time. smtbmc's cover mode needed over half an hour for the herald round covers once
@@ -1201,8 +1202,9 @@ module fv_feedback_latency
       `FV_REACH(11, c_shelved_retry,
                 drive_valid && rounds_q == 3'd2 && drive_pulse == shelved_pi_pulse_i)
       `FV_REACH(12, c_herald_shelve, drive_valid && rounds_q == 3'd2 && drive_pulse == shelve_pulse_i)
-      `FV_REACH(13, c_shelve_withheld, shelve_q[2] && !shelve_dirty_q[2] && error_now)
+      `FV_REACH(13, c_shelve_withheld, shelve_q[3] && !shelve_dirty_q[3] && error_now)
       `FV_REACH(14, c_shelve_cancelled, shelve_q[1] && !shelve_dirty_q[1] && error_now)
+      `FV_REACH(15, c_shelve_request_error, shelve_q[2] && !shelve_dirty_q[2] && error_now)
     end
   end
 

@@ -133,7 +133,7 @@ PROPERTIES = {
         "reach": ["c_depletion_herald", "c_depletion_dropped", "c_depletion_flush_port",
                   "c_depletion_two", "c_retry", "c_identity", "c_lru_retry", "c_lru_plain",
                   "c_lru_plain_identity", "c_shelved_pi", "c_shelved_retry", "c_herald_shelve",
-                  "c_shelve_withheld", "c_shelve_cancelled"],
+                  "c_shelve_withheld", "c_shelve_cancelled", "c_shelve_request_error"],
         "bugs": [{
             "key": "excited_early",
             "file": "rtl/ctrl/aq_reset_engine.sv",

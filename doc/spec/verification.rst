@@ -92,7 +92,7 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
      - ``aq_reset_engine``, ``aq_feedback``, ``aq_drive_if`` and ``aq_readout_if`` (1 qubit)
      - smtbmc bitwuzla
      - k = 2
-     - all, with a depletion delay of 0 to 3 or 255
+     - all, with a depletion delay of 0 to 3 or 255 and a shelve lead of 1 or 2
    * - 6 signal path latency
      - ``aq_adc_if`` (1 feedline, 2 qubits), ``aq_ddc_bank``, ``aq_integrator``, ``aq_discriminator``
        and ``aq_feedback``
@@ -117,6 +117,13 @@ table. Property 4 took 243 seconds at its earlier depth of 22, and its last step
 four minutes. ``make formal-bugs`` took 10.8 minutes in the same way, 7.5 of them for the three bugs of
 property 8, which run one after the other in one job, and the four bugs of property 5 took 27, 29, 9
 and 10 seconds.
+
+With shelving we ran both targets with FORMAL_JOBS=2 on the same shared machine (load about 10). Every
+proof passed, and ``make formal`` took 4.7 minutes, with 54, 35, 9, 199, 156, 71, 19 and 5 seconds for
+the proofs in the order of the table. ``make formal-bugs`` took 5.3 minutes, and every bug was caught.
+The two bugs of property 1 took 59 and 39 seconds and the six of property 5 took 12, 15, 5, 5, 13 and
+21 seconds, in the order of the bug table below.
+
 Each proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided
 fails the run.
 
@@ -155,13 +162,14 @@ The covers of a harness share one run of smtbmc with yices in cover mode.
 
 The feedback latency harness is the exception. Its herald round covers lie in step 61, and once the
 readout channel had joined the harness smtbmc needed more than the limit for them (step 60 after 30
-minutes), most of it spent showing that they cannot be reached in steps 34 to 60. Each of its nine
-covers therefore has a bounded run of its own. The harness parameter REACH turns the chosen cover into
-an assertion that it never holds, every other assertion is removed, and ABC's bmc3 searches the steps in
-order. The run passes only when it fails on that assertion, and the step of its trace is the first step
-in which the cover holds. The removed assertions hold on every trace (the proof shows it), so a reach
-run sees the same traces as the cover mode. The nine runs reach the same steps as the cover mode did,
-in 5 to 44 seconds each.
+minutes), most of it spent showing that they cannot be reached in steps 34 to 60. Each of its covers,
+fifteen with those of shelving, therefore has a bounded run of its own. The harness parameter REACH turns
+the chosen cover into an assertion that it never holds, every other assertion is removed, and ABC's bmc3
+searches the steps in order. The run passes only when it fails on that assertion, and the step of its
+trace is the first step in which the cover holds. The removed assertions hold on every trace (the proof
+shows it), so a reach run sees the same traces as the cover mode. The first nine runs reached the same
+steps as the cover mode did, in 5 to 44 seconds each, and the six covers of shelving have only had reach
+runs.
 
 With FORMAL_JOBS=1 on the shared machine (load 6 to 14) the target took 20.6 minutes and every cover was
 reached. The runs took:
@@ -178,6 +186,17 @@ feedforward             5       smtbmc yices, cover   17 s
 tracker                 6       smtbmc yices, cover   36 s
 ======================= ======= ===================== ==============================
 
+With shelving we ran the covers of the three harnesses that changed, two at a time on the shared
+machine (load about 10), and every cover was reached:
+
+======================= ======= ===================== ==============================
+harness                 covers  engine                time
+======================= ======= ===================== ==============================
+group (properties 1, 2) 4       smtbmc yices, cover   403 s
+discard bit             6       smtbmc yices, cover   401 s
+feedback latency        15      abc bmc3, one each    403 s in all, 101 s the longest
+======================= ======= ===================== ==============================
+
 Depths and constants
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -185,15 +204,16 @@ Depths and constants
 and fills in the depths of the sby files from expressions over them. FIRST_E0 = 10 is the earliest cycle
 in which a reset's first window has its last word on the port, and a herald round takes ROUND_MIN =
 FEEDBACK_LATENCY + 1 + MIN_WINDOW cycles with the shortest settings and ROUND_MAX = FEEDBACK_LATENCY +
-2 + MIN_WINDOW + 1 with the longest that the harnesses allow. The harnesses size their schedules and
-unit boundaries from the same constants.
+2 + MIN_WINDOW + 1 with the longest that the harnesses allow. A shelved reset adds its lead to its first
+window and to every round, and the harnesses allow leads up to LEAD_MAX = SHELVE_LEAD_MIN + 1. The
+harnesses size their schedules and unit boundaries from the same constants.
 
 A pipeline stage added to the signal path (DDC_DEPTH or INTEG_DEPTH one larger) moves RESULT_LATENCY and
 FEEDBACK_LATENCY up by one, and the expressions follow. The unbounded proofs need no new depth (the k of
 property 6 follows the path by the same expressions), and their helper invariants are written in the
 same constants, but we rerun ``make formal`` to see them close. The depths that must be checked again
-with ``make formal-cover`` are those of the deliberate test bugs of properties 1, 2 and 5 (105, 100 and
-62 today, which become 107, 103 and 64) and the cover depths of properties 1, 5 and 6, because each of
+with ``make formal-cover`` are those of the deliberate test bugs of properties 1, 2 and 5 (111, 106 and
+68 today, which become 113, 109 and 70) and the cover depths of properties 1, 5 and 6, because each of
 them was chosen from the step of a cover. Property 3 reads a package with RESULT_LATENCY fixed at 4,
 and property 4 does not read the path's constants, so neither changes. We tried this on a copy of the
 package with DDC_DEPTH = 5: properties 1, 2 and 5 still closed, in 210, 81 and 658 seconds on the loaded
@@ -225,9 +245,13 @@ Two members share group 0, and the lane of each is a stub that is either stopped
 running. A running lane presents one conditional reset at a time of its choice, holds it until it is
 accepted and then waits at the reset's implicit barrier with ``arrive`` low. The harness keeps, for every
 running member, the number of cycles since the last word of its first window (E0), and asserts that while
-no release has come, the smallest of these ages stays below (limit + 1) x R_max + 32, with limit the
-largest retry limit and R_max the longest round of the running members. It also asserts that the release
-reaches every member in the same cycle.
+no release has come, the smallest of these ages stays below (limit + 1) x R'_max + 32, with limit the
+largest retry limit and R'_max the longest round of the running members. A member's round is R' = R + D
+when its reset is shelved with a lead of D, and R otherwise. The harness also asserts that the release
+reaches every member in the same cycle, and that each engine arrives exactly n x R' + 21 cycles after
+its E0, with n the herald windows its reset used (0 with heralding off). The bound alone leaves 11
+cycles of slack at a limit of 1, so a herald window that opens a cycle late would pass it, and the
+arrival time catches such a fault.
 
 The assumptions are:
 
@@ -236,30 +260,37 @@ The assumptions are:
 * the watchdog is off and no lane holds a strobe,
 * each member's pulse slot and settle are 0 or 1, its herald length 4 or 5, its measure length 4 or 5,
   its retry limit 0 or 1, and heralding is free, all constant over the run,
-* the LRU flag of each reset is free, so a leakage result may fire the lru pulse and retry like an
-  excited one,
+* the LRU flag and the SHELVE flag of each reset are free, so a leakage result may fire the lru pulse
+  and retry like an excited one, and a shelved reset plays shelved_pi for an excited one,
+* each member's shelve lead is 1 or 2 (SHELVE_LEAD_MIN and one more), constant over the run,
 * lane causes (late, timeout, adc, state), drive faults, the drive channel's ready and every result's
   state, ADC fault or loss are free in every cycle.
 
-With these sizes R is 28 to 30 cycles, so the bound is 60 to 62 cycles with a retry limit of 0 and 88
-to 92 with a limit of 1. Rounds with the lru pulse have the same length, so the bound does not change
-with the LRU flag. The age counts from the cycle after E0, so the assertion can first fail in
-E0 + bound + 1.
+With these sizes R is 28 to 30 cycles and R' 29 to 32, so the bound is 60 to 64 cycles with a retry
+limit of 0 and 88 to 96 with a limit of 1. Rounds with the lru pulse have the same length, so the bound
+does not change with the LRU flag. The age counts from the cycle after E0, so the assertion can first
+fail in E0 + bound + 1.
 
 The proof is unbounded, so it holds for members that start at any time and in any order. Its helper
 invariants predict, for every running member that has not arrived, the age at which its next result is
-due: r x R + RESULT_LATENCY - 1, with r the rounds fired so far. While that result is in flight, the age
+due: r x R' + RESULT_LATENCY - 1, with r the rounds fired so far. While that result is in flight, the age
 plus the cycles until it is due equals that figure, and while a herald waits to be issued, the age plus
-the wait, the herald window's length and the 23 cycles from issue to result does. In the cycle after the
-final decision the age is one more than the figure (RESULT_LATENCY with heralding off), and the engine
-arrives one cycle later. Once every running member has arrived, the smallest age is at most
-(limit + 1) x R_max + RESULT_LATENCY + 1, plus one cycle for each step of the barrier's two. At the
-release the group is therefore RESULT_LATENCY + 3 = 22 cycles into the 32 of GROUP_MARGIN_LIMIT.
+the wait, the lead D of a shelved reset, the herald window's length and the 23 cycles from issue to
+result does. While a shelved herald window waits out its lead, the lead counter takes the place of D. In
+the cycle after the final decision the age is one more than the figure (RESULT_LATENCY with heralding
+off), and the engine arrives one cycle later. Once every running member has arrived, the smallest age
+is at most (limit + 1) x R'_max + RESULT_LATENCY + 1, plus one cycle for each step of the barrier's two.
+At the release the group is therefore RESULT_LATENCY + 3 = 22 cycles into the 32 of
+GROUP_MARGIN_LIMIT. The engine's invariants also cover a shelved window that waits out its lead before
+its request: it holds the next issue back for its lead and length, and the newest window in the list
+ends at least its length and lead before it.
 
-The deliberate test bug runs as a bounded check of depth 105 without the helper invariants. The earliest
-E0 is 10 cycles after reset, which puts the latest deadline, a limit of 1 with R = 30, in step 103. The
-cover ``c_release_exhausted_1`` shows a release after a member ran out of rounds with a limit of 1 in
-step 89.
+The deliberate test bugs run as bounded checks of depth 111 without the helper invariants. The earliest
+E0 of a shelved reset with a lead of 2 is 12 cycles after reset, which puts the latest deadline, a limit
+of 1 with R' = 32, in step 109. The cover ``c_release_exhausted_1`` shows a release after a member ran
+out of rounds with a limit of 1 in step 89, and ``c_release_shelved`` the same for a shelved member with
+a lead of 2 in step 95. The bug of one round too many fails ``a_group_bound`` in step 71, and
+the lead that holds a window one cycle too long fails ``a_arrival_time`` in step 65.
 
 Release after the whole group
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -277,22 +308,23 @@ the engine's invariants, the proof needs that an open barrier has seen every mem
 halted, that a member with a single reset has nothing left in flight once it has decided, and that an
 engine that shows ``arrive`` has decided.
 
-The deliberate test bug runs as a bounded check of depth 100 without the helper invariants. The first
+The deliberate test bug runs as a bounded check of depth 106 without the helper invariants. The first
 release after a herald round is in step 61 (a member that runs out of rounds with a limit of 0), and the
 cover ``c_release_second_round`` reaches a release after two herald rounds in step 89 with the shortest
-rounds. The longest rounds add 2 cycles per round and a long measure 1 more, so every release of a group
-whose members start at the earliest E0 falls in step 94 or earlier.
+rounds. The longest rounds add 2 cycles per round and a long measure 1 more, and a shelve lead of 2 adds
+2 cycles to the first window and to each round, so every release of a group whose members start at the
+earliest E0 falls in step 100 or earlier.
 
 Discard bit
 ^^^^^^^^^^^
 
 One engine takes plain measures and conditional resets in any order from a lane stub, each with or
-without the LRU flag, with shot starts and ends, lane causes, drive faults, halts, restarts and
-releases. The drive channel is a delay line that reports a trigger as played DRIVE_DEPTH + 1 cycles
-after its request when a free ready allows it. The harness keeps the causes of the
-shot from every source the specification names (lane strobes, missing, faulty or leaked results, drive
-faults and exhausted retries) and clears them at a shot's start and end, a halt and a restart. It asserts
-for every record:
+without the LRU flag and the SHELVE flag, with shot starts and ends, lane causes, drive faults, halts,
+restarts and releases. The drive channel is a delay line that reports a trigger as played DRIVE_DEPTH + 1
+cycles after its request when a free ready allows it. The harness keeps the causes of the shot from every
+source the specification names (lane strobes, missing, faulty or leaked results, drive faults and
+exhausted retries) and clears them at a shot's start and end, a halt and a restart. It asserts for every
+record:
 
 ================== ================================================================================
 kind               assertion
@@ -318,7 +350,7 @@ rounds. The assumptions are:
   only while it is not,
 * lane causes carry late, timeout, adc and state only,
 * the measure and herald windows are 4 cycles (MIN_WINDOW), the pulse slot and settle are 0, the retry
-  limit is 0 or 1, and heralding is free, all constant over the run,
+  limit is 0 or 1, the shelve lead is 1 or 2, and heralding is free, all constant over the run,
 * the result path takes 4 cycles instead of 19. The proof reads a copy of the package in the build folder
   with RESULT_LATENCY set to 4, which also makes MEAS_INFLIGHT 4. The engine is written for any
   RESULT_LATENCY of 2 or more (its static checks), and the causes and the discard bit do not depend on
@@ -330,8 +362,10 @@ cycles. The covers reach the earliest reset record with exhausted in step 33 for
 (``c_exhausted_0``) and in step 46 for a limit of 1 (``c_exhausted_1``), and a measure record that
 follows an exhausted reset in its shot in step 46 (``c_measure_after_exhausted``). The record of a plain
 LRU measure that read leakage (``c_lru_measure``) and that of a reset that played the lru pulse and
-succeeded with discard set (``c_lru_reset``) are reached in step 20. The deliberate test bug runs as a
-bounded check of depth 47 without the helper invariants, which holds all five.
+succeeded with discard set (``c_lru_reset``) are reached in step 20, and the record of a shelved reset
+that ran out of rounds with a limit of 1 (``c_shelved_exhausted``) in step 49. The
+deliberate test bug runs as a bounded check of depth 50 without the helper invariants, which holds all
+six.
 
 The lane's side of this property, the cause adc or state for a branch that hits a faulty result of
 another qubit, is not proved here. The concurrent checks below cover it in the top-level tests, for
@@ -372,11 +406,11 @@ and the depth followed.
 Fixed feedback latency
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The engine takes plain measures and conditional resets from a lane stub, each with or without the LRU
-flag and the DEPLETE flag. Its triggers go through ``aq_drive_if`` with a free ``drive_ready``, and its
-window requests go to ``aq_readout_if`` with a free ``readout_ready``. The played report of the drive
-channel and the fault reports of both channels go back to the engine as in ``aq_qcu``. The harness
-asserts that:
+The engine takes plain measures and conditional resets from a lane stub, each with or without the LRU,
+DEPLETE and SHELVE flags. Its triggers, herald shelves included, go through ``aq_drive_if`` with a free
+``drive_ready``, and its window requests go to ``aq_readout_if`` with a free ``readout_ready``. The
+played report of the drive channel and the fault reports of both channels go back to the engine, and the
+engine's shelve cancel goes to the drive channel, as in ``aq_qcu``. The harness asserts that:
 
 * every trigger at the drive port comes exactly FEEDBACK_LATENCY after the last word of a window whose
   result may trigger, with phase reset 0 and the pulse below,
@@ -384,7 +418,12 @@ asserts that:
   it, whatever its result and whatever errors the shot has seen,
 * every round that the decision model fires, and that meets no shot error, halt or restart up to its port
   cycle, has its trigger at the port in that cycle,
-* every window request carries the DEPLETE flag of its measure, and a herald window that of its reset,
+* every herald window of a shelved reset whose round fired has its shelve on the port exactly in H(k),
+  two cycles after the round's trigger, with ``shelve_pulse`` and phase reset 0, if no shot error was
+  found from the reset's acceptance up to H(k) - 1 and no halt came before H(k), and no shelve is on the
+  port in any other cycle or with a trigger,
+* every window request carries the DEPLETE flag and the shelved bit of its measure, and a herald window
+  those of its reset,
 * ``readout_valid`` is high in exactly the cycles E + depletion_delay of the windows requested with the
   flag, where E is the window's last word at the ADC port, except those cancelled by a halt in an earlier
   cycle, and then with ``depletion_pulse``. No two of these windows share a port cycle,
@@ -401,6 +440,7 @@ window                                  result that triggers                    
 ======================================= ======================================= =================
 reset or herald                         ground                                  identity
 reset or herald                         excited                                 pi
+reset or herald of a shelved measure    excited                                 shelved_pi
 reset or herald with the LRU flag       leakage without an ADC fault            lru
 plain measure with the LRU flag         leakage, with or without an ADC fault   lru
 plain measure with the LRU flag         any other, or none                      identity
@@ -409,18 +449,20 @@ plain measure with the LRU flag         any other, or none                      
 The assumptions are:
 
 * pulse slot and settle are 0, the herald and measure windows are 4 cycles, the retry limit is 0 or 1,
-  heralding is free, and the pi, identity and lru pulses differ from each other, all constant over the
-  run,
-* the LRU and DEPLETE flags of every measure are free,
+  heralding is free, the shelve lead is 1 or 2, and the pi, identity, lru, shelved_pi and shelve pulses
+  differ from each other, all constant over the run,
+* the LRU, DEPLETE and SHELVE flags of every measure are free,
 * the depletion delay is 0, 1, 2, 3 or 255 and the depletion pulse is free, both constant over the run,
 * a measure is held until accepted and dropped only by a halt, shots start and end only while the engine
   is not busy, a restart comes only after a halt, and no lane plays on the channel.
 
 The latency constants are those of the product. The shortest windows and slots are taken because each
 longer one only moves the herald round later. The trigger of a reset's first round reaches the port 23
-cycles after its E0, and that of its herald round R = 28 cycles later. The harness counts time in 12
-bits, because the engine reads only the low 12 bits of the cycle count for its due times, and the
-timestamps of the records are not checked here.
+cycles after its E0, the shelve of a shelved herald 2 cycles after that, and the trigger of the herald
+round R = 28 cycles (R' = 28 + D when shelved) after the first. The lane's own shelve of a shelved
+measure is a lane play, which this harness does not have, so the lead only moves the window here. The
+harness counts time in 12 bits, because the engine reads only the low 12 bits of the cycle count for its
+due times, and the timestamps of the records are not checked here.
 
 The proof is unbounded, by k-induction with k = 2 in smtbmc with Bitwuzla, which takes 3 to 5 minutes
 on a loaded machine. We use Bitwuzla because yices did not finish the step of an earlier version of
@@ -430,8 +472,17 @@ harness presented at its input, and the harness's record of each decision, with 
 After the decision they tie the engine's fire stage (and whether it holds a plain slot), its trigger
 register and the drive channel's first stage to the record of the same round or slot, and a round that
 is still expected to fire has a clean reset, whose attempts equal the model's rounds less the round in
-the network. The windows of a reset in the schedule carry the LRU and DEPLETE flags that the engine
-keeps for the reset.
+the network. The windows of a reset in the schedule carry the LRU, DEPLETE and SHELVE flags that the
+engine keeps for the reset.
+
+Each herald shelve is followed by a line of its own, placed with the round's trigger and two cycles
+longer. The helper invariants tie it to the engine's herald point, the lead counter, the two stages of
+the shelve and the drive channel's first stage, and the engine's error flag to the errors the line has
+seen. They also state that the engine fires a round only where the model expected it, because a shelve
+follows every shelved round with heralding on. While a round crosses the feedback network the engine's
+attempts lag the model's rounds by the model's decision, or the engine has seen the error that stopped
+the model, and while the reset is open the next deciding window is still a round away. A shelved
+window that waits out its lead holds the next issue back as in property 1.
 
 For the readout channel the helper invariants tie each of its two queue entries to a window with the
 flag in the schedule. An entry is due two cycles before its window's last word, every such window that
@@ -445,19 +496,29 @@ window of the qubit ends, a delay of 0 puts the insert stage straight onto the p
 last position of the line, where a trigger passes the most windows. The same harness also closes with
 every delay from 0 to 255, but that took 383 to 456 seconds of CPU time on the loaded machine against
 243 to 266 for this choice and for the harness before the readout channel, and 0 to 7 and 255 took 326.
-In the ``make formal`` run above the proof took 186 seconds.
+In the ``make formal`` run above the proof took 186 seconds before shelving, and 156 seconds with
+shelving.
 
-The deliberate test bugs run as bounded checks of depth 62 without the helper invariants. The cover
+The deliberate test bugs run as bounded checks of depth 68 without the helper invariants. The cover
 ``c_retry`` reaches the herald round's trigger in step 61, ``c_lru_retry`` the lru pulse of a herald
-round in step 61, ``c_identity`` a first round with the identity pulse in step 33, and
-``c_lru_plain`` and ``c_lru_plain_identity`` the two pulses of a plain slot in step 33. So that depth
-holds both triggers of a reset accepted in the first possible cycle, for both limits, with heralding on
-or off and with or without the LRU flag, and a plain slot that comes before them. The bug of the plain
-slot fails ``a_trigger_sent`` in step 33. Both bugs of the readout channel fail ``a_depletion_port`` in
-step 10, the port cycle of a window requested in the first possible cycle with a delay of 0. The covers
-``c_depletion_two`` (two triggers waiting at once) in step 8, ``c_depletion_dropped`` and
-``c_depletion_flush_port`` (a trigger on the port in a halt's cycle) in step 10 and
-``c_depletion_herald`` (a herald window requested with the flag) in step 31 show the readout side.
+round in step 61, ``c_identity`` a first round with the identity pulse in step 33, and ``c_lru_plain``
+and ``c_lru_plain_identity`` the two pulses of a plain slot in step 33. For shelving, ``c_shelved_pi``
+reaches the shelved_pi pulse of a first round in step 34, ``c_shelved_retry`` that of a herald round in
+step 63 and ``c_herald_shelve`` the shelve of the second herald in step 65, each with a lead of 1. A lead
+of 2 adds one cycle to the first window and one to each round, which puts that shelve in step 67. Three
+covers reach a shelve whose round fired and which meets its first error just before the port:
+``c_shelve_withheld`` in the cycle before its request (H(k) - 3, where the engine withholds it) in step
+33, ``c_shelve_request_error`` in its request cycle in step 34 and ``c_shelve_cancelled`` in the cycle
+before its port cycle in step 35, where in both cases the drive channel cancels it. So that depth holds
+both triggers and both shelves of a reset accepted in the first possible cycle with a lead of 2, for both
+limits, with heralding on or off and with or without the LRU and SHELVE flags, and a plain slot that
+comes before them. The bug of the plain slot fails ``a_trigger_sent`` in step 33, a shelved window that
+plays pi fails ``a_trigger_branch`` in step 34, and a drive channel that ignores the cancel puts a shelve
+on the port after an error and fails ``a_trigger_timing`` in step 36. Both bugs of the readout channel
+fail ``a_depletion_port`` in step 10, the port cycle of a window requested in the first possible cycle
+with a delay of 0. The covers ``c_depletion_two`` (two triggers waiting at once) in step 8,
+``c_depletion_dropped`` and ``c_depletion_flush_port`` (a trigger on the port in a halt's cycle) in step
+10 and ``c_depletion_herald`` (a herald window requested with the flag) in step 31 show the readout side.
 
 Signal path latency
 ^^^^^^^^^^^^^^^^^^^
@@ -647,8 +708,8 @@ Deliberate test bugs
 
 The bugs below are deliberate test bugs. Each is applied by ``make formal-bugs`` as a text replacement
 in a copy of one RTL file in the build folder, never in the product RTL, and each must make a bounded
-check of its property fail with a trace. Property 5 has four, property 7 has two and property 8 has
-three, each in a copy of its own. For the
+check of its property fail with a trace. Property 1 has two, property 5 has six, property 7 has two and
+property 8 has three, each in a copy of its own. For the
 unbounded proofs that check leaves out the helper invariants and runs to the depth given in the
 property's section.
 
@@ -656,6 +717,7 @@ property's section.
 property                         file                     deliberate test bug
 ================================ ======================== =====================================================================
 1 group completion bound         ``aq_reset_engine.sv``   one herald round more than the retry limit allows
+1 group completion bound         ``aq_reset_engine.sv``   a lead of 2 or more holds a shelved window one cycle too long
 2 release after the whole group  ``aq_group_ctrl.sv``     a barrier opens once any member has arrived
 3 discard bit                    ``aq_engine_records.sv`` a measure record leaves discard clear when state is its only cause
 4 contiguous sequence numbers    ``aq_stream_writer.sv``  the FIFO frees a burst's records on any response
@@ -663,6 +725,8 @@ property                         file                     deliberate test bug
 5 fixed feedback latency         ``aq_reset_engine.sv``   a plain measure's LRU slot reaches the port one cycle late
 5 fixed feedback latency         ``aq_readout_if.sv``     a depletion trigger is placed one position too far into the delay line
 5 fixed feedback latency         ``aq_readout_if.sv``     a flush leaves the depletion triggers in the delay line
+5 fixed feedback latency         ``aq_reset_engine.sv``   an excited result of a shelved window plays pi
+5 fixed feedback latency         ``aq_drive_if.sv``       the drive channel ignores the engine's cancel of a herald's shelve
 6 signal path latency            ``aq_ddc_channel.sv``    the down-converter passes its tags one cycle early
 7 feedforward latency            ``aq_feedforward.sv``    a lookup accepts a source entry of another shot
 7 feedforward latency            ``aq_drive_if.sv``       a lane play leaves the delay line one cycle early
@@ -927,12 +991,13 @@ Mutants
 
 The mutant table in ``dv/mutants`` checks that the tests catch one-line faults of the RTL. Each row is
 one fault, run against the test named in the row, and the notes of the table (Mutants, sections Drawing
-the table and Results) give the rules of the draws and of the results. The table holds 68 rows from
-four draws. The first two (M01 to M50, two rows left the table) were drawn from release 1.0. The third
+the table and Results) give the rules of the draws and of the results. The table holds 100 rows from
+ten draws. The first two (M01 to M50, two rows left the table) were drawn from release 1.0. The third
 (M51 to M60) was drawn from the lines that the leakage-reduction pulses changed: nine from the reset
 engine's in-flight list and record modules and one from the record format, which held the only changed
 datapath line. The fourth (M61 to M70) was drawn from the lines that syndrome feedforward changed, five
-control lines and five datapath lines.
+control lines and five datapath lines. The fifth to seventh followed centroid tracking and the
+depletion triggers, and the eighth to tenth (M93 to M108) excited-state shelving.
 
 The rows of the third draw ran against the new RTL with these results:
 
@@ -990,6 +1055,28 @@ and the 4 that are proved equivalent survived, as before. M03 no longer finds it
 engine's busy output now also covers the records that wait for an LRU slot, and by the rules of the
 table it leaves the table. Of the other 58 rows, 53 are killed and 5 proved equivalent, and none is
 waived.
+
+The rows of the shelving draws that are still in the table ran against the RTL with shelving:
+
+==== =========================================================== ========================== ========
+row  fault                                                       test                       result
+==== =========================================================== ========================== ========
+M93  shot causes for the decoder port stuck at zero              ``test-engine-sim``        killed
+M94  a deferred window issued as an empty window                 ``test-engine-sim``        killed
+M97  the herald view of the decoder port not marked herald       ``test-engine-sim``        killed
+M100 the shelved bit of a record stuck at zero                   ``test-stream-sim``        killed
+M101 the tracker's class match inverted                          ``test-tracker-sim``       killed
+M103 every lane window tagged with index 0                       ``test-engine-sim``        killed
+M104 a deferred window stored as zero                            ``test-engine-sim``        killed
+M105 the shelve map read as zero in the discriminator            ``test-accuracy-sim``      killed
+M106 the map applied to the windows without the flag             ``test-accuracy-sim``      killed
+M107 a readout fault in H(k) - 1 does not cancel the shelve      ``test-engine-sim``        killed
+M108 the top's wiring of the shelve map tied to zero             ``test-top-plain_all-sim`` survived
+==== =========================================================== ========================== ========
+
+M108 is the one survivor. The map is wired only in ``aq_qcu``, and no top case of this state sets the
+SHELVE flag, so it waits for a top case with a shelved window and a map other than the reset map. None
+of these rows is waived.
 
 Deliberate simulation test bugs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -119,9 +119,9 @@ property 8, which run one after the other in one job, and the four bugs of prope
 and 10 seconds.
 
 With shelving we ran both targets with FORMAL_JOBS=2 on the same shared machine (load about 10). Every
-proof passed, and ``make formal`` took 4.7 minutes, with 54, 35, 9, 199, 156, 71, 19 and 5 seconds for
-the proofs in the order of the table. ``make formal-bugs`` took 5.3 minutes, and every bug was caught.
-The two bugs of property 1 took 59 and 39 seconds and the six of property 5 took 12, 15, 5, 5, 13 and
+proof passed, and ``make formal`` took 4.7 minutes, with 52, 35, 9, 222, 130, 78, 17 and 5 seconds for
+the proofs in the order of the table. ``make formal-bugs`` took 4.9 minutes, and every bug was caught.
+The two bugs of property 1 took 69 and 41 seconds and the six of property 5 took 13, 12, 5, 5, 14 and
 21 seconds, in the order of the bug table below.
 
 Each proof has a timeout of 15 minutes (FORMAL_TIMEOUT), and a proof that times out or ends undecided
@@ -192,9 +192,9 @@ machine (load about 10), and every cover was reached:
 ======================= ======= ===================== ==============================
 harness                 covers  engine                time
 ======================= ======= ===================== ==============================
-group (properties 1, 2) 4       smtbmc yices, cover   403 s
-discard bit             6       smtbmc yices, cover   401 s
-feedback latency        15      abc bmc3, one each    403 s in all, 101 s the longest
+group (properties 1, 2) 4       smtbmc yices, cover   436 s
+discard bit             6       smtbmc yices, cover   500 s
+feedback latency        15      abc bmc3, one each    427 s in all, 106 s the longest
 ======================= ======= ===================== ==============================
 
 Depths and constants
@@ -496,7 +496,7 @@ window of the qubit ends, a delay of 0 puts the insert stage straight onto the p
 last position of the line, where a trigger passes the most windows. The same harness also closes with
 every delay from 0 to 255, but that took 383 to 456 seconds of CPU time on the loaded machine against
 243 to 266 for this choice and for the harness before the readout channel, and 0 to 7 and 255 took 326.
-In the ``make formal`` run above the proof took 186 seconds before shelving, and 156 seconds with
+In the ``make formal`` run above the proof took 186 seconds before shelving, and 130 seconds with
 shelving.
 
 The deliberate test bugs run as bounded checks of depth 68 without the helper invariants. The cover

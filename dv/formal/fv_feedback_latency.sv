@@ -1072,6 +1072,7 @@ module fv_feedback_latency
                                   || (lead_length == 2 && shelve_engine[FireIndex-3])));
       h_shelve_lead_issue : assert ((u_engine.lead_issue_q && u_engine.lead_herald_q)
                                     == shelve_engine[FireIndex-1-lead_length]);
+      // 4 is the engine's code for a shelve in its pulse select
       h_shelve_request : assert ((shelve_q[DRIVE_DEPTH] && !shelve_dirty_q[DRIVE_DEPTH])
                                  == (trig_valid && u_engine.trig_pulse_q == 3'd4));
       if (shelve_q[DRIVE_DEPTH] && !shelve_dirty_q[DRIVE_DEPTH]) begin

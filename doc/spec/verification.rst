@@ -118,7 +118,7 @@ four minutes. ``make formal-bugs`` took 10.8 minutes in the same way, 7.5 of the
 property 8, which run one after the other in one job, and the four bugs of property 5 took 27, 29, 9
 and 10 seconds.
 
-With shelving we ran both targets with FORMAL_JOBS=2 on the same shared machine (load about 10). Every
+With shelving we ran both targets with FORMAL_JOBS=2 on the same shared machine. Every
 proof passed, and ``make formal`` took 4.7 minutes, with 52, 35, 9, 222, 130, 78, 17 and 5 seconds for
 the proofs in the order of the table. ``make formal-bugs`` took 4.9 minutes, and every bug was caught.
 The two bugs of property 1 took 69 and 41 seconds and the six of property 5 took 13, 12, 5, 5, 14 and
@@ -187,7 +187,7 @@ tracker                 6       smtbmc yices, cover   36 s
 ======================= ======= ===================== ==============================
 
 With shelving we ran the covers of the three harnesses that changed, two at a time on the shared
-machine (load about 10), and every cover was reached:
+machine, and every cover was reached:
 
 ======================= ======= ===================== ==============================
 harness                 covers  engine                time

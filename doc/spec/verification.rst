@@ -1232,25 +1232,25 @@ waived.
 
 The rows of the shelving draws that are still in the table ran against the RTL with shelving:
 
-==== =========================================================== ========================== ========
-row  fault                                                       test                       result
-==== =========================================================== ========================== ========
-M93  shot causes for the decoder port stuck at zero              ``test-engine-sim``        killed
-M94  a deferred window issued as an empty window                 ``test-engine-sim``        killed
-M97  the herald view of the decoder port not marked herald       ``test-engine-sim``        killed
-M100 the shelved bit of a record stuck at zero                   ``test-stream-sim``        killed
-M101 the tracker's class match inverted                          ``test-tracker-sim``       killed
-M103 every lane window tagged with index 0                       ``test-engine-sim``        killed
-M104 a deferred window stored as zero                            ``test-engine-sim``        killed
-M105 the shelve map read as zero in the discriminator            ``test-accuracy-sim``      killed
-M106 the map applied to the windows without the flag             ``test-accuracy-sim``      killed
-M107 a readout fault in H(k) - 1 does not cancel the shelve      ``test-engine-sim``        killed
-M108 the top's wiring of the shelve map tied to zero             ``test-top-plain_all-sim`` survived
-==== =========================================================== ========================== ========
+==== ====================================================== ============================= ======
+row  fault                                                  test                          result
+==== ====================================================== ============================= ======
+M93  shot causes for the decoder port stuck at zero         ``test-engine-sim``           killed
+M94  a deferred window issued as an empty window            ``test-engine-sim``           killed
+M97  the herald view of the decoder port not marked herald  ``test-engine-sim``           killed
+M100 the shelved bit of a record stuck at zero              ``test-stream-sim``           killed
+M101 the tracker's class match inverted                     ``test-tracker-sim``          killed
+M103 every lane window tagged with index 0                  ``test-engine-sim``           killed
+M104 a deferred window stored as zero                       ``test-engine-sim``           killed
+M105 the shelve map read as zero in the discriminator       ``test-accuracy-sim``         killed
+M106 the map applied to the windows without the flag        ``test-accuracy-sim``         killed
+M107 a readout fault in H(k) - 1 does not cancel the shelve ``test-engine-sim``           killed
+M108 the top's wiring of the shelve map tied to zero        ``test-top-shelve_plain-sim`` killed
+==== ====================================================== ============================= ======
 
-M108 is the one survivor. The map is wired only in ``aq_qcu``, and no top case of this state sets the
-SHELVE flag, so it waits for a top case with a shelved window and a map other than the reset map. None
-of these rows is waived.
+M108 survived ``plain_all``, the case that the draw names for the top, because that case sets no
+SHELVE flag and the map is wired only in ``aq_qcu``. Its row now names ``shelve_plain``, which measures
+shelved windows under maps other than the reset map and catches it. None of these rows is waived.
 
 Deliberate simulation test bugs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -50,6 +50,12 @@ PROPERTIES = {
             "what": "herald rounds allowed up to limit + 1 instead of limit",
             "old": "assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit);",
             "new": "assign rounds_left = attempts_q <= ATTEMPT_WIDTH'(cfg_i.retry_limit) + 1'b1;",
+        }, {
+            "key": "lead_long",
+            "file": "rtl/ctrl/aq_reset_engine.sv",
+            "what": "a lead of 2 or more holds a shelved window one cycle too long",
+            "old": "lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(2);",
+            "new": "lead_wait_q <= cfg_i.shelve_lead - SHELVE_LEAD_WIDTH'(1);",
         }],
     },
     "group_release": {
@@ -126,19 +132,20 @@ PROPERTIES = {
         # covers in the order of the harness's REACH numbers, each shown by a run of its own
         "reach": ["c_depletion_herald", "c_depletion_dropped", "c_depletion_flush_port",
                   "c_depletion_two", "c_retry", "c_identity", "c_lru_retry", "c_lru_plain",
-                  "c_lru_plain_identity"],
+                  "c_lru_plain_identity", "c_shelved_pi", "c_shelved_retry", "c_herald_shelve",
+                  "c_shelve_withheld", "c_shelve_cancelled", "c_shelve_request_error"],
         "bugs": [{
             "key": "excited_early",
             "file": "rtl/ctrl/aq_reset_engine.sv",
             "what": "an excited result raises the trigger one cycle early",
-            "old": "      trig_valid_o <= fire_q && !clear;",
-            "new": "      trig_valid_o <= (fire_q || (fire && result_excited)) && !clear;",
+            "old": "      trig_valid_o <= (fire_q || shelve_fire) && !clear;",
+            "new": "      trig_valid_o <= (fire_q || shelve_fire || (fire && result_excited)) && !clear;",
         }, {
             "key": "lru_slot_late",
             "file": "rtl/ctrl/aq_reset_engine.sv",
             "what": "a plain measure's LRU slot reaches the port one cycle late",
-            "old": "      trig_valid_o <= fire_q && !clear;",
-            "new": "      trig_valid_o <= ((fire_q && !fire_slot_q) || trig_slot_q) && !clear;",
+            "old": "      trig_valid_o <= (fire_q || shelve_fire) && !clear;",
+            "new": "      trig_valid_o <= ((fire_q && !fire_slot_q) || shelve_fire || trig_slot_q) && !clear;",
         }, {
             "key": "depletion_late",
             "file": "rtl/ctrl/aq_readout_if.sv",
@@ -151,6 +158,18 @@ PROPERTIES = {
             "what": "a flush leaves the depletion triggers in the delay line",
             "old": "assign line_d = flush_i[q] ? '0 : line_shifted | line_insert;",
             "new": "assign line_d = line_shifted | line_insert;",
+        }, {
+            "key": "shelved_pi",
+            "file": "rtl/ctrl/aq_reset_engine.sv",
+            "what": "an excited result of a shelved window plays pi",
+            "old": "fire_pulse = due_window.tag.shelved ? PULSE_SHELVED_PI : PULSE_PI;",
+            "new": "fire_pulse = PULSE_PI;",
+        }, {
+            "key": "shelve_uncancelled",
+            "file": "rtl/ctrl/aq_drive_if.sv",
+            "what": "the drive channel ignores the engine's cancel of a herald's shelve",
+            "old": "assign cancel = trig_cancel_i & stage_engine_q[CancelStage];",
+            "new": "assign cancel = '0;",
         }],
     },
     "feedforward": {
@@ -231,28 +250,34 @@ PROPERTIES = {
 # Depths of the sby files (@DEPTH:name@), as expressions over the constants of the package that
 # the proof reads. FIRST_E0 is the earliest cycle after reset in which a reset's first window can
 # have its last word on the port, and ROUND_MIN and ROUND_MAX are the shortest and longest herald
-# rounds that the harnesses allow. A proof whose depth is a plain number does not depend on the
-# package.
+# rounds that the harnesses allow without shelving. LEAD_MAX is the longest shelve lead that they
+# allow, which a shelved reset adds to its first window and to every round. A proof whose depth is a
+# plain number does not depend on the package.
 DEPTH_TERMS = {
     "FIRST_E0": "2 + ENGINE_REQ_DEPTH + WINDOW_LEAD + MIN_WINDOW - 1",
     "ROUND_MIN": "FEEDBACK_LATENCY + 1 + MIN_WINDOW",
     "ROUND_MAX": "FEEDBACK_LATENCY + 2 + MIN_WINDOW + 1",
+    "LEAD_MAX": "SHELVE_LEAD_MIN + 1",
     "SIGNAL_WINDOW": "WINDOW_LEAD + MIN_WINDOW + 3 - 1 + RESULT_LATENCY",
 }
 DEPTHS = {
-    # deadline of the latest E0 + (limit + 1) x ROUND_MAX + GROUP_MARGIN_LIMIT, limit 1
-    "group_bound": "FIRST_E0 + 2 * ROUND_MAX + GROUP_MARGIN_LIMIT + 1 + 2",
-    # release after two herald rounds of the longest kind and a long first window
-    "group_release": "FIRST_E0 + 1 + 2 * ROUND_MAX + RESULT_LATENCY + ENGINE_LATENCY"
-                     " + BARRIER_LATENCY + 6",
-    "group_cover": "FIRST_E0 + 2 * ROUND_MAX + GROUP_MARGIN_LIMIT + 1 + 7",
-    # exhausted reset record with limit 1, after the last drive fault report
-    "discard": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH + 2 + 1",
-    "discard_cover": "FIRST_E0 + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH + DRIVE_DEPTH"
-                     " + 2 + 14",
-    # trigger of the herald round at the drive port
-    "feedback_latency": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 1",
-    "feedback_latency_cover": "FIRST_E0 + FEEDBACK_LATENCY + ROUND_MIN + 9",
+    # deadline of the latest E0 + (limit + 1) x R'_max + GROUP_MARGIN_LIMIT, limit 1, with the
+    # longest shelved rounds
+    "group_bound": "FIRST_E0 + LEAD_MAX + 2 * (ROUND_MAX + LEAD_MAX) + GROUP_MARGIN_LIMIT + 1 + 2",
+    # release after two shelved herald rounds of the longest kind and a long first window
+    "group_release": "FIRST_E0 + LEAD_MAX + 1 + 2 * (ROUND_MAX + LEAD_MAX) + RESULT_LATENCY"
+                     " + ENGINE_LATENCY + BARRIER_LATENCY + 6",
+    "group_cover": "FIRST_E0 + LEAD_MAX + 2 * (ROUND_MAX + LEAD_MAX) + GROUP_MARGIN_LIMIT + 1 + 7",
+    # exhausted reset record with limit 1, after the last drive fault report, shelved with the
+    # shortest lead
+    "discard": "FIRST_E0 + 3 * SHELVE_LEAD_MIN + 2 * ROUND_MIN + RESULT_LATENCY + ENGINE_DEPTH"
+               " + DRIVE_DEPTH + 2 + 1",
+    "discard_cover": "FIRST_E0 + 3 * SHELVE_LEAD_MIN + 2 * ROUND_MIN + RESULT_LATENCY"
+                     " + ENGINE_DEPTH + DRIVE_DEPTH + 2 + 14",
+    # shelve of the second herald at the drive port, with the longest lead
+    "feedback_latency": "FIRST_E0 + LEAD_MAX + FEEDBACK_LATENCY + ROUND_MIN + LEAD_MAX + 2 + 1",
+    "feedback_latency_cover": "FIRST_E0 + LEAD_MAX + FEEDBACK_LATENCY + ROUND_MIN + LEAD_MAX + 2"
+                              " + 9",
     # two of the longest windows in a row from the first cycle after reset
     "signal_path": "2 * SIGNAL_WINDOW + 2",
     # a hit on a result that entered the network in the first cycle, at the port and its report

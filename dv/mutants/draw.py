@@ -552,6 +552,15 @@ def focus(pools, files, since, rev):
             for pool, entries in pools.items()}
 
 
+def within(pools, files, rev):
+    """Keep only the candidates of the named files."""
+    present = set(git("ls-tree", "-r", "--name-only", rev, "rtl").split())
+    missing = sorted(f for f in files if f not in present)
+    if missing:
+        sys.exit(f"no such file: {', '.join(missing)}")
+    return {pool: [e for e in entries if e[0] in files] for pool, entries in pools.items()}
+
+
 def shuf_command(count, seed):
     source = f"openssl enc -aes-256-ctr -pass pass:{seed} -nosalt -pbkdf2 </dev/zero 2>/dev/null"
     return f"shuf -n {count} --random-source=<({source})"
@@ -647,7 +656,7 @@ def main():
     if args.files or since:
         pools = focus(pools, set(args.files), since, rev)
     if args.within:
-        pools = {pool: [e for e in entries if e[0] in args.within] for pool, entries in pools.items()}
+        pools = within(pools, set(args.within), rev)
     if args.list:
         for pool, entries in pools.items():
             for path, number, kind, line, options in entries:

@@ -398,7 +398,10 @@ engine_busy_i             in     the engine has work in flight
 shot_start_o, shot_end_o  out    one-cycle strobes, with the shot number on shot_o
 cause_o                   out    one-cycle strobes of late, timeout, adc and state, other bits
                                  always 0
-play_valid_o              out    play request with play_o, one cycle
+play_valid_o              out    play request with play_o, one cycle (a PLAY, or the shelve of a
+                                 shelved MEASURE accepted in A + 1)
+shelve_pulse_i            in     the qubit's active shelve_pulse, read in the act cycle of a shelved
+                                 MEASURE
 ff_valid_o                out    feedforward lookup with ff_o, one cycle
 ff_mask_i                 in     source masks of the feedforward tables, for the table form of
                                  ADVANCE

@@ -98,6 +98,9 @@ TRIG_CAPTURE_LATENCY  2       cycle trig_i rises to the shot strobe
 BARRIER_LATENCY       2       last arrival at a barrier to the release, at most
 DECODER_LATENCY       3       result at the feedback network to its beat on the decoder port, with
                               the port's queue and FIFO empty and TREADY high
+TRACE_TAP_LATENCY     7       port cycle of a window word to its sample at the trace unit's tap
+TRACE_ADD_DEPTH       6       tap cycle of a window's last added sample to the last cycle of the
+                              trace unit's BUSY
 ===================== ======= =====================================================================
 
 FEEDBACK_LATENCY is the specification's limit of 32 cycles or less, and it is the same for every qubit and
@@ -122,6 +125,8 @@ this table from the design's package, never from a copy.
 .. include:: spec/shelving.rst
 
 .. include:: spec/decoder_port.rst
+
+.. include:: spec/trace.rst
 
 .. include:: spec/records.rst
 

@@ -28,6 +28,7 @@ base        stride   instances    contents
 0x10000     0x1000   N qubits     instruction RAM window (512 instructions)
 0x20000     0x1000   N qubits     kernel RAM window (1,024 weights)
 0x30000     0x400    4 tables     feedforward entry window (256 entries)
+0x38000     0x2000   2 bins       trace window (1,024 entries of two words)
 =========== ======== ============ ==================================================================
 
 Everything else in the 256 KiB space is unmapped. The register tables below use these access types:
@@ -100,6 +101,8 @@ SLVERR   STREAM_CTRL write that enables the stream while RING_BASE is not aligne
 SLVERR   RING_BASE_LO, RING_BASE_HI or RING_SIZE write while the stream is enabled
 SLVERR   RING_SIZE value outside 12 to 24
 SLVERR   SHELVE write with a shelve lead below SHELVE_LEAD_MIN
+SLVERR   TRACE_CTRL write refused by the trace unit's rules (see Trace averaging)
+SLVERR   trace window read while the trace unit is not idle in the read's cycle 3
 DECERR   no register at the address, or a qubit or group index the build does not have
 ======== =======================================================================================
 
@@ -130,7 +133,7 @@ Registers marked as input show the named port of the block.
 offset  name             type   reset        fields
 ======= ================ ====== ============ ====================================================
 0x000   ID               RO     0x41514355   "AQCU"
-0x004   VERSION          RO     0x00010006   [31:16] major, [15:0] minor
+0x004   VERSION          RO     0x00010007   [31:16] major, [15:0] minor
 0x008   CONFIG           RO     0x00100802   [7:0] feedlines, [15:8] qubits per feedline,
                                              [23:16] qubits (value of the 2 x 8 build)
 0x00C   SCRATCH          RW     0            free for software
@@ -160,6 +163,8 @@ offset  name             type   reset        fields
 0x0D4   QUBIT_IDLE       RO     input        [q] qubit q is idle
 0x0E0   DEC_CTRL ...     RW/RO               decoder port settings, counter and status, 0x0E0 to
                                              0x0F4 (see Decoder port)
+0x100   TRACE_CTRL ...   RW/RO               trace averaging settings, status and bin counts, 0x100
+                                             to 0x12C (see Trace averaging)
 ======= ================ ====== ============ ====================================================
 
 TB_SOURCE, TB_PERIOD and TB_REPEAT drive the timebase configuration directly, and the timebase defines
@@ -236,9 +241,10 @@ bit   name             event
 1     GROUP_HALT       ``group_halted_i`` of some group rises
 2     STREAM_ERROR     ``stream_error_i`` or ``tail_error_i`` rises
 3     TIMEBASE_DONE    ``timebase_done_i`` rises
+4     TRACE_DONE       the trace unit's DONE rises (see Trace averaging)
 ===== ================ =============================================================
 
-GROUP_HALT, STREAM_ERROR and TIMEBASE_DONE follow the rising edge, so a level that stays high does not set
+GROUP_HALT, STREAM_ERROR, TIMEBASE_DONE and TRACE_DONE follow the rising edge, so a level that stays high does not set
 the bit again after software clears it. ``irq_o`` is a level. It is the OR of INT_STATUS AND INT_ENABLE
 one cycle earlier, so an event on its port in cycle c raises ``irq_o`` in cycle c + 3, and a W1C write
 that clears the last enabled bit lowers it in cycle 4 of the write.

@@ -39,7 +39,10 @@ opcode   name        bits      operand
                      13        SHELVE: shelve pulse before each window (see Excited-state
                                shelving)
                      14        DEPLETE: depletion triggers (see Resonator depletion)
-                     20:15     reserved
+                     15        CAPTURE: add the window to a trace bin (see Trace
+                               averaging)
+                     16        BIN: the trace bin, 0 or 1
+                     20:17     reserved
 3        BRANCH      3:0       source qubit
                      7:4       measure index of the source's measure, counted from the
                                lane's measure base of that source
@@ -113,10 +116,10 @@ FEEDFORWARD ``ff_valid_o``, ``ff_o`` = {table,             on a hit, trigger at 
             ``shot_o``, base(s) + index for each of the    A + PLAY_LATENCY (A + 6), see Syndrome
             16 sources s}                                  feedforward
 MEASURE     ``meas_valid_o``, ``meas_o`` = {length, mode,  first window word at the ADC port in
-            lru, shelve, deplete, index}, held until       A + MEAS_LEAD (A + 6) if accepted in A + 1
-            ``meas_ready_i``, and with the SHELVE flag     (A + 6 + shelve_lead with the SHELVE flag)
-            ``play_valid_o`` with {shelve_pulse, 0} if     and the shelve at the drive port in A + 6
-            accepted in A + 1
+            lru, shelve, deplete, capture, bin, index},    A + MEAS_LEAD (A + 6) if accepted in A + 1
+            held until ``meas_ready_i``, and with the      (A + 6 + shelve_lead with the SHELVE flag)
+            SHELVE flag ``play_valid_o`` with              and the shelve at the drive port in A + 6
+            {shelve_pulse, 0} if accepted in A + 1
 BRANCH      ``capture_valid_o``, ``capture_o`` = {source,  answer in A + 2
             ``shot_o``, base + index}
 BARRIER     ``arrive_o`` rises                             held until the release
@@ -338,7 +341,7 @@ gives the cause:
 cause             instruction
 ================= ==================================================================================
 HALT_OPCODE       opcode 7 (EXT) with a sub-opcode other than 0, whatever its other bits
-HALT_RESERVED     a reserved bit set (MEASURE bits 20:15, ADVANCE bits 20:13 and bits 3:2 of its
+HALT_RESERVED     a reserved bit set (MEASURE bits 20:17, ADVANCE bits 20:13 and bits 3:2 of its
                   table form, and FEEDFORWARD bits 17:8 and 3:2 among them), or COUNT with 0 iterations
 HALT_WINDOW       MEASURE with a length below 4 or above 1,024
 HALT_TARGET       BRANCH or COUNT with a target of DEPTH or more, whether it would be taken or not

@@ -86,6 +86,8 @@ module aq_seq_lane
   } play_ops_t;
 
   typedef struct packed {
+    logic        bin;
+    logic        capture;
     logic        deplete;
     logic        shelve;
     logic        lru;
@@ -153,7 +155,9 @@ module aq_seq_lane
   `AQ_STATIC_ASSERT(count_layout, $bits(count_ops_t) == OPERAND_WIDTH)
   `AQ_STATIC_ASSERT(state_set_width, NumStates == 2 ** $bits(qstate_e))
   `AQ_STATIC_ASSERT(measure_lru_bit, MEASURE_LRU_BIT == WINDOW_LEN_WIDTH + 1)
-  `AQ_STATIC_ASSERT(measure_deplete_bit, $bits(measure_ops_t) == MEASURE_DEPLETE_BIT + 1)
+  `AQ_STATIC_ASSERT(measure_deplete_bit, MEASURE_DEPLETE_BIT == MEASURE_SHELVE_BIT + 1)
+  `AQ_STATIC_ASSERT(measure_capture_bit, MEASURE_CAPTURE_BIT == MEASURE_DEPLETE_BIT + 1)
+  `AQ_STATIC_ASSERT(measure_bin_bit, $bits(measure_ops_t) == MEASURE_BIN_BIT + 1)
   `AQ_STATIC_ASSERT(table_bit, $bits(advance_ops_t) == ADVANCE_TABLE_BIT)
 
   localparam int unsigned PlayBits = $bits(play_ops_t);
@@ -697,6 +701,8 @@ module aq_seq_lane
           lru: head_measure.lru,
           shelve: head_measure.shelve,
           deplete: head_measure.deplete,
+          capture: head_measure.capture,
+          bin: head_measure.bin,
           index: meas_index
       };
     end

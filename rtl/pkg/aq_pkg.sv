@@ -63,6 +63,8 @@ package aq_pkg;
   localparam int unsigned MEASURE_LRU_BIT = 12;
   localparam int unsigned MEASURE_SHELVE_BIT = 13;
   localparam int unsigned MEASURE_DEPLETE_BIT = 14;
+  localparam int unsigned MEASURE_CAPTURE_BIT = 15;
+  localparam int unsigned MEASURE_BIN_BIT = 16;
   localparam int unsigned ADVANCE_TABLE_BIT = 12;
   localparam int unsigned EXT_SUBOP_LSB = 18;
   localparam int unsigned EXT_SUBOP_WIDTH = 3;
@@ -113,6 +115,19 @@ package aq_pkg;
   localparam int unsigned DECODER_FIFO_DEPTH = 32;
   localparam int unsigned DECODER_LATENCY = 3;
   localparam int unsigned DECODER_LATENCY_LIMIT = 4;
+
+  // Trace averaging. Entries are kept four to a RAM word, and N windows per bin of sums of
+  // 18-bit samples fit 32 bits (2^17 x 2^14 = 2^31).
+  localparam int unsigned TRACE_BINS = 2;
+  localparam int unsigned TRACE_ENTRIES = MAX_WINDOW;
+  localparam int unsigned TRACE_ENTRY_WIDTH = 10;
+  localparam int unsigned TRACE_WORD_ENTRIES = 4;
+  localparam int unsigned TRACE_SUM_WIDTH = 32;
+  localparam int unsigned TRACE_MAX_WINDOWS = 16384;
+  localparam int unsigned TRACE_COUNT_WIDTH = 15;
+  localparam int unsigned TRACE_EVENT_WIDTH = 16;
+  // Host window address: Q word select, entry, bin
+  localparam int unsigned TRACE_ADDR_WIDTH = 1 + TRACE_ENTRY_WIDTH + 1;
 
   // Host side
   localparam int unsigned REG_ADDR_WIDTH = 18;
@@ -169,6 +184,11 @@ package aq_pkg;
   localparam int unsigned FEEDBACK_LIMIT = 32;
   localparam int unsigned GROUP_MARGIN_LIMIT = 32;
 
+  // Trace unit: port cycle of a window word to its sample at the tap, where a window's first
+  // sample is tested, and tap cycle of a window's last added sample to the last cycle of BUSY
+  localparam int unsigned TRACE_TAP_LATENCY = ADC_IF_DEPTH + DDC_DEPTH + 1;
+  localparam int unsigned TRACE_ADD_DEPTH = 6;
+
   // Enough in-flight windows to cover the result path at the shortest window
   localparam int unsigned MEAS_INFLIGHT = (RESULT_LATENCY + MEAS_LEAD) / MIN_WINDOW + 2;
 
@@ -224,14 +244,24 @@ package aq_pkg;
     logic [MEAS_INDEX_WIDTH-1:0] index;
   } meas_tag_t;
 
+  // Trace capture flags of a window, clear in herald windows
+  typedef struct packed {
+    logic capture;
+    logic bin;
+  } trace_tag_t;
+
   // Per-qubit window request
   typedef struct packed {
+    trace_tag_t  trace;
     window_len_t length;
     meas_tag_t   tag;
   } window_req_t;
 
-  // Per-qubit sample tag, valid only while in_window is set
+  // Per-qubit sample tag, valid only while in_window is set. The trace flags and the window
+  // length ride along so the trace unit decides at the first sample.
   typedef struct packed {
+    trace_tag_t trace;
+    window_len_t length;
     logic in_window;
     logic first;
     logic last;
@@ -368,6 +398,8 @@ package aq_pkg;
     logic lru;
     logic shelve;
     logic deplete;
+    logic capture;
+    logic bin;
     logic [MEAS_INDEX_WIDTH-1:0] index;
   } meas_req_t;
 
@@ -546,6 +578,31 @@ package aq_pkg;
     shot_t shot;
     time_t timestamp;
   } decoder_beat_t;
+
+  // Trace averaging settings, as TRACE_CTRL holds them. windows is N, 1 to TRACE_MAX_WINDOWS.
+  typedef struct packed {
+    logic arm;
+    logic two_bins;
+    qubit_id_t qubit;
+    cause_t skip_mask;
+    logic [TRACE_COUNT_WIDTH-1:0] windows;
+  } trace_cfg_t;
+
+  typedef struct packed {
+    logic invalid;
+    window_len_t length;
+    logic [TRACE_COUNT_WIDTH-1:0] count;
+    logic [TRACE_EVENT_WIDTH-1:0] tainted;
+    logic [TRACE_EVENT_WIDTH-1:0] skipped;
+    logic [TRACE_EVENT_WIDTH-1:0] mismatch;
+  } trace_bin_status_t;
+
+  typedef struct packed {
+    logic armed;
+    logic busy;
+    logic done;
+    trace_bin_status_t [TRACE_BINS-1:0] bin;
+  } trace_status_t;
 
   // Latency rules of the plan, checked wherever aq_qcu elaborates
   function automatic bit latency_budget_ok();

@@ -18,21 +18,22 @@ measure they mark its window, in a conditional reset its first window only. A he
 captured. The flags ride with the window's tag from the request to the down-converter output, together
 with the window length, so the unit makes every decision at the window's first sample. A CAPTURE flag
 on a measure of a qubit that is not selected is legal and ignored, so one program can serve all qubits
-while the host steps TRACE_QUBIT between runs.
+while the host steps the QUBIT field of TRACE_CTRL between runs.
 
 Tap and capture test
 ~~~~~~~~~~~~~~~~~~~~
 
 Let P(n) be the port cycle of word n of a window (see Windows). Sample n reaches the unit's tap in
 T(n) = P(n) + TRACE_TAP_LATENCY (7), one cycle after it leaves the down-converter, because the unit
-first registers the selected qubit's sample, tag and causes. The window is tested in T(0). It is a
-candidate when all of these hold in T(0):
+first registers the selected qubit's sample, tag and causes. The window is tested in T(0), and a window
+whose sample 0 never reaches the tap is never tested. It is a candidate when all of these hold in
+T(0):
 
 * its measure has CAPTURE and the window is a plain window or the first window of a conditional reset,
-* its qubit is the one in TRACE_QUBIT,
+* its qubit is the one in the QUBIT field of TRACE_CTRL,
 * the unit is armed,
 * its bin is in the run (bin 0 always, bin 1 when TWO_BINS is set),
-* its bin holds fewer than N windows.
+* its bin holds fewer than N windows (a bin never holds more).
 
 A window that is not a candidate is ignored and counts nowhere. A candidate is then judged in this
 order:
@@ -52,8 +53,10 @@ next cycle sees them.
 
 The skip mask's reset value holds the channel, late and timeout causes and leaves out the state cause.
 A calibration run starts before the boundaries are trained, when every result reads leakage or
-ambiguous, and a mask with the state cause would skip every window after the first of a shot. The
-mask may hold any of the seven causes.
+ambiguous. A mask with the state cause would then skip every later window of a shot whose first
+sample leaves the down-converter after the previous result has marked the shot, such as the excited
+preparation's window of a shot that measured the ground preparation first. The mask may hold any of
+the seven causes.
 
 Sums
 ~~~~
@@ -66,7 +69,7 @@ any lengths.
 
 A captured window whose samples carry an ADC fault (overrange or a word not valid) on any sample is
 added all the same, because a sum cannot be undone, and counts in TAINTED at the end of its last
-sample's tap cycle T(L - 1).
+sample's tap cycle T(L - 1). A stopped window (below) never counts in TAINTED.
 
 A halt of the selected qubit's group in cycle h, or the flush of its restart, stops a captured window
 that is being added: no sample with T(n) > h is added, and if T(0) <= h < T(L - 1) the bin's sticky
@@ -94,9 +97,10 @@ Status and done
 
 BUSY is high while a window is being added, from T(0) + 1 of a captured window through
 T + TRACE_ADD_DEPTH (6), where T is the tap cycle of its last added sample (T(L - 1), or h for a
-stopped window). The run is done when every bin in the run holds N windows and BUSY is low. DONE is
-high exactly then, whether the unit is armed or not, and its rising edge sets INT_STATUS bit 4. A done
-run captures no more windows, because every bin is full.
+stopped window). The run is done when the unit is armed, every bin in the run holds N windows and BUSY
+is low. DONE is high exactly then, and its rising edge sets INT_STATUS bit 4. A done run captures no
+more windows, because every bin is full. A disarm clears DONE, and since the settings can change only
+while the unit is disarmed, DONE always refers to the N and bins of the run that was armed.
 
 Host access
 ~~~~~~~~~~~
@@ -118,15 +122,22 @@ offset  name             type   reset        fields
 0x120   TRACE_COUNT1 ... RO     0            bin 1, as bin 0, 0x120 to 0x12C
 ======= ================ ====== ============ ===========================================================
 
-A write of TRACE_CTRL is checked in its execute cycle (cycle 2). It is refused with SLVERR when BUSY is
-high in that cycle, when ARM is set in the register and the write sets ARM again, when N is 0 or above
-16,384, or when QUBIT is not below the number of qubits. Otherwise it writes every field, except that
-a write that clears ARM while ARM is set (a disarm) changes ARM alone, and the unit takes the new
-settings in cycle 3. A write that sets ARM while the unit is disarmed arms a new run: in
-cycle 3 every count, length and INVALID bit is cleared, and a window tested in cycle 3 already sees the
-new run. A write that clears ARM disarms. A window being added then finishes, and its counts and sums
-stay for the host. So the only write accepted while armed is a disarm, and no write is accepted while a
-window is being added, which keeps a re-arm from meeting a window of the old run.
+The other offsets from 0x100 to 0x12C (0x108 and 0x10C) have no register, so they give DECERR.
+
+A write of TRACE_CTRL is checked in its execute cycle (cycle 2). A write that clears ARM while ARM is
+set is a disarm. It changes ARM alone and is refused with SLVERR only when BUSY is high in that cycle.
+Every other write is refused with SLVERR when BUSY is high in that cycle, when ARM is set in the
+register (so the write would arm again or change a setting of the run), when N is 0 or above 16,384,
+or when QUBIT is not below the number of qubits. Otherwise it writes every field. The unit takes the
+new settings in cycle 3.
+
+A write that sets ARM while the unit is disarmed arms a new run: in cycle 3 every count, length and
+INVALID bit is cleared, and a window tested in cycle 3 or later is tested in the new run. The tap
+registers the new qubit's samples from cycle 3, so after a change of QUBIT the first window that can
+be captured has T(0) = 4 at the earliest. A disarm stops new captures from cycle 3, and the counts
+and sums stay for the host. No write is accepted while a window is being added, which keeps a re-arm
+from meeting a window of the old run. Because back-to-back windows keep BUSY high, the host stops the
+lanes that capture before it disarms a run that has not finished.
 
 ARMED in TRACE_STATUS is the unit's own view of ARM (from cycle 3 of the write), and BUSY and DONE are as
 above. The counts, lengths and flags show from the cycle after the event that changes them. The
@@ -138,7 +149,8 @@ Trace window
 The sums are read through a window at 0x38000. Entry n of bin b is at 0x38000 + b x 0x2000 + n x 8,
 with the I sum in the first word and the Q sum in the second. For example, the Q sum of entry 5 of bin
 1 is at 0x3A02C. A read of an entry at or past its bin's length, or of an empty bin, returns 0. Writes
-to the window are ignored and complete with OKAY.
+to the window are ignored and complete with OKAY, and for the wait rule of Bus behaviour they count as
+RAM window writes.
 
 A window read follows the RAM window timing of Bus behaviour, and the unit decides it in cycle 3 of the
 read, the cycle in which it would use the RAM. The unit is idle in that cycle when it is not armed or
@@ -157,12 +169,11 @@ an arm write and a window read               the read is decided in its cycle 3:
                                              cycle 3 on it is refused
 an arm and a window whose T(0) is cycle 3    the window is tested in the new run
 of the write
-a disarm and a window being added            the window finishes and is counted, BUSY stays high
-                                             until it is in the RAM
-a TRACE_CTRL write and a window tested in    the window is tested with the old settings, and the
-its execute cycle                            write is checked against BUSY as it was before the
-                                             test, so a disarm is accepted and the window finishes
-                                             with the qubit and bin it started with
+a disarm while a window is being added       refused with SLVERR, the run goes on
+a disarm and a window tested in its execute  the window is tested and captured with the old
+cycle                                        settings, the disarm is accepted because BUSY rises
+                                             only in the next cycle, and the window finishes with
+                                             the qubit and bin it started with
 a global reset                               counts, lengths, flags, status and TRACE_CTRL return
                                              to their reset values, and the RAM is left as it is
 ============================================ =========================================================

@@ -6,7 +6,7 @@ SHELL := /bin/bash
 
 BUILD := build
 SEED ?= 1
-MACROS := fakeram7_256x32 fakeram_256x64 fakeregfile_128x64
+MACROS := fakeram7_256x32 fakeram7_256x256 fakeram_256x64 fakeregfile_128x64
 RTL_SIM := rtl/aq_rtl.f
 RTL_SYN := rtl/aq_syn.f
 PYTHON ?= python3

@@ -46,4 +46,6 @@ rtl/stream/aq_stream_format.sv
 rtl/stream/aq_stream_writer.sv
 rtl/stream/aq_result_stream.sv
 rtl/stream/aq_decoder_port.sv
+rtl/trace/aq_trace_adder.sv
+rtl/trace/aq_trace.sv
 rtl/top/aq_qcu.sv

@@ -86,7 +86,24 @@ TEST_decoder_GEN =
 TEST_decoder_ARGS =
 TEST_decoder_CHECK =
 
-UNIT_TESTS := nco accuracy feedback lane stream regs regs1x4 engine feedforward tracker decoder
+# Trace averaging: random windows, halts, runs and host reads against a reference, at full size and
+# at the proof's small size
+TEST_trace_TOP := trace_tb
+TEST_trace_FILES := -f dv/unit/trace/trace_tb.f
+TEST_trace_GEN =
+TEST_trace_ARGS =
+TEST_trace_CHECK =
+
+TEST_tracesmall_TOP := trace_tb
+TEST_tracesmall_DIR := dv/unit/trace
+TEST_tracesmall_FILES := $(TEST_trace_FILES)
+TEST_tracesmall_PARAMS := NumQubits=4 Entries=8 SampleWidth=4 SumWidth=8 Runs=300
+TEST_tracesmall_GEN =
+TEST_tracesmall_ARGS =
+TEST_tracesmall_CHECK =
+
+UNIT_TESTS := nco accuracy feedback lane stream regs regs1x4 engine feedforward tracker decoder \
+  trace tracesmall
 
 # A test takes its sources from dv/unit/<name> unless TEST_<name>_DIR names another folder, and
 # TEST_<name>_PARAMS sets testbench parameters (name=value) in both simulators

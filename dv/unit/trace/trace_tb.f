@@ -1,0 +1,1 @@
+dv/unit/trace/trace_tb.sv

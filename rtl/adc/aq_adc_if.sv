@@ -3,8 +3,9 @@
 // Every feedline word is registered at the port, and the next stage builds the aligned word from it
 // and the word before, following the feedline's rotation. Per qubit we hold at most one pending
 // window request, count it down to its first word and then tag the aligned words of the window with
-// index, first, last, fault and the measurement tag. The pending request also starts the qubit's
-// NCO early enough for its LO to meet window word 0 at the down-converter's multipliers.
+// index, first, last, fault, the measurement tag, the trace flags and the window length. The
+// pending request also starts the qubit's NCO early enough for its LO to meet window word 0 at the
+// down-converter's multipliers.
 
 `include "aq_assert.svh"
 
@@ -132,10 +133,14 @@ module aq_adc_if
     delay_t       pend_delay_q;
     kernel_addr_t pend_last_q;
     meas_tag_t    pend_tag_q;
+    trace_tag_t   pend_trace_q;
+    window_len_t  pend_length_q;
     logic         open_q;
     kernel_addr_t index_q;
     kernel_addr_t last_index_q;
     meas_tag_t    tag_q;
+    trace_tag_t   trace_q;
+    window_len_t  length_q;
     logic         start_q;
     window_tag_t  tag_out_q;
     logic         due;
@@ -156,6 +161,8 @@ module aq_adc_if
         tag_now.fault     = fault[Feedline];
         tag_now.index     = index_q;
         tag_now.tag       = tag_q;
+        tag_now.trace     = trace_q;
+        tag_now.length    = length_q;
       end
     end
 
@@ -190,13 +197,17 @@ module aq_adc_if
     // happens after an overlapping request, which the assertions below catch.
     always_ff @(posedge clk_i) begin
       if (win_req_i[q]) begin
-        pend_last_q <= kernel_addr_t'(win_req_data_i[q].length - 1'b1);
-        pend_tag_q  <= win_req_data_i[q].tag;
+        pend_last_q   <= kernel_addr_t'(win_req_data_i[q].length - 1'b1);
+        pend_tag_q    <= win_req_data_i[q].tag;
+        pend_trace_q  <= win_req_data_i[q].trace;
+        pend_length_q <= win_req_data_i[q].length;
       end
       if (due) begin
         index_q      <= '0;
         last_index_q <= pend_last_q;
         tag_q        <= pend_tag_q;
+        trace_q      <= pend_trace_q;
+        length_q     <= pend_length_q;
       end else if (open_q) begin
         index_q <= index_q + 1'b1;
       end
@@ -227,15 +238,22 @@ module aq_adc_if
     `AQ_ASSERT_KNOWN(a_tag_known, tag_o[q], clk_i, rst_ni)
     `AQ_ASSERT(a_first_index, tag_o[q].in_window && tag_o[q].first |-> tag_o[q].index == '0, clk_i,
                rst_ni)
+    `AQ_ASSERT(a_last_length,
+               tag_o[q].in_window && tag_o[q].last
+               |-> 32'(tag_o[q].index) + 1 == 32'(tag_o[q].length), clk_i, rst_ni)
 `ifdef AQ_ASSERTIONS_ON
     logic         more_before_q;
     kernel_addr_t index_before_q;
     meas_tag_t    meas_before_q;
+    trace_tag_t   trace_before_q;
+    window_len_t  length_before_q;
 
     always_ff @(posedge clk_i) begin
-      more_before_q  <= tag_out_q.in_window && !tag_out_q.last;
-      index_before_q <= tag_out_q.index;
-      meas_before_q  <= tag_out_q.tag;
+      more_before_q   <= tag_out_q.in_window && !tag_out_q.last;
+      index_before_q  <= tag_out_q.index;
+      meas_before_q   <= tag_out_q.tag;
+      trace_before_q  <= tag_out_q.trace;
+      length_before_q <= tag_out_q.length;
     end
 
     `AQ_ASSERT(a_index_step, tag_o[q].in_window && !tag_o[q].first |-> more_before_q, clk_i, rst_ni)
@@ -245,6 +263,10 @@ module aq_adc_if
     `AQ_ASSERT(a_tag_steady,
                tag_o[q].in_window && !tag_o[q].first |-> tag_o[q].tag == meas_before_q, clk_i,
                rst_ni)
+    `AQ_ASSERT(a_trace_steady,
+               tag_o[q].in_window && !tag_o[q].first
+               |-> tag_o[q].trace == trace_before_q && tag_o[q].length == length_before_q,
+               clk_i, rst_ni)
 `endif
     `AQ_ASSERT(a_start_before_first,
                tag_o[q].in_window && tag_o[q].first |-> $past(nco_start_o[q], StartLag), clk_i,

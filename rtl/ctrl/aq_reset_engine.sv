@@ -151,11 +151,14 @@ module aq_reset_engine
   engine_window_t request_window;
   engine_window_t issue_window;
   window_len_t    issue_length;
+  trace_tag_t     request_trace;
+  trace_tag_t     issue_trace;
   meas_tag_t      reset_tag_q;
   logic           reset_deplete_q;
   engine_window_t deferred_window_q;
   window_len_t    deferred_length_q;
   logic           deferred_deplete_q;
+  trace_tag_t     deferred_trace_q;
 
   assign accept = meas_valid_i && meas_ready_q;
   assign accept_shelved = accept && meas_i.shelve;
@@ -171,6 +174,9 @@ module aq_reset_engine
     request_window.tag.index = meas_i.index;
   end
 
+  // A plain measure and the first window of a reset carry the capture flags, a herald never does
+  assign request_trace = '{capture: meas_i.capture, bin: meas_i.bin};
+
   always_comb begin
     if (herald_issue) begin
       issue_window.kind = WINDOW_HERALD;
@@ -178,12 +184,15 @@ module aq_reset_engine
       issue_window.tag = reset_tag_q;
       issue_window.tag.herald = 1'b1;
       issue_length = cfg_i.herald_length;
+      issue_trace = '0;
     end else if (deferred_issue) begin
       issue_window = deferred_window_q;
       issue_length = deferred_length_q;
+      issue_trace = deferred_trace_q;
     end else begin
       issue_window = request_window;
       issue_length = meas_i.length;
+      issue_trace = request_trace;
     end
   end
 
@@ -197,6 +206,7 @@ module aq_reset_engine
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
+      win_req_data_o.trace <= issue_trace;
       win_req_data_o.length <= issue_length;
       win_req_data_o.tag <= issue_window.tag;
       win_deplete_o <= herald_issue ? reset_deplete_q : meas_i.deplete;
@@ -208,6 +218,7 @@ module aq_reset_engine
       deferred_window_q <= request_window;
       deferred_length_q <= meas_i.length;
       deferred_deplete_q <= meas_i.deplete;
+      deferred_trace_q <= request_trace;
     end
   end
 
@@ -840,6 +851,8 @@ module aq_reset_engine
   `AQ_ASSERT(a_meas_length, accept |-> length_ok(meas_i.length), clk_i, rst_ni)
   `AQ_ASSERT(a_herald_length, herald_issue |-> length_ok(cfg_i.herald_length), clk_i, rst_ni)
   `AQ_ASSERT(a_issue_single, $onehot0({accept, deferred_issue, herald_issue}), clk_i, rst_ni)
+  `AQ_ASSERT(a_herald_not_traced,
+             win_req_o && win_req_data_o.tag.herald |-> win_req_data_o.trace == '0, clk_i, rst_ni)
   `AQ_ASSERT(a_window_spacing, accept || herald_issue |-> hold_q <= window_len_t'(1), clk_i,
              rst_ni)
   `AQ_ASSERT(a_deferred_spacing, deferred_issue |-> hold_q == deferred_length_q, clk_i, rst_ni)

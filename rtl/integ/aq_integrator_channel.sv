@@ -18,7 +18,9 @@ module aq_integrator_channel
     input  window_tag_t                           kernel_tag_i,
     // verilator lint_on UNUSEDSIGNAL
     input  ddc_sample_t                           sample_i,
+    // verilator lint_off UNUSEDSIGNAL  // the trace flags and the length serve the trace unit
     input  window_tag_t                           tag_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic          [INTEG_SHIFT_WIDTH-1:0] shift_i,
     input  logic                                  flush_i,
     input  logic                                  host_req_i,

@@ -18,6 +18,7 @@ import aq_decoder  # noqa: E402
 import aq_depletion_corners  # noqa: E402
 import aq_shelve_corners  # noqa: E402
 import aq_signal as sig  # noqa: E402
+import aq_trace  # noqa: E402
 import aq_track as track  # noqa: E402
 import aq_track_corners  # noqa: E402
 import aq_track_timed as track_timed  # noqa: E402
@@ -105,6 +106,8 @@ class Window:
     double_state: int = 0
     shot: int = 0
     tracked_move: bool = False
+    capture: bool = False
+    trace_bin: int = 0
 
     @property
     def last(self):
@@ -258,6 +261,8 @@ STAGING_DEPTH = 2
 LRU_BIT = PKG["MEASURE_LRU_BIT"]
 DEPLETE_BIT = PKG["MEASURE_DEPLETE_BIT"]
 SHELVE_BIT = PKG["MEASURE_SHELVE_BIT"]
+CAPTURE_BIT = PKG["MEASURE_CAPTURE_BIT"]
+BIN_BIT = PKG["MEASURE_BIN_BIT"]
 TABLE_BIT = PKG["ADVANCE_TABLE_BIT"]
 SUBOP_LSB = PKG["EXT_SUBOP_LSB"]
 SUBOP_MASK = (1 << PKG["EXT_SUBOP_WIDTH"]) - 1
@@ -266,7 +271,8 @@ FF_TABLES = PKG["FF_TABLES"]
 FF_TABLE_MASK = (1 << PKG["FF_TABLE_WIDTH"]) - 1
 FF_CODE_MASK = (1 << PKG["FF_CODE_WIDTH"]) - 1
 # The table form of ADVANCE and FEEDFORWARD have reserved bits of their own
-MEASURE_FLAGS = (1 << LRU_BIT) | (1 << SHELVE_BIT) | (1 << DEPLETE_BIT)
+MEASURE_FLAGS = (1 << LRU_BIT) | (1 << SHELVE_BIT) | (1 << DEPLETE_BIT) | (1 << CAPTURE_BIT) \
+    | (1 << BIN_BIT)
 RESERVED_OPERANDS = {0: 0x1FFFFE, 1: 0x1FFE00, 2: 0x1FF000 & ~MEASURE_FLAGS,
                      3: 0, 4: 0, 5: 0x1FFFFF, 6: 0x1FE000}
 RESERVED_TABLE_FORM = 0x1FE00C
@@ -284,6 +290,8 @@ class Instruction:
     lru: int = 0
     shelve: int = 0
     deplete: int = 0
+    capture: int = 0
+    bin: int = 0
     source: int = 0
     index: int = 0
     states: int = 0
@@ -305,7 +313,8 @@ class Instruction:
             operands = (self.pulse & 0xFF) | (self.phase_reset << 8)
         elif self.op == "measure":
             operands = (self.length & 0x7FF) | (self.reset << 11) | (self.lru << LRU_BIT) \
-                | (self.shelve << SHELVE_BIT) | (self.deplete << DEPLETE_BIT)
+                | (self.shelve << SHELVE_BIT) | (self.deplete << DEPLETE_BIT) \
+                | (self.capture << CAPTURE_BIT) | (self.bin << BIN_BIT)
         elif self.op == "branch":
             operands = self.source | (self.index << 4) | (self.states << 8) | (self.target << 12)
         elif self.op == "count":
@@ -338,6 +347,8 @@ def decode(word):
         instruction.lru = (operands >> LRU_BIT) & 1
         instruction.shelve = (operands >> SHELVE_BIT) & 1
         instruction.deplete = (operands >> DEPLETE_BIT) & 1
+        instruction.capture = (operands >> CAPTURE_BIT) & 1
+        instruction.bin = (operands >> BIN_BIT) & 1
     elif opcode == 3:
         instruction.source, instruction.index = operands & 0xF, (operands >> 4) & 0xF
         instruction.states, instruction.target = (operands >> 8) & 0xF, target
@@ -408,14 +419,16 @@ def parse_fields(entry):
         return Instruction(op="play", ts=ts, pulse=int(args[0]),
                            phase_reset=int(len(args) > 1 and args[1] in ("phase", 1, True)))
     if op == "measure":
-        # [ts, measure, length, plain or reset, lru, shelve, deplete], where the mode and the
-        # flags may be left out
+        # [ts, measure, length, plain or reset, lru, shelve, deplete, capture, bin], where the
+        # mode and the flags may be left out. bin picks trace bin 1
         flags = set(args[1:])
-        if not flags <= {"plain", "reset", "lru", "shelve", "deplete"} or {"plain", "reset"} <= flags:
+        known = {"plain", "reset", "lru", "shelve", "deplete", "capture", "bin"}
+        if not flags <= known or {"plain", "reset"} <= flags:
             raise ModelError(f"unknown measure flags in {entry}")
         return Instruction(op="measure", ts=ts, length=int(args[0]), reset=int("reset" in flags),
                            lru=int("lru" in flags), shelve=int("shelve" in flags),
-                           deplete=int("deplete" in flags))
+                           deplete=int("deplete" in flags), capture=int("capture" in flags),
+                           bin=int("bin" in flags))
     if op == "branch":
         return Instruction(op="branch", ts=ts, source=int(args[0]), index=int(args[1]),
                            states=state_set(args[2]), target=int(args[3]))
@@ -738,6 +751,7 @@ class Engine:
         """Group halt in `cycle`: everything in flight goes, and a halt record follows."""
         model = self.model
         model.decoder.halt(cycle, self)
+        model.trace.flush(self.qubit, cycle)
         for w in model.windows:
             if w.qubit == self.qubit and w.last + PKG["RESULT_LATENCY"] >= cycle:
                 w.abandoned = True
@@ -813,7 +827,7 @@ class Engine:
         return True
 
     def open_window(self, first, length, shot, herald=False, reset_first=False, lru=False,
-                    deplete=False, shelved=False):
+                    deplete=False, shelved=False, capture=False, trace_bin=0):
         drawn = self.model.draw_outcome(self.qubit, first)
         ordinal = self.window_count
         self.window_count += 1
@@ -823,7 +837,9 @@ class Engine:
                         decided=self.model.overrides.get((self.qubit, ordinal), drawn),
                         setup=self.model.setup_for(self.qubit, shot), shot=shot)
         window.adc_fault = self.model.predicted_fault(self.qubit, first, length)
+        window.capture, window.trace_bin = bool(capture) and not herald, int(trace_bin)
         self.model.windows.append(window)
+        self.model.trace.opened(window)
         self.model.note_leakage(window)
         self.last_end = window.last
         if deplete:
@@ -867,13 +883,15 @@ class Engine:
             self.count("leakage", cycle + 1)
         return cycle
 
-    def accept(self, cycle, length, reset, index, shot, lru=0, deplete=0, shelve=0):
+    def accept(self, cycle, length, reset, index, shot, lru=0, deplete=0, shelve=0, capture=0,
+               trace_bin=0):
         # A shelved window waits out the lead after the shelve's port cycle c + 5
         first = cycle + WINDOW_START
         if shelve:
             first += self.model.setup_for(self.qubit, shot).shelve_lead
         window = self.open_window(first, length, shot, reset_first=bool(reset), lru=lru,
-                                  deplete=deplete, shelved=shelve)
+                                  deplete=deplete, shelved=shelve, capture=capture,
+                                  trace_bin=trace_bin)
         window.index = index
         window.accepted = cycle
         arrival = window.last + PKG["RESULT_LATENCY"]
@@ -1234,7 +1252,8 @@ class Lane:
                                        setup.shelve_pulse, 0, conditional=0, busy_from=now,
                                        mark="shelve")
                 self.engine.accept(now, request["length"], request["reset"], request["index"],
-                                   self.shot, request["lru"], request["deplete"], request["shelve"])
+                                   self.shot, request["lru"], request["deplete"], request["shelve"],
+                                   request["capture"], request["bin"])
                 self.earliest = max(self.earliest, now)
             elif now == self.pending["present"]:
                 self.late(now + 1)
@@ -1295,6 +1314,7 @@ class Lane:
             self.pending = {"present": now + PKG["LANE_ISSUE_DEPTH"], "length": instruction.length,
                             "reset": instruction.reset, "lru": instruction.lru,
                             "deplete": instruction.deplete, "shelve": instruction.shelve,
+                            "capture": instruction.capture, "bin": instruction.bin,
                             "index": index}
             if instruction.reset:
                 self.state = RESET_WAIT
@@ -1755,6 +1775,7 @@ class Model:
         watchdogs = case.get("watchdog", {})
         self.groups = {g: Group(self, m, int(watchdogs.get(g, 0))) for g, m in members.items()}
         self.decoder = aq_decoder.Decoder(self, case, HDR)
+        self.trace = aq_trace.TraceUnit(self, case)
 
     def setup_for(self, qubit, shot):
         setup = self.qubits[qubit]
@@ -2412,6 +2433,12 @@ def host_actions(model, case, script, strobe_cycles):
                 continue
         except track_timed.TimedError as error:
             raise ModelError(str(error)) from error
+        try:
+            if aq_trace.host_action(model, strobe_cycles, shot, offset, op, args, exact, place,
+                                    Deferred):
+                continue
+        except aq_trace.TraceError as error:
+            raise ModelError(str(error)) from error
         timed = op.endswith("@")
         op = op.rstrip("@")
         if op == "snap":
@@ -2610,6 +2637,9 @@ def host_actions(model, case, script, strobe_cycles):
         if cycle >= script.cost:
             script.at(cycle)
         for line in lines:
+            # A line that the trace unit answers learns when it goes out at the earliest
+            if hasattr(line, "planned"):
+                line.planned = script.cost
             script.command(line)
             # The consumer shares the bus, so allow two accesses of time for each, but it is
             # off the bus around a timed access
@@ -2793,6 +2823,10 @@ def simulate(case, overrides, origin=0, script=None):
         raise ModelError(f"case needs {model.length} cycles of trace")
     model.traces = synthesize_traces(case, model.qubits, model.windows, model.length, rng,
                                      {"overrange": model.overrange, "invalid": model.invalid})
+    try:
+        model.trace.finish()
+    except aq_trace.TraceError as error:
+        raise ModelError(str(error)) from error
     if model.tracking:
         run_trackers(model)
     return model
@@ -2878,6 +2912,7 @@ def simulate_checked(case, origin=0, script=None):
                             f" predicted {predicted}")
     problems += check_expectations(case, model) + tracking_expectations(case, model)
     problems += depletion_expectations(case, model) + shelve_expectations(case, model)
+    problems += aq_trace.expectations(case, model)
     try:
         ready = aq_decoder.ready_pattern(case, [model], model.length)
         model.decoder.run(ready, model.origin, model.length)
@@ -3138,6 +3173,7 @@ def generate(case_path, out_dir):
         script.at(cut)
         if reset.get("early"):
             script.command(f"reset_early {hold}")
+            aq_trace.early_accesses(case, script)
             aq_decoder.early_accesses(script, HDR)
         else:
             script.command(f"reset {hold}")
@@ -3256,7 +3292,7 @@ def generate(case_path, out_dir):
     (out / "host.txt").write_text(script.text())
     memory = case.get("memory", {})
     settings = {
-        "max_cycles": length + int(case.get("drain", 4000)) + 2000,
+        "max_cycles": length + int(case.get("drain", 4000)) + 2000 + 20 * model.trace_reads,
         "drain_cycles": 50,
         "awready_percent": memory.get("awready_percent", 70),
         "wready_percent": memory.get("wready_percent", 70),
@@ -3283,6 +3319,10 @@ def generate(case_path, out_dir):
     try:
         aq_decoder.same_as(case, case_path, out, generate)
     except aq_decoder.DecoderError as error:
+        raise ModelError(str(error)) from error
+    try:
+        aq_trace.same_as(case, case_path, out, generate)
+    except aq_trace.TraceError as error:
         raise ModelError(str(error)) from error
     return phases
 
@@ -3370,6 +3410,7 @@ def finish_script(model, case, script, length):
         aq_decoder.final_reads(model.decoder, script)
     except aq_decoder.DecoderError as error:
         raise ModelError(str(error)) from error
+    model.trace_reads = aq_trace.final_reads(model, script)
 
 
 def write_groups(path, phases, case):
@@ -3492,6 +3533,8 @@ def summary(model, out, label=""):
           + ", ".join(f"{v} {k}" for k, v in counts.items() if v))
     if model.decoder.used:
         print(f"{out}{label}: {model.decoder.summary()}")
+    if model.trace.used:
+        print(f"{out}{label}: {model.trace.summary()}")
 
 
 def main(argv=None):

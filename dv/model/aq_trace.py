@@ -166,6 +166,7 @@ class Access:
     seen_resp: int = 0
     seen_value: int = 0
     seen_mask: int = 0xFFFFFFFF
+    deadline: int = 1 << 60
 
     def line(self):
         if self.op == "wr":
@@ -287,6 +288,14 @@ class TraceUnit:
         for w in self.windows:
             if w.trace_causes is None and not w.trace_flushed:
                 raise TraceError(f"qubit {w.qubit} window at {w.first}: causes never taken")
+        # The script waits at each `at` line, so a placed access has gone out by the next one
+        following = 1 << 60
+        for line in reversed(getattr(model, "script").lines):
+            if isinstance(line, str) and line.startswith("at "):
+                following = int(line.split()[1])
+            elif isinstance(line, Line):
+                for a in line.accesses:
+                    a.deadline = following
         for a in self.accesses:
             if not a.timed:
                 if a.planned is None:
@@ -332,7 +341,9 @@ class TraceUnit:
                 continue
             last = c
 
-            # Settings of this cycle, and a new run from an arm
+            # Settings of this cycle, and a new run from an arm. The tap takes the qubit that was
+            # selected in the cycle before
+            tap_qubit = Settings.unpack(register).qubit
             if pending is not None and pending[0] == c:
                 before = Settings.unpack(register)
                 register = pending[1]
@@ -346,7 +357,8 @@ class TraceUnit:
             active = [a for a in active if a.end >= c]
             busy = any(a.begin <= c <= a.end for a in active)
             was_done = done
-            done = all(bins[b].count == cfg.windows for b in cfg.bins()) and not busy
+            done = bool(cfg.arm) and all(bins[b].count == cfg.windows for b in cfg.bins()) \
+                and not busy
             if done and not was_done:
                 self.done_edges.append(c)
                 raise_at.add(c + 2)
@@ -359,14 +371,18 @@ class TraceUnit:
             if c in writes:
                 access = writes[c]
                 new = Settings.unpack(access.value)
-                refused = busy or (cfg.arm and new.arm) or not 1 <= new.windows <= MAX_WINDOWS \
-                    or new.qubit >= self.count
+                disarm = cfg.arm and not new.arm
+                if disarm:
+                    refused = busy
+                    new = Settings(0, cfg.two_bins, cfg.qubit, cfg.skip, cfg.windows)
+                else:
+                    refused = busy or cfg.arm or not 1 <= new.windows <= MAX_WINDOWS \
+                        or new.qubit >= self.count
                 access.seen_resp = RESP_SLVERR if refused else RESP_OKAY
+                access.disarm = disarm
                 if refused:
                     self.refused_writes += 1
                 else:
-                    if cfg.arm and not new.arm:
-                        new = Settings(0, cfg.two_bins, cfg.qubit, cfg.skip, cfg.windows)
                     pending = (c + 1, new.pack())
                     heapq.heappush(events, c + 1)
             if c in clears:
@@ -379,7 +395,7 @@ class TraceUnit:
 
             # Windows tested in this cycle, with the settings of this cycle
             for w in tests.get(c, []):
-                outcome = self.test(w, cfg, bins, c, samples)
+                outcome = "unseen" if w.qubit != tap_qubit else self.test(w, cfg, bins)
                 self.outcomes.append((w, c, outcome))
                 if outcome != "captured":
                     continue
@@ -392,10 +408,6 @@ class TraceUnit:
                 if stop is not None:
                     end_events.setdefault(stop, []).append(("invalid", w.trace_bin))
                     heapq.heappush(events, stop)
-                    if w.adc_fault:
-                        raise TraceError(f"qubit {w.qubit} window at {w.first}: a faulty window"
-                                         " that a flush stops is tainted or not, which the"
-                                         " specification leaves open")
                 elif w.adc_fault:
                     end_events.setdefault(last_tap, []).append(("tainted", w.trace_bin))
                     heapq.heappush(events, last_tap)
@@ -416,7 +428,7 @@ class TraceUnit:
         self.final = self.history[-1]
         self.answer()
 
-    def test(self, w, cfg, bins, cycle, samples):
+    def test(self, w, cfg, bins):
         """Outcome of a window at its first sample, in the order of Tap and capture test."""
         if (w.qubit != cfg.qubit or not cfg.arm or w.trace_bin not in cfg.bins()
                 or bins[w.trace_bin].count >= cfg.windows):
@@ -507,7 +519,7 @@ class TraceUnit:
     def steady(self, access, point, cycles):
         """A placed access may go out anywhere in its span, so nothing may change there."""
         low = bisect_right(cycles, point)
-        high = bisect_right(cycles, point + LOOSE_SPAN)
+        high = bisect_right(cycles, min(point + LOOSE_SPAN, access.deadline))
         if high > low:
             raise TraceError(f"{access.op} {access.name} planned for {access.start}: the unit changes"
                              f" in {cycles[low]}, so the access must be timed")
@@ -672,7 +684,7 @@ def expectations(case, model):
         seen = {"done": int(final.done), "done_edges": len(unit.done_edges),
                 "refused_writes": unit.refused_writes, "refused_reads": unit.refused_reads,
                 "captured": sum(1 for _, _, o in unit.outcomes if o == "captured"),
-                "ignored": sum(1 for _, _, o in unit.outcomes if o == "ignored")}
+                "ignored": sum(1 for _, _, o in unit.outcomes if o in ("ignored", "unseen"))}
         for name, value in seen.items():
             if name in want and int(want[name]) != value:
                 problems.append(f"trace: {name} {value}, the case says {want[name]}")

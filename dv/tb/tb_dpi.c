@@ -7,6 +7,19 @@
 #include "svdpi.h"
 #include "../../sw/aq_regs.h"
 
+/* Trace averaging registers by the register map of the specification. Where the header carries
+   them it must agree, so a wrong header address fails the build here. */
+#define TB_TRACE_CTRL 0x100u
+#define TB_TRACE_STATUS 0x104u
+#define TB_TRACE_BIN(b, offset) (0x110u + 0x10u * (unsigned)(b) + (offset))
+#define TB_TRACE_WINDOW(b, n, word) (0x38000u + 0x2000u * (unsigned)(b) + 8u * (unsigned)(n) + 4u * (word))
+#if defined(AQ_REG_TRACE_CTRL) && AQ_REG_TRACE_CTRL != TB_TRACE_CTRL
+#error "the register header places TRACE_CTRL elsewhere than the specification"
+#endif
+#if defined(AQ_REG_TRACE_STATUS) && AQ_REG_TRACE_STATUS != TB_TRACE_STATUS
+#error "the register header places TRACE_STATUS elsewhere than the specification"
+#endif
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -21,7 +34,7 @@ typedef struct {
 
 enum { GLOBAL, QCFG, QCFG_BOUNDARY_AB, QCFG_BOUNDARY_C, QCFG_REF_I, QCFG_REF_Q, GROUP, COUNTER,
        QSTATUS, INSTR_LO, INSTR_HI, KERNEL, FF, FF_ENTRY, TRACK, SNAP_CENTROID_I, SNAP_CENTROID_Q,
-       SNAP_BOUNDARY_AB, SNAP_BOUNDARY_C };
+       SNAP_BOUNDARY_AB, SNAP_BOUNDARY_C, TRACE_BIN, TRACE_I, TRACE_Q };
 
 static const reg_entry_t reg_table[] = {
     {"REG_ID", GLOBAL, AQ_REG_ID},
@@ -106,6 +119,14 @@ static const reg_entry_t reg_table[] = {
     {"FF_STATES", FF, AQ_FF_STATES},
     {"FF_STATUS", FF, AQ_FF_STATUS},
     {"FF_ENTRY", FF_ENTRY, 0},
+    {"TRACE_CTRL", GLOBAL, TB_TRACE_CTRL},
+    {"TRACE_STATUS", GLOBAL, TB_TRACE_STATUS},
+    {"TRACE_COUNT", TRACE_BIN, 0x0},
+    {"TRACE_TAINTED", TRACE_BIN, 0x4},
+    {"TRACE_SKIPPED", TRACE_BIN, 0x8},
+    {"TRACE_MISMATCH", TRACE_BIN, 0xC},
+    {"TRACE_I", TRACE_I, 0},
+    {"TRACE_Q", TRACE_Q, 0},
 };
 
 /* Returns the byte address of a register, or -1 for an unknown name */
@@ -133,6 +154,9 @@ long long tb_reg_addr(const char *name, int index, int element) {
       case SNAP_CENTROID_Q: return AQ_TRACK(AQ_SNAP_CENTROID_Q(element));
       case SNAP_BOUNDARY_AB: return AQ_TRACK(AQ_SNAP_BOUNDARY_AB(element));
       case SNAP_BOUNDARY_C: return AQ_TRACK(AQ_SNAP_BOUNDARY_C(element));
+      case TRACE_BIN: return AQ_GLOBAL_BASE + TB_TRACE_BIN(index, entry->offset);
+      case TRACE_I: return TB_TRACE_WINDOW(index, element, 0);
+      case TRACE_Q: return TB_TRACE_WINDOW(index, element, 1);
       default: return -1;
     }
   }

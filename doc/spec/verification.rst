@@ -1108,6 +1108,61 @@ case                     what it shows
                          dropped at the queues
 ======================== ================================================================================
 
+Trace averaging cases
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/aq_trace.py`` replays the trace unit over a run of the control model. The control model
+hands it every window with the CAPTURE flag, the causes its engine has accumulated before P(0) + 6
+(the value the decoder port would read), and every halt or restart flush with its cycle. After the
+run the replay steps through the cycles in which anything can change: TRACE_CTRL writes in their
+execute cycle, the tests in T(0), the ends of BUSY, TAINTED and INVALID at the end of their cycles,
+and the TRACE_DONE bit of INT_STATUS. The sums are integer sums of I18 and Q18 from the converter
+words of the case (Mixer and decimation), wrapped to 32 bits, and a read of an INVALID bin is not
+checked.
+
+A case names trace registers in its host list, and the model fills in every response and value:
+``trace_ctrl@`` writes TRACE_CTRL from its fields, ``trace_status`` reads the settings, the status
+and the four registers of each bin, ``trace_dump`` reads the I and Q sums of a range of entries,
+``trace_race@`` offers a TRACE_CTRL write and a window read together, and ``trace_int`` reads bit 4
+of INT_STATUS. A write must be timed. A read placed without a cycle is accepted only where the unit
+does not change between its planned cycle and the next timed access (or 200 cycles), since it may go
+out anywhere in that span. At the end of every case with trace accesses the host reads the
+settings, the status, every bin register and every entry up to one past each bin's length.
+
+================================== ================================================================
+case                               what it shows
+================================== ================================================================
+``trace_calib``                    a two-bin run of interleaved ground and excited preparations
+                                   with the boundaries at reset, finishing with TRACE_DONE, and
+                                   both bins read back
+``trace_calib_state``              the same with the state cause in the skip mask: the excited
+                                   windows are skipped until the program measures them first
+``trace_back_to_back``             back-to-back windows of 4, 5, 6, 7 and 8 words, one run each
+``trace_long``                     back-to-back windows of 1,023 and of 1,024 words
+``trace_cross``                    4 then 1,024 and 1,024 then 5 words back to back across the bins
+``trace_qubits``                   every qubit selected in turn, 16 runs read back
+``trace_mismatch``                 a window of another length into a bin that holds windows
+``trace_skip``                     each skip cause, with the cut-off in P(0) + 5 and P(0) + 6
+``trace_taint``                    overrange and a word not valid in captured windows, TAINTED
+                                   read before and in its cycle
+``trace_halt``                     a halt and a restart flush in the middle of a window, a window
+                                   flushed before its test, INVALID on one bin only
+``trace_full``                     a full bin while captured windows keep coming, BUSY and DONE
+                                   around their edge
+``trace_ctrl_busy``                a disarm in every cycle from T(0) - 1 to the first cycle after
+                                   BUSY, and a re-arm that meets a window of the old run
+``trace_read_arm``                 a window read in each cycle from three before to three after
+                                   an arm's cycle 3
+``trace_read_busy``                window reads in every cycle of a window being added
+``trace_edges``                    arms and disarms around the first and last samples, and a QUBIT
+                                   change one cycle before and in T(0)
+``trace_reset``                    a global reset while a window is added, and reads from the first
+                                   cycle out of reset
+``small_trace``                    the 1 x 4 build, with a QUBIT that the build does not have
+``trace_off_on``                   capture on, against ``trace_off_on_plain`` without it: the model
+                                   requires identical records, triggers, converter words and beats
+================================== ================================================================
+
 Depletion cases
 ~~~~~~~~~~~~~~~
 

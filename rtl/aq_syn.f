@@ -37,6 +37,7 @@ rtl/regs/aq_regs_group.sv
 rtl/regs/aq_regs_qubit.sv
 rtl/regs/aq_regs_ram.sv
 rtl/regs/aq_regs_ff.sv
+rtl/regs/aq_regs_trace.sv
 rtl/regs/aq_regs.sv
 rtl/stream/aq_stream_stage.sv
 rtl/stream/aq_stream_arbiter.sv

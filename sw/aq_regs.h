@@ -27,12 +27,14 @@
 #define AQ_KERNEL_STRIDE 0x1000u
 #define AQ_FF_ENTRY_BASE 0x30000u
 #define AQ_FF_ENTRY_STRIDE 0x400u
+#define AQ_TRACE_BASE 0x38000u
+#define AQ_TRACE_BIN_STRIDE 0x2000u
 
 /* Identification */
 #define AQ_REG_ID 0x000u
 #define AQ_REG_ID_RESET 0x41514355u
 #define AQ_REG_VERSION 0x004u
-#define AQ_REG_VERSION_RESET 0x00010006u
+#define AQ_REG_VERSION_RESET 0x00010007u
 #define AQ_VERSION_MINOR_SHIFT 0
 #define AQ_VERSION_MINOR_MASK 0x0000FFFFu
 #define AQ_VERSION_MAJOR_SHIFT 16
@@ -165,7 +167,9 @@
 #define AQ_INT_STREAM_ERROR_MASK 0x4u
 #define AQ_INT_TIMEBASE_DONE_SHIFT 3
 #define AQ_INT_TIMEBASE_DONE_MASK 0x8u
-#define AQ_INT_ALL_MASK 0xFu
+#define AQ_INT_TRACE_DONE_SHIFT 4
+#define AQ_INT_TRACE_DONE_MASK 0x10u
+#define AQ_INT_ALL_MASK 0x1Fu
 #define AQ_REG_GROUP_HALTED 0x0D0u
 #define AQ_REG_QUBIT_IDLE 0x0D4u
 
@@ -190,6 +194,44 @@
 #define AQ_DEC_STATUS_WAITING_MASK 0x1u
 #define AQ_DEC_STATUS_HELD_SHIFT 1
 #define AQ_DEC_STATUS_HELD_MASK 0x2u
+
+/* Trace averaging. A TRACE_CTRL write that clears ARM while armed (a disarm) changes ARM alone and
+   is refused only while the unit is busy. Any other write is refused while the unit is busy or
+   armed, and when N or QUBIT is out of range. */
+#define AQ_REG_TRACE_CTRL 0x100u
+#define AQ_REG_TRACE_CTRL_RESET 0x00011A00u
+#define AQ_TRACE_CTRL_ARM_SHIFT 0
+#define AQ_TRACE_CTRL_ARM_MASK 0x00000001u
+#define AQ_TRACE_CTRL_TWO_BINS_SHIFT 1
+#define AQ_TRACE_CTRL_TWO_BINS_MASK 0x00000002u
+#define AQ_TRACE_CTRL_QUBIT_SHIFT 4
+#define AQ_TRACE_CTRL_QUBIT_MASK 0x000000F0u
+/* Skip mask: the cause bits above, shifted up by 8 */
+#define AQ_TRACE_CTRL_SKIP_SHIFT 8
+#define AQ_TRACE_CTRL_SKIP_MASK 0x00007F00u
+#define AQ_TRACE_CTRL_WINDOWS_SHIFT 16
+#define AQ_TRACE_CTRL_WINDOWS_MASK 0x7FFF0000u
+#define AQ_TRACE_WINDOWS_MAX 16384u
+#define AQ_REG_TRACE_STATUS 0x104u
+#define AQ_TRACE_STATUS_ARMED_SHIFT 0
+#define AQ_TRACE_STATUS_ARMED_MASK 0x1u
+#define AQ_TRACE_STATUS_BUSY_SHIFT 1
+#define AQ_TRACE_STATUS_BUSY_MASK 0x2u
+#define AQ_TRACE_STATUS_DONE_SHIFT 2
+#define AQ_TRACE_STATUS_DONE_MASK 0x4u
+/* Counts of bin b (0 or 1), all read only and 0 after reset */
+#define AQ_TRACE_BINS 2u
+#define AQ_REG_TRACE_COUNT(b) (0x110u + 0x10u * (unsigned)(b))
+#define AQ_REG_TRACE_TAINTED(b) (0x114u + 0x10u * (unsigned)(b))
+#define AQ_REG_TRACE_SKIPPED(b) (0x118u + 0x10u * (unsigned)(b))
+#define AQ_REG_TRACE_MISMATCH(b) (0x11Cu + 0x10u * (unsigned)(b))
+#define AQ_TRACE_COUNT_WINDOWS_SHIFT 0
+#define AQ_TRACE_COUNT_WINDOWS_MASK 0x00007FFFu
+#define AQ_TRACE_COUNT_LENGTH_SHIFT 16
+#define AQ_TRACE_COUNT_LENGTH_MASK 0x07FF0000u
+#define AQ_TRACE_COUNT_INVALID_SHIFT 31
+#define AQ_TRACE_COUNT_INVALID_MASK 0x80000000u
+#define AQ_TRACE_EVENT_MASK 0x0000FFFFu
 
 /* Per-qubit configuration, written to shadows and copied by APPLY */
 #define AQ_QCFG(q, offset) (AQ_QCFG_BASE + (unsigned)(q) * AQ_QCFG_STRIDE + (offset))
@@ -424,6 +466,12 @@
 #define AQ_KERNEL_I_MASK 0x0000FFFFu
 #define AQ_KERNEL_Q_SHIFT 16
 #define AQ_KERNEL_Q_MASK 0xFFFF0000u
+
+/* Trace window: entry n of bin b, the I sum at +0 and the Q sum at +4, both signed. Reads are
+   refused while the unit is armed and not done, or busy. Writes are ignored. */
+#define AQ_TRACE_ENTRIES 1024u
+#define AQ_TRACE_I(b, n) (AQ_TRACE_BASE + (unsigned)(b) * AQ_TRACE_BIN_STRIDE + 8u * (unsigned)(n))
+#define AQ_TRACE_Q(b, n) (AQ_TRACE_I(b, n) + 4u)
 
 /* Ring records: 16 bytes, or 32 in full mode, as little-endian 32-bit words. The causes field
    uses the cause bits above without OVERFLOW. */

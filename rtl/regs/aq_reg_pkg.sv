@@ -24,6 +24,7 @@ package aq_reg_pkg;
   localparam reg_addr_t INSTR_BASE = 18'h10000;
   localparam reg_addr_t KERNEL_BASE = 18'h20000;
   localparam reg_addr_t FF_ENTRY_BASE = 18'h30000;
+  localparam reg_addr_t TRACE_BASE = 18'h38000;
   localparam int unsigned QCFG_STRIDE = 'h100;
   localparam int unsigned GROUP_STRIDE = 'h20;
   localparam int unsigned COUNTER_STRIDE = 'h20;
@@ -31,6 +32,9 @@ package aq_reg_pkg;
   localparam int unsigned WINDOW_STRIDE = 'h1000;
   localparam int unsigned FF_STRIDE = 'h10;
   localparam int unsigned FF_ENTRY_STRIDE = 'h400;
+  localparam int unsigned TRACE_BIN_STRIDE = 'h2000;
+  // The trace window spans two bins of 8 KiB, decoded as four 4 KiB pages
+  localparam int unsigned TRACE_PAGES = TRACE_BINS * TRACE_BIN_STRIDE / 'h1000;
 
   // Global block
   localparam reg_offset_t REG_ID = 12'h000;
@@ -67,6 +71,17 @@ package aq_reg_pkg;
   localparam reg_offset_t REG_DEC_DROP_COUNT = 12'h0EC;
   localparam reg_offset_t REG_DEC_SEQ = 12'h0F0;
   localparam reg_offset_t REG_DEC_STATUS = 12'h0F4;
+  localparam reg_offset_t REG_TRACE_CTRL = 12'h100;
+  localparam reg_offset_t REG_TRACE_STATUS = 12'h104;
+  localparam reg_offset_t REG_TRACE_COUNT0 = 12'h110;
+  localparam reg_offset_t REG_TRACE_MISMATCH1 = 12'h12C;
+  localparam int unsigned TRACE_STATUS_STRIDE = 'h10;
+
+  // Registers of one trace bin, at REG_TRACE_COUNT0 + b x TRACE_STATUS_STRIDE
+  localparam logic [3:0] TRACE_COUNT = 4'h0;
+  localparam logic [3:0] TRACE_TAINTED = 4'h4;
+  localparam logic [3:0] TRACE_SKIPPED = 4'h8;
+  localparam logic [3:0] TRACE_MISMATCH = 4'hC;
 
   // Per-qubit configuration block
   localparam reg_offset_t QCFG_NCO_FREQ = 12'h000;
@@ -142,7 +157,7 @@ package aq_reg_pkg;
 
   // Constant registers
   localparam reg_data_t ID_VALUE = 32'h4151_4355;
-  localparam reg_data_t VERSION_VALUE = 32'h0001_0006;
+  localparam reg_data_t VERSION_VALUE = 32'h0001_0007;
 
   // Fields
   localparam int unsigned CMD_COUNTER_CLEAR = 0;
@@ -194,6 +209,17 @@ package aq_reg_pkg;
   localparam int unsigned DEC_ENABLE_BIT = 0;
   localparam int unsigned DEC_STATUS_WAITING_BIT = 0;
   localparam int unsigned DEC_STATUS_HELD_BIT = 1;
+  localparam int unsigned TRACE_ARM_BIT = 0;
+  localparam int unsigned TRACE_TWO_BINS_BIT = 1;
+  localparam int unsigned TRACE_QUBIT_LSB = 4;
+  localparam int unsigned TRACE_SKIP_LSB = 8;
+  localparam int unsigned TRACE_WINDOWS_LSB = 16;
+  localparam reg_data_t TRACE_CTRL_RESET = 32'h0001_1A00;
+  localparam int unsigned TRACE_ARMED_BIT = 0;
+  localparam int unsigned TRACE_BUSY_BIT = 1;
+  localparam int unsigned TRACE_DONE_BIT = 2;
+  localparam int unsigned TRACE_LENGTH_LSB = 16;
+  localparam int unsigned TRACE_INVALID_BIT = 31;
 
   // Error causes are cause_t with the overflow and tracking alarm bits on top
   localparam int unsigned ERROR_WIDTH = CAUSE_WIDTH + 2;
@@ -205,7 +231,8 @@ package aq_reg_pkg;
   localparam int unsigned INT_GROUP_HALT = 1;
   localparam int unsigned INT_STREAM_ERROR = 2;
   localparam int unsigned INT_TIMEBASE_DONE = 3;
-  localparam int unsigned INT_WIDTH = 4;
+  localparam int unsigned INT_TRACE_DONE = 4;
+  localparam int unsigned INT_WIDTH = 5;
 
   localparam int unsigned WATCHDOG_WIDTH = 24;
 
@@ -294,6 +321,7 @@ package aq_reg_pkg;
     REGION_FF = 4'd7,
     REGION_FF_ENTRY = 4'd8,
     REGION_TRACK = 4'd9,
+    REGION_TRACE = 4'd10,
     REGION_NONE = 4'd15
   } region_e;
 
@@ -308,11 +336,22 @@ package aq_reg_pkg;
     logic [1:0] resp;
   } reg_decode_t;
 
+  // A trace window write reaches no RAM, but it holds back window reads like the others
   function automatic logic is_window(region_e region);
-    return (region == REGION_INSTR) || (region == REGION_KERNEL) || (region == REGION_FF_ENTRY);
+    return (region == REGION_INSTR) || (region == REGION_KERNEL) || (region == REGION_FF_ENTRY) ||
+           (region == REGION_TRACE);
+  endfunction
+
+  // TRACE_CTRL and TRACE_STATUS, then the four registers of each bin
+  function automatic logic trace_mapped(reg_offset_t offset);
+    return (offset == REG_TRACE_CTRL) || (offset == REG_TRACE_STATUS) ||
+           ((offset >= REG_TRACE_COUNT0) && (offset <= REG_TRACE_MISMATCH1));
   endfunction
 
   function automatic logic global_mapped(reg_offset_t offset);
+    if (trace_mapped(offset)) begin
+      return 1'b1;
+    end
     case (offset)
       REG_ID, REG_VERSION, REG_CONFIG, REG_SCRATCH, REG_CMD,
       REG_TB_SOURCE, REG_TB_PERIOD, REG_TB_REPEAT, REG_TB_CMD, REG_TB_STATUS,
@@ -401,6 +440,12 @@ package aq_reg_pkg;
       access.region = REGION_KERNEL;
       number = 12'(addr[15:12]);
       access.offset = block_offset(addr[11:0], WINDOW_STRIDE);
+      mapped = 1'b1;
+    end else if (addr[17:14] == TRACE_BASE[17:14]) begin
+      access.region = REGION_TRACE;
+      number = 12'(addr[13:12]);
+      access.offset = {addr[11:2], 2'b00};
+      instances = TRACE_PAGES;
       mapped = 1'b1;
     end else if (addr[17:16] == FF_ENTRY_BASE[17:16]) begin
       access.region = REGION_FF_ENTRY;

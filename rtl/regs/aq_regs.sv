@@ -1,8 +1,8 @@
 // Host register block of Autun-QCU.
 //
 // An AXI4-Lite front end turns every access into one decoded transaction. Writes are executed on
-// a single-cycle bus that the global, per-qubit, per-group, feedforward and RAM window blocks all
-// watch, and any block may refuse the write it owns. Reads run through a fixed pipeline: each
+// a single-cycle bus that the global, per-qubit, per-group, feedforward, trace and RAM window
+// blocks all watch, and any block may refuse the write it owns. Reads run through a fixed pipeline: each
 // block samples its own word one cycle after issue, we pick the qubit or group and the block in
 // the next cycle, and the front end registers the response in the cycle after that. Event and
 // status inputs are registered on entry.
@@ -105,6 +105,13 @@ module aq_regs
     input  shot_t                                                     shot_number_i,
     input  logic                                                      timebase_running_i,
     input  logic                                                      timebase_done_i,
+    // trace averaging
+    output trace_cfg_t                                                trace_cfg_o,
+    input  trace_status_t                                             trace_status_i,
+    output logic                                                      trace_req_o,
+    output logic           [TRACE_ADDR_WIDTH-1:0]                     trace_addr_o,
+    input  logic           [ TRACE_SUM_WIDTH-1:0]                     trace_rdata_i,
+    input  logic                                                      trace_error_i,
     // centroid tracking
     input  logic           [       NumQubits-1:0]                     track_alarm_i,
     input  track_status_t  [       NumQubits-1:0]                     track_status_i,
@@ -197,6 +204,7 @@ module aq_regs
   logic tail_error_q;
   logic timebase_running_q;
   logic timebase_done_q;
+  logic trace_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,6 +223,7 @@ module aq_regs
       tail_error_q <= 1'b0;
       timebase_running_q <= 1'b0;
       timebase_done_q <= 1'b0;
+      trace_done_q <= 1'b0;
     end else begin
       counter_event_q <= counter_event_i;
       cause_event_q <= cause_event_i;
@@ -235,6 +244,7 @@ module aq_regs
       tail_error_q <= tail_error_i;
       timebase_running_q <= timebase_running_i;
       timebase_done_q <= timebase_done_i;
+      trace_done_q <= trace_status_i.done;
     end
   end
 
@@ -284,6 +294,7 @@ module aq_regs
       .shot_number_i     (shot_number_i),
       .timebase_running_i(timebase_running_q),
       .timebase_done_i   (timebase_done_q),
+      .trace_done_i      (trace_done_q),
       .irq_o             (irq_o),
       .track_snap_o      (track_snap_o),
       .track_snap_qubit_o(track_snap_qubit_o),
@@ -424,20 +435,53 @@ module aq_regs
       .rdata_i           (ff_rdata_i)
   );
 
-  assign wr_refuse = global_refuse || (|qubit_refuse) || group_refuse || ram_refuse || ff_refuse;
+  // Trace averaging
+  logic trace_refuse;
+  reg_data_t trace_word;
+  reg_data_t trace_window_word;
+  logic trace_read_refuse;
+
+  aq_regs_trace #(
+      .NUM_QUBITS(NumQubits)
+  ) u_trace_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wr_decode_i       (wr_decode),
+      .wr_decode_access_i(wr_decode_access),
+      .wr_valid_i        (wr_valid),
+      .wr_data_i         (wr_data),
+      .wr_refuse_o       (trace_refuse),
+      .rd_issue_i        (rd_issue),
+      .rd_issue_access_i (rd_issue_access),
+      .rd_sample_i       (rd_sample),
+      .rd_sample_access_i(rd_sample_access),
+      .rd_word_o         (trace_word),
+      .rd_window_o       (trace_window_word),
+      .rd_refuse_o       (trace_read_refuse),
+      .cfg_o             (trace_cfg_o),
+      .status_i          (trace_status_i),
+      .host_req_o        (trace_req_o),
+      .host_addr_o       (trace_addr_o),
+      .host_rdata_i      (trace_rdata_i),
+      .host_error_i      (trace_error_i)
+  );
+
+  assign wr_refuse = global_refuse || (|qubit_refuse) || group_refuse || ram_refuse || ff_refuse ||
+                     trace_refuse;
 
   // Read select: qubit or group word, then block
   reg_data_t select_word_q;
   logic [IndexWidth-1:0] select_index;
-  logic unused_select_offset;
+  logic select_trace;
 
   assign select_index = rd_select_access.index[IndexWidth-1:0];
-  assign unused_select_offset = ^rd_select_access.offset;
+  assign select_trace = trace_mapped(rd_select_access.offset);
 
   always_ff @(posedge clk_i) begin
     if (rd_select) begin
       unique case (rd_select_access.region)
-        REGION_GLOBAL, REGION_TRACK: select_word_q <= global_word;
+        REGION_GLOBAL: select_word_q <= select_trace ? trace_word : global_word;
+        REGION_TRACK: select_word_q <= global_word;
         REGION_QCFG, REGION_COUNTER, REGION_QSTATUS: select_word_q <= qubit_word[select_index];
         REGION_GROUP: select_word_q <= group_word;
         REGION_FF: select_word_q <= ff_word;
@@ -460,13 +504,17 @@ module aq_regs
         rd_refuse = ff_read_refuse;
       end
       REGION_FF: rd_refuse = ff_read_refuse;
+      REGION_TRACE: begin
+        rd_data   = trace_window_word;
+        rd_refuse = trace_read_refuse;
+      end
       default:   ;
     endcase
   end
 
   `AQ_STATIC_ASSERT(s_qubit_count, NumQubits >= 1 && NumQubits <= MAX_QUBITS)
   `AQ_ASSERT_ONEHOT0(a_one_refusing_block, {global_refuse, |qubit_refuse, group_refuse, ram_refuse,
-                                            ff_refuse}, clk_i, rst_ni)
+                                            ff_refuse, trace_refuse}, clk_i, rst_ni)
   `AQ_ASSERT(a_refuse_only_on_write, wr_refuse |-> wr_valid, clk_i, rst_ni)
   `AQ_ASSERT_KNOWN(a_cmd_known, {run_cmd_o, stop_cmd_o, restart_cmd_o, timebase_cmd_o}, clk_i,
                    rst_ni)

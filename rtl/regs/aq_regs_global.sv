@@ -1,5 +1,6 @@
 // Global registers: identification, timebase, stream, decoder port, error summary, the interrupt
-// and the tracking snapshot.
+// and the tracking snapshot. The trace registers share the block's addresses but live in
+// aq_regs_trace.
 //
 // Writes arrive on the execute bus and take effect at the end of that cycle, together with any
 // hardware update of the same register. Where both touch one bit, hardware sets win over a
@@ -58,6 +59,7 @@ module aq_regs_global
     input  shot_t                                                 shot_number_i,
     input  logic                                                  timebase_running_i,
     input  logic                                                  timebase_done_i,
+    input  logic                                                  trace_done_i,
     output logic                                                  irq_o,
     // tracking snapshot
     output logic                                                  track_snap_o,
@@ -397,6 +399,7 @@ module aq_regs_global
   logic stream_error_q;
   logic tail_error_q;
   logic timebase_done_q;
+  logic trace_done_q;
   logic [INT_WIDTH-1:0] int_status_q;
   logic [INT_WIDTH-1:0] int_enable_q;
   logic [INT_WIDTH-1:0] int_set;
@@ -408,6 +411,7 @@ module aq_regs_global
   assign int_set[INT_STREAM_ERROR] = (stream_error_i && !stream_error_q) ||
                                      (tail_error_i && !tail_error_q);
   assign int_set[INT_TIMEBASE_DONE] = timebase_done_i && !timebase_done_q;
+  assign int_set[INT_TRACE_DONE] = trace_done_i && !trace_done_q;
   assign int_clear = write.int_status ? wr_data_i[INT_WIDTH-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -416,6 +420,7 @@ module aq_regs_global
       stream_error_q <= 1'b0;
       tail_error_q <= 1'b0;
       timebase_done_q <= 1'b0;
+      trace_done_q <= 1'b0;
       int_status_q <= '0;
       int_enable_q <= '0;
       irq_q <= 1'b0;
@@ -424,6 +429,7 @@ module aq_regs_global
       stream_error_q <= stream_error_i;
       tail_error_q <= tail_error_i;
       timebase_done_q <= timebase_done_i;
+      trace_done_q <= trace_done_i;
       int_status_q <= (int_status_q & ~int_clear) | int_set;
       if (write.int_enable) begin
         int_enable_q <= wr_data_i[INT_WIDTH-1:0];

@@ -70,6 +70,10 @@ static const char *const snap_i_names[3] = {"SNAP_GROUND_I", "SNAP_EXCITED_I", "
 static const char *const snap_q_names[3] = {"SNAP_GROUND_Q", "SNAP_EXCITED_Q", "SNAP_LEAKAGE_Q"};
 static const char *const snap_ab_names[3] = {"SNAP_B0_AB", "SNAP_B1_AB", "SNAP_B2_AB"};
 static const char *const snap_c_names[3] = {"SNAP_B0_C", "SNAP_B1_C", "SNAP_B2_C"};
+static const char *const trace_count_names[2] = {"TRACE_COUNT0", "TRACE_COUNT1"};
+static const char *const trace_tainted_names[2] = {"TRACE_TAINTED0", "TRACE_TAINTED1"};
+static const char *const trace_skipped_names[2] = {"TRACE_SKIPPED0", "TRACE_SKIPPED1"};
+static const char *const trace_mismatch_names[2] = {"TRACE_MISMATCH0", "TRACE_MISMATCH1"};
 
 /* Eight sources each, the most a mask may name */
 static const uint32_t ff_mask_values[AQ_FF_TABLES] = {0xFFFF5A5Au, 0xFFFFA5A5u, 0xFFFF0FF0u,
@@ -142,6 +146,24 @@ int aq_reg_build(int feedlines, int per_feedline) {
   add("DEC_SEQ", 0, AQ_REG_DEC_SEQ, AQ_REG_DEC_SEQ_RESET, ACCESS_RW, AQ_DEC_SEQ_MASK, 0xFFFFBEEFu);
   add("DEC_STATUS", 0, AQ_REG_DEC_STATUS, 0, ACCESS_RO,
       AQ_DEC_STATUS_WAITING_MASK | AQ_DEC_STATUS_HELD_MASK, 0);
+
+  /* The test value leaves ARM clear, so writing the reset value back is not a disarm, and names
+     the last qubit of the build and the largest N */
+  add("TRACE_CTRL", 0, AQ_REG_TRACE_CTRL, AQ_REG_TRACE_CTRL_RESET, ACCESS_RW,
+      AQ_TRACE_CTRL_ARM_MASK | AQ_TRACE_CTRL_TWO_BINS_MASK | AQ_TRACE_CTRL_QUBIT_MASK |
+          AQ_TRACE_CTRL_SKIP_MASK | AQ_TRACE_CTRL_WINDOWS_MASK,
+      0x8000FF0Eu | (AQ_TRACE_WINDOWS_MAX << AQ_TRACE_CTRL_WINDOWS_SHIFT) |
+          ((uint32_t)(qubits - 1) << AQ_TRACE_CTRL_QUBIT_SHIFT));
+  add("TRACE_STATUS", 0, AQ_REG_TRACE_STATUS, 0, ACCESS_RO,
+      AQ_TRACE_STATUS_ARMED_MASK | AQ_TRACE_STATUS_BUSY_MASK | AQ_TRACE_STATUS_DONE_MASK, 0);
+  for (int b = 0; b < (int)AQ_TRACE_BINS; b++) {
+    add(trace_count_names[b], 0, AQ_REG_TRACE_COUNT(b), 0, ACCESS_RO,
+        AQ_TRACE_COUNT_WINDOWS_MASK | AQ_TRACE_COUNT_LENGTH_MASK | AQ_TRACE_COUNT_INVALID_MASK, 0);
+    add(trace_tainted_names[b], 0, AQ_REG_TRACE_TAINTED(b), 0, ACCESS_RO, AQ_TRACE_EVENT_MASK, 0);
+    add(trace_skipped_names[b], 0, AQ_REG_TRACE_SKIPPED(b), 0, ACCESS_RO, AQ_TRACE_EVENT_MASK, 0);
+    add(trace_mismatch_names[b], 0, AQ_REG_TRACE_MISMATCH(b), 0, ACCESS_RO, AQ_TRACE_EVENT_MASK,
+        0);
+  }
 
   for (int q = 0; q < qubits; q++) {
     add("QCFG_NCO_FREQ", q, AQ_QCFG(q, AQ_QCFG_NCO_FREQ), AQ_QCFG_RESET, ACCESS_RW, 0xFFFFFFFFu,
@@ -268,6 +290,8 @@ int aq_instr_lo(int q, int i) { return (int)AQ_INSTR_LO(q, i); }
 int aq_instr_hi(int q, int i) { return (int)AQ_INSTR_HI(q, i); }
 int aq_kernel(int q, int i) { return (int)AQ_KERNEL(q, i); }
 int aq_ff_entry(int t, int e) { return (int)AQ_FF_ENTRY(t, e); }
+int aq_trace_i(int b, int n) { return (int)AQ_TRACE_I(b, n); }
+int aq_trace_q(int b, int n) { return (int)AQ_TRACE_Q(b, n); }
 
 struct named_const {
   const char *name;
@@ -308,6 +332,20 @@ static const struct named_const constants[] = {
     {"INT_GROUP_HALT", AQ_INT_GROUP_HALT_MASK},
     {"INT_STREAM_ERROR", AQ_INT_STREAM_ERROR_MASK},
     {"INT_TIMEBASE_DONE", AQ_INT_TIMEBASE_DONE_MASK},
+    {"INT_TRACE_DONE", AQ_INT_TRACE_DONE_MASK},
+    {"TRACE_CTRL_RESET", AQ_REG_TRACE_CTRL_RESET},
+    {"TRACE_CTRL_ARM", AQ_TRACE_CTRL_ARM_MASK},
+    {"TRACE_CTRL_TWO_BINS", AQ_TRACE_CTRL_TWO_BINS_MASK},
+    {"TRACE_CTRL_QUBIT_SHIFT", AQ_TRACE_CTRL_QUBIT_SHIFT},
+    {"TRACE_CTRL_SKIP_SHIFT", AQ_TRACE_CTRL_SKIP_SHIFT},
+    {"TRACE_CTRL_WINDOWS_SHIFT", AQ_TRACE_CTRL_WINDOWS_SHIFT},
+    {"TRACE_WINDOWS_MAX", AQ_TRACE_WINDOWS_MAX},
+    {"TRACE_STATUS_ARMED", AQ_TRACE_STATUS_ARMED_MASK},
+    {"TRACE_STATUS_BUSY", AQ_TRACE_STATUS_BUSY_MASK},
+    {"TRACE_STATUS_DONE", AQ_TRACE_STATUS_DONE_MASK},
+    {"TRACE_COUNT_LENGTH_SHIFT", AQ_TRACE_COUNT_LENGTH_SHIFT},
+    {"TRACE_COUNT_INVALID_SHIFT", AQ_TRACE_COUNT_INVALID_SHIFT},
+    {"TRACE_ENTRIES", AQ_TRACE_ENTRIES},
     {"SHIFT_INTEG_SHIFT", AQ_SHIFT_INTEG_SHIFT},
     {"SHIFT_DISC_SHIFT", AQ_SHIFT_DISC_SHIFT},
     {"PULSE_PI_SHIFT", AQ_PULSE_PI_SHIFT},

@@ -48,6 +48,14 @@ module regs_tb;
     input int t,
     input int e
   );
+  import "DPI-C" function int aq_trace_i(
+    input int b,
+    input int n
+  );
+  import "DPI-C" function int aq_trace_q(
+    input int b,
+    input int n
+  );
   import "DPI-C" function int aq_const(input string name);
 
   typedef logic [REG_ADDR_WIDTH-1:0] addr_t;
@@ -124,6 +132,9 @@ module regs_tb;
   logic [DECODER_SEQ_WIDTH-1:0] dec_seq;
   logic [7:0] dec_drop_count = '0;
   logic [1:0] dec_status = '0;
+  trace_status_t trace_status = '0;
+  logic [TRACE_SUM_WIDTH-1:0] trace_rdata;
+  logic trace_error;
 
   // Block outputs
   qubit_cfg_t [NumQubits-1:0] qubit_cfg;
@@ -154,6 +165,9 @@ module regs_tb;
   decoder_cfg_t decoder_cfg;
   logic dec_seq_load;
   logic [DECODER_SEQ_WIDTH-1:0] dec_seq_value;
+  trace_cfg_t trace_cfg;
+  logic trace_req;
+  logic [TRACE_ADDR_WIDTH-1:0] trace_addr;
 
   initial begin
     for (int g = 0; g < NumGroups; g++) begin
@@ -243,6 +257,12 @@ module regs_tb;
       .shot_number_i     (shot_number),
       .timebase_running_i(timebase_running),
       .timebase_done_i   (timebase_done),
+      .trace_cfg_o       (trace_cfg),
+      .trace_status_i    (trace_status),
+      .trace_req_o       (trace_req),
+      .trace_addr_o      (trace_addr),
+      .trace_rdata_i     (trace_rdata),
+      .trace_error_i     (trace_error),
       .track_alarm_i     (track_alarm),
       .track_status_i    (track_status),
       .track_snap_o      (track_snap),
@@ -373,6 +393,33 @@ module regs_tb;
       end else begin
         ff_rdata[t] <= $urandom;
       end
+    end
+  end
+
+  // Trace unit stand-in. It answers a window read two cycles after the request, with the word at
+  // the address, and refuses it when trace_refuse is set in the cycle after the request, where the
+  // unit decides. The answer is random in every other cycle, so a block that took it in the wrong
+  // cycle would return garbage.
+  logic [TRACE_SUM_WIDTH-1:0] trace_mem[2**TRACE_ADDR_WIDTH];
+  logic trace_req_q = 1'b0;
+  logic [TRACE_ADDR_WIDTH-1:0] trace_addr_q;
+  logic trace_refuse = 1'b0;
+  int unsigned trace_requests = 0;
+  longint unsigned trace_request_cycle = 0;
+
+  always @(posedge clk) begin
+    trace_req_q <= trace_req;
+    trace_addr_q <= trace_addr;
+    if (trace_req_q) begin
+      trace_rdata <= trace_mem[trace_addr_q];
+      trace_error <= trace_refuse;
+    end else begin
+      trace_rdata <= $urandom;
+      trace_error <= 1'($urandom);
+    end
+    if (rst_n && trace_req) begin
+      trace_requests++;
+      trace_request_cycle <= cycle;
     end
   end
 
@@ -864,8 +911,10 @@ module regs_tb;
     write_ok(reg_addr("FF_MASK", FF_TABLES - 1), 32'h0000_0F0F);
     write_ok(reg_addr("FF_STATES", FF_TABLES - 1), '1);
     write_ok(reg_addr("FF_CTRL", FF_TABLES - 1), aq_const("FF_CTRL_ENABLE"));
+    write_ok(reg_addr("TRACE_CTRL"), trace_word(1, 1, NumQubits - 1, 7'h7F, 77));
     @(posedge clk);
     check(qubit_cfg[0] == cfg, "configuration not applied before the reset test");
+    check(trace_cfg.arm, "trace run not armed before the reset test");
     check(ff_cfg[FF_TABLES-1] != '0, "table settings not on their port before the reset test");
 
     arvalid <= 1'b1;
@@ -895,7 +944,9 @@ module regs_tb;
     rready <= 1'b0;
     check(qubit_cfg[0] == reset_cfg(0), "active configuration survived reset");
     check(ff_cfg == '0, "table settings survived reset");
+    check(trace_cfg == trace_reset_cfg(), "trace settings survived reset");
     read_ok(reg_addr("SCRATCH"), '0);
+    read_ok(reg_addr("TRACE_CTRL"), aq_const("TRACE_CTRL_RESET"));
     read_ok(reg_addr("QCFG_NCO_FREQ", 0), '0);
     qubit_idle <= '0;
     @(posedge clk);
@@ -1023,6 +1074,14 @@ module regs_tb;
     write_expect(reg_addr("TRACK_SNAP") + 2, '0, slverr);
     read_expect(18'h31000, '0, decerr);
     write_expect(18'h31000, '1, decerr);
+    read_expect(18'h37FFC, '0, decerr);
+    read_expect(18'h3C000, '0, decerr);
+    write_expect(18'h3C000, '1, decerr);
+    read_expect(18'h00108, '0, decerr);
+    write_expect(18'h0010C, '1, decerr);
+    read_expect(18'h00130, '0, decerr);
+    read_expect(addr_t'(aq_trace_q(1, 5)) + 1, '0, slverr);
+    write_expect(reg_addr("TRACE_CTRL") + 2, '0, slverr);
     write_expect(18'h3FFFC, '1, decerr);
     read_expect(addr_t'(aq_ff_entry(0, 0)) + 2, '0, slverr);
     write_expect(reg_addr("FF_MASK", 0) + 1, '0, slverr);
@@ -2459,7 +2518,7 @@ module regs_tb;
     check(aq_const("PULSE_DEPLETION_SHIFT") == 24 && aq_const("PULSE_DEPLETION_MASK"
           ) == 32'hFF00_0000 && aq_const("DEPLETION_DELAY_SHIFT") == 0 && aq_const(
           "DEPLETION_DELAY_MASK") == 32'h0000_00FF, "header depletion fields");
-    read_ok(reg_addr("VERSION"), 32'h0001_0006);
+    read_ok(reg_addr("VERSION"), 32'h0001_0007);
 
     // The longest delay, copied at a shot start. The other pulse IDs keep their values.
     new_cfg.depletion_pulse = old_cfg.depletion_pulse ^ pulse_id_t'($urandom_range(1, 255));
@@ -2570,7 +2629,7 @@ module regs_tb;
     check(aq_const("SHELVE_MAP_ENTRY_MASK_3") == 32'hC000_0000, "header shelve map entry mask");
     check(aq_const("SHELVE_LEAD_MIN") == 1 && SHELVE_LEAD_MIN == 1, "shelve lead minimum");
     check(aq_const("SHELVE_RESET") == 32'hD401_0000, "header shelve reset value");
-    read_ok(reg_addr("VERSION"), 32'h0001_0006);
+    read_ok(reg_addr("VERSION"), 32'h0001_0007);
 
     // A distinct value in every field, and a map that moves every class, so that a swapped field
     // or entry shows. Physical leakage reads ambiguous here, ambiguous excited, and so on.
@@ -3125,6 +3184,331 @@ module regs_tb;
     finish_test("decoder", errors_at_start);
   endtask
 
+  // TRACE_CTRL words as software composes them from the header
+  function automatic data_t trace_word(logic arm, logic two_bins, int qubit, logic [6:0] skip,
+                                       int windows);
+    return (arm ? data_t'(aq_const("TRACE_CTRL_ARM")) : '0) |
+        (two_bins ? data_t'(aq_const("TRACE_CTRL_TWO_BINS")) : '0) |
+        (data_t'(qubit) << aq_const("TRACE_CTRL_QUBIT_SHIFT")) |
+        (data_t'(skip) << aq_const("TRACE_CTRL_SKIP_SHIFT")) |
+        (data_t'(windows) << aq_const("TRACE_CTRL_WINDOWS_SHIFT"));
+  endfunction
+
+  function automatic trace_cfg_t trace_cfg_of(data_t word);
+    trace_cfg_t cfg;
+    cfg.arm = word[0];
+    cfg.two_bins = word[1];
+    cfg.qubit = qubit_id_t'(word >> 4);
+    cfg.skip_mask = cause_t'(CAUSE_WIDTH'(word >> 8));
+    cfg.windows = TRACE_COUNT_WIDTH'(word >> 16);
+    return cfg;
+  endfunction
+
+  function automatic trace_cfg_t trace_reset_cfg();
+    return trace_cfg_of(aq_const("TRACE_CTRL_RESET"));
+  endfunction
+
+  // A TRACE_CTRL write that must be refused leaves the settings and the port as they were
+  task automatic trace_refused(input data_t word, input string what);
+    trace_cfg_t saved = trace_cfg;
+    write_expect(reg_addr("TRACE_CTRL"), word, resp_code("RESP_SLVERR"));
+    check(trace_cfg == saved, {"refused TRACE_CTRL write changed the settings: ", what});
+  endtask
+
+  // TRACE_CTRL: the fields against the numbers of the specification, the settings on the port from
+  // cycle 3, and every refusal that the block decides
+  task automatic test_trace_ctrl();
+    int unsigned errors_at_start = errors;
+    addr_t ctrl = reg_addr("TRACE_CTRL");
+    data_t example = 32'h03E8_1A33;
+    trace_cfg_t armed;
+
+    check(ctrl == 18'h00100 && reg_addr("TRACE_STATUS") == 18'h00104, "trace register addresses");
+    check(trace_cfg == trace_reset_cfg(), "trace settings after reset");
+    check(trace_reset_cfg().windows == 1 && !trace_reset_cfg().arm && trace_reset_cfg().skip_mask ==
+          (cause_bits("CAUSE_CHANNEL", "CAUSE_LATE") | cause_bits("CAUSE_TIMEOUT")),
+          "TRACE_CTRL reset value");
+
+    // The example of the specification: qubit 3, two bins, N = 1,000, the reset skip mask, armed.
+    // It reaches the port in cycle 3 of the write.
+    fork
+      write_ok(ctrl, example);
+      begin
+        at_write_cycle(2);
+        @(negedge clk);
+        check(!trace_cfg.arm, "TRACE_CTRL on its port before cycle 3");
+        @(negedge clk);
+        check(trace_cfg.arm, "TRACE_CTRL not on its port in cycle 3");
+      end
+    join
+    check(trace_cfg.two_bins && trace_cfg.qubit == 3 && trace_cfg.windows == 1000 &&
+          trace_cfg.skip_mask == trace_reset_cfg().skip_mask, $sformatf(
+          "TRACE_CTRL %08h: settings %p", example, trace_cfg));
+    read_ok(ctrl, example);
+    armed = trace_cfg;
+
+    // Armed: a second arm is refused whatever its other fields, and so is a disarm while busy
+    trace_refused(example, "arm while armed");
+    trace_refused(trace_word(1, 0, 0, 7'h00, 5), "arm with other fields while armed");
+    trace_status.busy <= 1'b1;
+    trace_refused(trace_word(0, 0, 0, 7'h00, 1), "disarm while busy");
+    trace_status.busy <= 1'b0;
+    read_ok(ctrl, example);
+
+    // A disarm changes ARM alone, and its other fields are not checked
+    write_ok(ctrl, trace_word(0, 0, 0, 7'h7F, 16));
+    armed.arm = 1'b0;
+    check(trace_cfg == armed, $sformatf("disarm changed more than ARM: %p", trace_cfg));
+    read_ok(ctrl, example & ~data_t'(aq_const("TRACE_CTRL_ARM")));
+    write_ok(ctrl, example);
+    write_ok(ctrl, trace_word(0, 1, MAX_QUBITS - 1, 7'h00, 0));
+    check(trace_cfg == armed, $sformatf("disarm with N = 0 changed more than ARM: %p", trace_cfg));
+
+    // Disarmed: every field is written, reserved bits are dropped, N runs from 1 to 16,384
+    write_ok(ctrl, 32'hC000_FF0E | data_t'((NumQubits - 1) << 4));
+    check(trace_cfg == trace_cfg_of(32'h4000_7F02 | data_t'((NumQubits - 1) << 4)), $sformatf(
+          "TRACE_CTRL fields: %p", trace_cfg));
+    write_ok(ctrl, trace_word(0, 0, 0, 7'h00, 1));
+    check(trace_cfg.windows == 1 && trace_cfg.skip_mask == '0 && !trace_cfg.two_bins,
+          "TRACE_CTRL with N = 1");
+    trace_refused(trace_word(0, 1, 0, 7'h01, 0), "N = 0");
+    trace_refused(trace_word(0, 1, 0, 7'h01, aq_const("TRACE_WINDOWS_MAX") + 1), "N = 16,385");
+    trace_refused(trace_word(1, 1, 0, 7'h01, 32'h7FFF), "N = 32,767");
+    trace_refused(trace_word(1, 0, 0, 7'h01, 0), "arm with N = 0");
+    write_ok(ctrl, trace_word(0, 0, 0, 7'h00, aq_const("TRACE_WINDOWS_MAX")));
+    check(32'(trace_cfg.windows) == TRACE_MAX_WINDOWS, "TRACE_CTRL with N = 16,384");
+
+    // QUBIT must be below the number of qubits of the build
+    for (int q = 0; q < MAX_QUBITS; q++) begin
+      if (q < NumQubits) begin
+        write_ok(ctrl, trace_word(0, 0, q, 7'h00, 2));
+        check(trace_cfg.qubit == qubit_id_t'(q), $sformatf("TRACE_CTRL qubit %0d", q));
+      end else begin
+        trace_refused(trace_word(1, 0, q, 7'h00, 2), $sformatf("qubit %0d", q));
+      end
+    end
+
+    // BUSY is checked in the execute cycle only, as it is in that cycle
+    for (int busy_cycle = 1; busy_cycle <= 3; busy_cycle++) begin
+      logic [1:0] resp;
+      write_ok(ctrl, trace_word(0, 0, 0, 7'h00, 3));
+      fork
+        axi_write(ctrl, trace_word(1, 1, 0, 7'h3C, 9), resp);
+        begin
+          at_write_cycle(busy_cycle);
+          trace_status.busy <= 1'b1;
+          @(posedge clk);
+          trace_status.busy <= 1'b0;
+        end
+      join
+      if (busy_cycle == 2) begin
+        check(resp == resp_code("RESP_SLVERR") && !trace_cfg.arm && trace_cfg.windows == 3,
+              "TRACE_CTRL write taken while busy in its execute cycle");
+      end else begin
+        check(resp == resp_code("RESP_OKAY") && trace_cfg.arm && trace_cfg.windows == 9,
+              $sformatf("TRACE_CTRL write refused with busy in cycle %0d", busy_cycle));
+        write_ok(ctrl, trace_word(0, 0, 0, 7'h00, 3));
+      end
+    end
+
+    write_ok(ctrl, aq_const("TRACE_CTRL_RESET"));
+    check(trace_cfg == trace_reset_cfg(), "TRACE_CTRL back to its reset value");
+    finish_test("trace_ctrl", errors_at_start);
+  endtask
+
+  // Status and bin counts against the numbers of the specification, as they are in the read's
+  // cycle 2
+  function automatic trace_bin_status_t trace_bin(int seed);
+    trace_bin_status_t bin;
+    bin.invalid = 1'(seed);
+    bin.length = window_len_t'(4 + 97 * seed);
+    bin.count = TRACE_COUNT_WIDTH'(32'h5A5A ^ (seed * 32'h1111));
+    bin.tainted = TRACE_EVENT_WIDTH'(32'hBEEF + seed);
+    bin.skipped = TRACE_EVENT_WIDTH'(32'h8001 ^ (seed << 4));
+    bin.mismatch = TRACE_EVENT_WIDTH'(32'hFFFF - seed);
+    return bin;
+  endfunction
+
+  task automatic test_trace_status();
+    int unsigned errors_at_start = errors;
+    trace_bin_status_t bin;
+    data_t data;
+    logic [1:0] resp;
+
+    for (int seed = 0; seed < 4; seed++) begin
+      trace_status.armed <= 1'(seed);
+      trace_status.busy <= 1'(seed >> 1);
+      trace_status.done <= 1'(seed + 1);
+      trace_status.bin[0] <= trace_bin(seed);
+      trace_status.bin[1] <= trace_bin(seed + 5);
+      @(posedge clk);
+      read_ok(18'h00104, data_t'(seed % 2) | (data_t'(seed >> 1) << 1) | (data_t'((seed + 1) % 2) << 2));
+      for (int b = 0; b < TRACE_BINS; b++) begin
+        bin = trace_bin(seed + 5 * b);
+        read_ok(18'h00110 + addr_t'(16 * b), data_t'(bin.count) | (data_t'(bin.length) << 16) |
+                (data_t'(bin.invalid) << 31));
+        read_ok(18'h00114 + addr_t'(16 * b), data_t'(bin.tainted));
+        read_ok(18'h00118 + addr_t'(16 * b), data_t'(bin.skipped));
+        read_ok(18'h0011C + addr_t'(16 * b), data_t'(bin.mismatch));
+        read_ok(reg_addr($sformatf("TRACE_COUNT%0d", b)), data_t'(bin.count) |
+                (data_t'(bin.length) << aq_const("TRACE_COUNT_LENGTH_SHIFT")) |
+                (data_t'(bin.invalid) << aq_const("TRACE_COUNT_INVALID_SHIFT")));
+      end
+    end
+
+    // Sampled in cycle 2 of the read
+    trace_status.bin[1].skipped <= 16'h0001;
+    fork
+      axi_read(reg_addr("TRACE_SKIPPED1"), data, resp);
+      begin
+        at_read_cycle(2);
+        trace_status.bin[1].skipped <= 16'h0002;
+        @(posedge clk);
+        trace_status.bin[1].skipped <= 16'h0003;
+      end
+    join
+    check(data == 2, $sformatf("TRACE_SKIPPED1 read %08h, expected the value of cycle 2", data));
+    trace_status <= '0;
+    @(posedge clk);
+    finish_test("trace_status", errors_at_start);
+  endtask
+
+  // Trace window reads: the request in cycle 2 with byte address bits 13:2, the answer taken two
+  // cycles later, a refusal as SLVERR with data 0, RVALID in cycle 6, and the wait of the window
+  // space. Writes reach nothing and complete with OKAY.
+  task automatic trace_read_expect(input addr_t addr, input data_t expected,
+                                   input logic [1:0] resp_expected, input int cycles);
+    int unsigned requests_before = trace_requests;
+    read_timed(addr, expected, resp_expected, cycles);
+    check(trace_requests == requests_before + 1, $sformatf(
+          "trace read %05h: %0d requests", addr, trace_requests - requests_before));
+    check(trace_request_cycle == ar_edge + longint'(cycles) - 4, $sformatf(
+          "trace read %05h: request %0d cycles after the handshake", addr,
+          trace_request_cycle - ar_edge));
+    check(trace_addr == TRACE_ADDR_WIDTH'(addr >> 2), $sformatf(
+          "trace read %05h: address %03h", addr, trace_addr));
+  endtask
+
+  task automatic test_trace_window();
+    int unsigned errors_at_start = errors;
+    int unsigned requests_before;
+    logic [1:0] okay = resp_code("RESP_OKAY");
+    logic [1:0] slverr = resp_code("RESP_SLVERR");
+    int n;
+
+    for (int a = 0; a < 2 ** TRACE_ADDR_WIDTH; a++) trace_mem[a] = $urandom;
+
+    // The example of the specification and the corners of both bins, through the header
+    check(aq_trace_q(1, 5) == 'h3A02C && aq_trace_i(0, 0) == 'h38000, "trace window addresses");
+    trace_read_expect(18'h3A02C, trace_mem['h80B], okay, 6);
+    for (int b = 0; b < TRACE_BINS; b++) begin
+      for (int k = 0; k < 4; k++) begin
+        n = (k == 0) ? 0 : (k == 1) ? TRACE_ENTRIES - 1 : $urandom_range(0, TRACE_ENTRIES - 1);
+        trace_read_expect(addr_t'(aq_trace_i(b, n)), trace_mem[(b << 11) | (n << 1)], okay, 6);
+        trace_read_expect(addr_t'(aq_trace_q(b, n)), trace_mem[(b << 11) | (n << 1) | 1], okay, 6);
+      end
+    end
+
+    // Refused by the unit in cycle 3 of the read, and only then
+    for (int refuse_cycle = 2; refuse_cycle <= 4; refuse_cycle++) begin
+      n = $urandom_range(0, TRACE_ENTRIES - 1);
+      fork
+        trace_read_expect(addr_t'(aq_trace_i(1, n)), (refuse_cycle == 3) ? '0 :
+                          trace_mem[(1 << 11) | (n << 1)], (refuse_cycle == 3) ? slverr : okay, 6);
+        begin
+          at_read_cycle(refuse_cycle);
+          trace_refuse <= 1'b1;
+          @(posedge clk);
+          trace_refuse <= 1'b0;
+        end
+      join
+    end
+
+    // Writes are ignored
+    requests_before = trace_requests;
+    write_timed(addr_t'(aq_trace_i(0, 7)), 32'h1234_5678, okay, 3);
+    write_ok(addr_t'(aq_trace_q(1, TRACE_ENTRIES - 1)), '1);
+    check(trace_requests == requests_before, "a trace window write reached the unit");
+
+    // A read whose cycle 1 meets the execute cycle of a kernel window write, an FF_CTRL write or a
+    // trace window write waits one cycle
+    qubit_idle[0] <= 1'b1;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int delay = 0; delay < 4; delay++) begin
+        data_t data;
+        logic [1:0] resp;
+        int cycles;
+        addr_t target = (kind == 0) ? addr_t'(aq_kernel(0, 3)) :
+            (kind == 1) ? reg_addr("FF_CTRL", 0) : addr_t'(aq_trace_i(0, 3));
+        n = $urandom_range(0, TRACE_ENTRIES - 1);
+        fork
+          write_ok(target, '0);
+          begin
+            read_counted(addr_t'(aq_trace_q(0, n)), data, resp, cycles, delay);
+            check(resp == okay && data == trace_mem[(n << 1) | 1], $sformatf(
+                  "trace read beside write %0d (delay %0d): %08h resp %0d", kind, delay, data,
+                  resp));
+            check(cycles == ((delay == 1) ? 7 : 6), $sformatf(
+                  "trace read beside write %0d (delay %0d): RVALID in cycle %0d", kind, delay,
+                  cycles));
+          end
+        join
+      end
+    end
+    qubit_idle[0] <= 1'b0;
+    @(posedge clk);
+    finish_test("trace_window", errors_at_start);
+  endtask
+
+  // TRACE_DONE follows the rising edge of the unit's DONE: the status bit from cycle c + 2 and
+  // irq_o in cycle c + 3, and a level that stays high does not set it again
+  task automatic test_trace_interrupt();
+    int unsigned errors_at_start = errors;
+
+    check(aq_const("INT_TRACE_DONE") == 32'h10, "TRACE_DONE is INT_STATUS bit 4");
+    write_ok(reg_addr("INT_STATUS"), '1);
+    write_ok(reg_addr("INT_ENABLE"), aq_const("INT_TRACE_DONE"));
+    expect_irq(0, "before the trace run is done");
+
+    trace_status.done <= 1'b1;
+    @(negedge clk);
+    check(!irq, "irq in the cycle of DONE");
+    @(negedge clk);
+    check(!irq, "irq one cycle after DONE");
+    @(negedge clk);
+    check(!irq, "irq two cycles after DONE");
+    @(negedge clk);
+    check(irq, "no irq three cycles after DONE");
+    read_ok(reg_addr("INT_STATUS"), aq_const("INT_TRACE_DONE"));
+    write_ok(reg_addr("INT_STATUS"), aq_const("INT_TRACE_DONE"));
+    expect_irq(0, "after clearing TRACE_DONE while DONE stays high");
+    read_ok(reg_addr("INT_STATUS"), '0);
+
+    trace_status.done <= 1'b0;
+    wait_cycles(2);
+    trace_status.done <= 1'b1;
+    expect_irq(1, "after DONE rose again");
+    write_ok(reg_addr("INT_STATUS"), aq_const("INT_TRACE_DONE"));
+    read_ok(reg_addr("INT_STATUS"), '0);
+
+    // An edge in the execute cycle of the W1C that clears it leaves the bit set
+    trace_status.done <= 1'b0;
+    wait_cycles(2);
+    fork
+      write_ok(reg_addr("INT_STATUS"), aq_const("INT_TRACE_DONE"));
+      begin
+        at_write_cycle(1);
+        trace_status.done <= 1'b1;
+      end
+    join
+    read_ok(reg_addr("INT_STATUS"), aq_const("INT_TRACE_DONE"));
+    trace_status.done <= 1'b0;
+    write_ok(reg_addr("INT_ENABLE"), '0);
+    write_ok(reg_addr("INT_STATUS"), '1);
+    expect_irq(0, "after disabling");
+    finish_test("trace_interrupt", errors_at_start);
+  endtask
+
   initial begin
     check(aq_reg_build(NUM_FEEDLINES, QUBITS_PER_FEEDLINE) > 0, "empty register table");
     repeat (3) @(posedge clk);
@@ -3165,6 +3549,10 @@ module regs_tb;
     test_track_alarm(0);
     test_track_snapshot();
     test_interrupts();
+    test_trace_ctrl();
+    test_trace_status();
+    test_trace_window();
+    test_trace_interrupt();
     test_commands();
     test_stream();
     test_now();

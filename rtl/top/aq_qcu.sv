@@ -256,6 +256,14 @@ module aq_qcu
   logic [$clog2(NumQubits+1)-1:0] dec_drop_count;
   logic [1:0] dec_status;
 
+  // Trace averaging
+  trace_cfg_t trace_cfg;
+  trace_status_t trace_status;
+  logic trace_req;
+  logic [TRACE_ADDR_WIDTH-1:0] trace_addr;
+  logic [TRACE_SUM_WIDTH-1:0] trace_rdata;
+  logic trace_error;
+
   // Latency budget
   `AQ_STATIC_ASSERT(g_latency_budget, latency_budget_ok())
   `AQ_STATIC_ASSERT(g_feedlines, NUM_FEEDLINES >= 1 && NUM_FEEDLINES <= MAX_FEEDLINES)
@@ -343,6 +351,12 @@ module aq_qcu
       .shot_number_i     (shot_number),
       .timebase_running_i(timebase_running),
       .timebase_done_i   (timebase_done),
+      .trace_cfg_o       (trace_cfg),
+      .trace_status_i    (trace_status),
+      .trace_req_o       (trace_req),
+      .trace_addr_o      (trace_addr),
+      .trace_rdata_i     (trace_rdata),
+      .trace_error_i     (trace_error),
       .track_alarm_i     (track_alarm_event),
       .track_status_i    (track_status),
       .track_snap_o      (track_snap_request),
@@ -847,6 +861,25 @@ module aq_qcu
       .dec_tdata_o    (dec_tdata_o)
   );
 
+  // Trace averaging. The unit registers every down-converter output at its own tap and reads the
+  // causes the decoder port reads, so no other path sees it.
+  aq_trace #(
+      .NUM_QUBITS(NumQubits)
+  ) u_trace (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .sample_i    (ddc_sample),
+      .tag_i       (ddc_tag),
+      .causes_i    (engine_causes),
+      .flush_i     (member_halt),
+      .cfg_i       (trace_cfg),
+      .status_o    (trace_status),
+      .host_req_i  (trace_req),
+      .host_addr_i (trace_addr),
+      .host_rdata_o(trace_rdata),
+      .host_error_o(trace_error)
+  );
+
   // Protection attributes of register accesses carry no meaning here
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
@@ -861,6 +894,9 @@ module aq_qcu
   `AQ_ASSERT_KNOWN(a_awvalid_known, m_axi_awvalid_o, clk_i, rst_n)
   `AQ_ASSERT_KNOWN(a_dec_valid_known, dec_tvalid_o, clk_i, rst_n)
   `AQ_ASSERT_KNOWN(a_wvalid_known, m_axi_wvalid_o, clk_i, rst_n)
+  `AQ_ASSERT_KNOWN(a_trace_status_known, trace_status, clk_i, rst_n)
+  `AQ_ASSERT(a_trace_answer_known, $past(trace_req, 2) |-> !$isunknown({trace_error, trace_rdata}),
+             clk_i, rst_n)
   `AQ_ASSERT_HANDSHAKE(a_aw_handshake, m_axi_awvalid_o, m_axi_awready_i, {
                        m_axi_awaddr_o, m_axi_awlen_o}, clk_i, rst_n)
   `AQ_ASSERT_HANDSHAKE(a_w_handshake, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wlast_o

@@ -12,7 +12,7 @@ export SYNTH_NETLIST_FILES ?= $(REPO_DIR)/build/pnr/synth/aq_qcu.v
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # RAM macros behind the wrappers in rtl/lib
-RAM_MACROS = fakeram7_256x32 fakeram_256x64 fakeregfile_128x64
+RAM_MACROS = fakeram7_256x32 fakeram7_256x256 fakeram_256x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -39,6 +39,7 @@ $(call pnr_unit,discriminator,u_discriminator,aq_discriminator,-G NUM_QUBITS=$(P
 $(call pnr_unit,integrator,u_integrator,aq_integrator,-G NUM_QUBITS=$(PNR_QUBITS))
 $(call pnr_unit,tracker,u_tracker,aq_tracker,-G NUM_QUBITS=$(PNR_QUBITS))
 $(call pnr_unit,regs,u_regs,aq_regs,$(PNR_PARAMS))
+$(call pnr_unit,trace,u_trace,aq_trace,-G NUM_QUBITS=$(PNR_QUBITS))
 $(call pnr_unit,result_stream,u_result_stream,aq_result_stream,-G NUM_QUBITS=$(PNR_QUBITS))
 $(foreach q,$(pnr_qubit_list),$(call pnr_unit,engine$(q),g_qubit[$(q)].u_engine,aq_reset_engine,-G QUBIT=$(q)))
 $(foreach q,$(pnr_qubit_list),$(call pnr_unit,lane$(q),g_qubit[$(q)].u_lane,aq_seq_lane,-G LANE=$(q)))

@@ -16,6 +16,7 @@ foreach lib {
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   fakeram7_256x32.lib
+  fakeram7_256x256.lib
   fakeram_256x64.lib
   fakeregfile_128x64.lib
 } {
@@ -104,6 +105,10 @@ foreach {label from to} {
   "decoder port timestamps, queues, FIFO and slice" {u_decoder_port.*} {u_decoder_port.*}
   "feedback results into the decoder port" {u_feedback.*} {u_decoder_port.*}
   "decoder port status and counters to the register block" {u_decoder_port.*} {u_regs.*}
+  "down-converter outputs to the trace tap" {u_ddc_bank.*} {u_trace.*}
+  "trace unit tap, capture test and word pipeline" {u_trace.*} {u_trace.*}
+  "trace status to the register write response" {u_trace.*} {u_regs.*}
+  "trace settings and host reads to the trace unit" {u_regs.*} {u_trace.*}
 } {
   puts "Unit path: $label"
   report_checks -from $from -to $to -path_count 1 -format end

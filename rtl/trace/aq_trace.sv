@@ -136,37 +136,48 @@ module aq_trace
   logic                               armed_q;
   logic                               arm_rise;
   trace_bin_status_t [TRACE_BINS-1:0] bin_q;
-  trace_bin_status_t [TRACE_BINS-1:0] bin_now;
   trace_bin_status_t [TRACE_BINS-1:0] bin_d;
   logic                               busy;
   logic                               done;
   logic              [TRACE_BINS-1:0] bin_full;
 
   assign arm_rise = cfg_i.arm && !armed_q;
-  assign bin_now  = arm_rise ? '0 : bin_q;
 
   always_comb begin
     for (int b = 0; b < TRACE_BINS; b++) begin
-      bin_full[b] = bin_now[b].count == cfg_i.windows || (b != 0 && !cfg_i.two_bins);
+      bin_full[b] = (arm_rise ? cfg_i.windows == '0 : bin_q[b].count == cfg_i.windows) ||
+          (b != 0 && !cfg_i.two_bins);
     end
   end
 
   assign done = &bin_full && !busy;
 
-  // Capture test at the first sample
-  logic start;
-  logic candidate;
-  logic skip;
-  logic mismatch;
-  logic capture;
-  bin_t tap_bin;
+  // Capture test at the first sample. Each bin's terms are formed from its own registers, and the
+  // sample's bin picks them late, to keep the selected tag off the compares.
+  logic                  start;
+  logic                  candidate;
+  logic                  skip;
+  logic                  mismatch;
+  logic                  capture;
+  bin_t                  tap_bin;
+  logic [TRACE_BINS-1:0] room;
+  logic [TRACE_BINS-1:0] held;
+  logic [TRACE_BINS-1:0] same_length;
+
+  always_comb begin
+    for (int b = 0; b < TRACE_BINS; b++) begin
+      room[b] = (arm_rise ? cfg_i.windows != '0 : bin_q[b].count < cfg_i.windows) &&
+          (b == 0 || cfg_i.two_bins);
+      held[b] = !arm_rise && bin_q[b].count != '0;
+      same_length[b] = bin_q[b].length == tap_tag.length;
+    end
+  end
 
   assign tap_bin = tap_tag.bin;
   assign start = tap_valid && tap_tag.first && !active_q;
-  assign candidate = start && tap_tag.capture && cfg_i.arm && (tap_bin == '0 || cfg_i.two_bins) &&
-      bin_now[tap_bin].count < cfg_i.windows;
+  assign candidate = start && tap_tag.capture && cfg_i.arm && room[tap_bin];
   assign skip = |(tap_causes & cfg_i.skip_mask);
-  assign mismatch = bin_now[tap_bin].count != '0 && bin_now[tap_bin].length != tap_tag.length;
+  assign mismatch = held[tap_bin] && !same_length[tap_bin];
   assign capture = candidate && !skip && !mismatch;
 
   // Window being added
@@ -185,7 +196,7 @@ module aq_trace
   assign window_sample = capture || (active_q && tap_valid);
   assign window_end = window_sample && (tap_tag.last || flush);
   assign window_bin = active_q ? keep_bin_q : tap_bin;
-  assign window_fresh = active_q ? fresh_q : bin_now[tap_bin].count == '0;
+  assign window_fresh = active_q ? fresh_q : !held[tap_bin];
   assign entry = active_q ? entry_q : '0;
   assign fault_seen = (active_q && fault_q) || tap_tag.fault;
 
@@ -221,24 +232,27 @@ module aq_trace
 
   assign busy = active_q || tail_q != '0;
 
-  // Counts and flags
+  // Counts and flags. An arm cycle holds no window and sees empty bins, so only a skip or a capture
+  // can count in it.
   always_comb begin
-    bin_d = bin_now;
-    if (candidate && skip) begin
-      bin_d[tap_bin].skipped = bump(bin_now[tap_bin].skipped);
-    end
-    if (candidate && !skip && mismatch) begin
-      bin_d[tap_bin].mismatch = bump(bin_now[tap_bin].mismatch);
-    end
-    if (capture) begin
-      bin_d[tap_bin].count  = bin_now[tap_bin].count + 1'b1;
-      bin_d[tap_bin].length = tap_tag.length;
-    end
-    if (window_sample && tap_tag.last && fault_seen) begin
-      bin_d[window_bin].tainted = bump(bin_now[window_bin].tainted);
-    end
-    if (window_sample && flush && !tap_tag.last) begin
-      bin_d[window_bin].invalid = 1'b1;
+    for (int b = 0; b < TRACE_BINS; b++) begin
+      bin_d[b] = arm_rise ? '0 : bin_q[b];
+      if (candidate && skip && tap_bin == bin_t'(b)) begin
+        bin_d[b].skipped = arm_rise ? TRACE_EVENT_WIDTH'(1) : bump(bin_q[b].skipped);
+      end
+      if (candidate && !skip && mismatch && tap_bin == bin_t'(b)) begin
+        bin_d[b].mismatch = bump(bin_q[b].mismatch);
+      end
+      if (capture && tap_bin == bin_t'(b)) begin
+        bin_d[b].count  = arm_rise ? TRACE_COUNT_WIDTH'(1) : bin_q[b].count + 1'b1;
+        bin_d[b].length = tap_tag.length;
+      end
+      if (window_sample && tap_tag.last && fault_seen && window_bin == bin_t'(b)) begin
+        bin_d[b].tainted = bump(bin_q[b].tainted);
+      end
+      if (window_sample && flush && !tap_tag.last && window_bin == bin_t'(b)) begin
+        bin_d[b].invalid = 1'b1;
+      end
     end
   end
 
@@ -372,7 +386,7 @@ module aq_trace
              clk_i, rst_ni)
   `AQ_ASSERT(
       a_last_entry,
-      window_sample && tap_tag.last |-> WINDOW_LEN_WIDTH'(entry) == bin_now[window_bin].length - 1'b1,
+      window_sample && tap_tag.last |-> WINDOW_LEN_WIDTH'(entry) == bin_q[window_bin].length - 1'b1,
       clk_i, rst_ni)
   `AQ_ASSERT(a_arm_when_idle, arm_rise |-> !busy, clk_i, rst_ni)
   `AQ_ASSERT(a_qubit_held, active_q |-> cfg_i.qubit == keep_qubit_q, clk_i, rst_ni)

@@ -85,7 +85,6 @@ module aq_trace_adder
   logic       add_q;
   samples_t   group_q;
   word_addr_t group_word_q;
-  logic       group_fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,9 +98,8 @@ module aq_trace_adder
 
   always_ff @(posedge clk_i) begin
     if (close_q) begin
-      group_q       <= collect_q;
-      group_word_q  <= collect_word_q;
-      group_fresh_q <= collect_fresh_q;
+      group_q      <= collect_q;
+      group_word_q <= collect_word_q;
     end
   end
 
@@ -111,7 +109,7 @@ module aq_trace_adder
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      sum_d[l] = (group_fresh_q ? '0 : old_q[l]) + widen(group_q[l]);
+      sum_d[l] = old_q[l] + widen(group_q[l]);
     end
   end
 
@@ -219,8 +217,12 @@ module aq_trace_adder
     end
   end
 
+  // A fresh group adds to zero, which is loaded in the cycle it closes. No read of another group
+  // lands then, because the next group's read answers one cycle later at the earliest.
   always_ff @(posedge clk_i) begin
-    if (read_q) begin
+    if (close_q && collect_fresh_q) begin
+      old_q <= '0;
+    end else if (read_q) begin
       if (add_q && group_word_q == read_word_q) begin
         old_q <= sum_d;
       end else if (sum_seen_q && sum_word_q == read_word_q) begin
@@ -246,6 +248,7 @@ module aq_trace_adder
 
 `ifdef AQ_ASSERTIONS_ON
   // The add takes the word read for its own group, and a group is read or fresh throughout
+  logic       group_fresh_q;
   word_addr_t old_word_q;
   logic       old_valid_q;
   logic       open_q;
@@ -270,10 +273,14 @@ module aq_trace_adder
     if (read_q) begin
       old_word_q <= read_word_q;
     end
+    if (close_q) begin
+      group_fresh_q <= collect_fresh_q;
+    end
   end
 
   `AQ_ASSERT(a_add_has_word, add_q && !group_fresh_q |-> old_valid_q && old_word_q == group_word_q,
              clk_i, rst_ni)
+  `AQ_ASSERT(a_fresh_zero_alone, close_q && collect_fresh_q |-> !read_q, clk_i, rst_ni)
   `AQ_ASSERT(a_group_order, sample_valid_i |-> (slot_i == '0) == !open_q, clk_i, rst_ni)
   `AQ_ASSERT(
       a_group_same_word,

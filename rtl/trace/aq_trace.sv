@@ -1,8 +1,8 @@
 // Trace averaging: adds sample n of every captured window of the selected qubit into entry n of one
 // of two bins of sums, for the host's mean traces.
 //
-// Every qubit's down-converter output is registered at the tap, and the selected qubit's window is
-// tested at its first sample against the settings and the bin's counts of that cycle. A captured
+// The selected qubit's down-converter output is registered at the tap, and a window of that qubit
+// is tested at its first sample against the settings and the bin's counts of that cycle. A captured
 // window's samples then go to the word pipeline one per clock, which reads, adds and writes the
 // RAM a group of four entries at a time. The host reads the sums only while no window is being
 // added and the run is done or disarmed, so the two never share the RAM.
@@ -59,9 +59,8 @@ module aq_trace
   } tap_tag_t;
 
   `AQ_STATIC_ASSERT(s_qubit_count, NUM_QUBITS >= 1 && NUM_QUBITS <= MAX_QUBITS)
-  `AQ_STATIC_ASSERT(
-      s_entries,
-      ENTRIES == 2 ** EntryWidth && ENTRIES >= 2 * TRACE_WORD_ENTRIES && EntryWidth <= TRACE_ENTRY_WIDTH)
+  `AQ_STATIC_ASSERT(s_entries, ENTRIES == 2 ** EntryWidth && ENTRIES >= 2 * TRACE_WORD_ENTRIES)
+  `AQ_STATIC_ASSERT(s_entry_width, EntryWidth <= TRACE_ENTRY_WIDTH)
   `AQ_STATIC_ASSERT(s_bins, TRACE_BINS == 2 && $bits(tag_i[0].trace.bin) == BinWidth)
   `AQ_STATIC_ASSERT(s_widths, SUM_WIDTH > SAMPLE_WIDTH)
 
@@ -69,27 +68,32 @@ module aq_trace
     return (events == '1) ? events : events + 1'b1;
   endfunction
 
-  // Tap
-  logic     [NUM_QUBITS-1:0] tap_valid_q;
-  tap_tag_t [NUM_QUBITS-1:0] tap_tag_q;
-  sample_t  [NUM_QUBITS-1:0] tap_sample_q;
-  cause_t   [NUM_QUBITS-1:0] tap_causes_q;
+  // Tap: the selected qubit's sample, tag and causes, registered. A flush drops the sample of its
+  // own cycle, whose tap cycle is past the halt. A window being added keeps its qubit to its end.
+  logic      active_q;
+  qubit_id_t keep_qubit_q;
+  qubit_id_t select;
+  logic      in_valid;
+  tap_tag_t  in_tag;
+  sample_t   in_sample;
+  cause_t    in_causes;
+  logic      tap_valid_q;
+  qubit_id_t tap_qubit_q;
+  tap_tag_t  tap_tag_q;
+  sample_t   tap_sample_q;
+  cause_t    tap_causes_q;
 
-  // A flush drops the sample of its own cycle, whose tap cycle is past the halt
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tap_valid_q <= '0;
-    end else begin
-      for (int q = 0; q < NUM_QUBITS; q++) begin
-        tap_valid_q[q] <= tag_i[q].in_window && !flush_i[q];
-      end
-    end
-  end
+  assign select = active_q ? keep_qubit_q : cfg_i.qubit;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
+    in_valid  = 1'b0;
+    in_tag    = '0;
+    in_sample = '0;
+    in_causes = '0;
     for (int q = 0; q < NUM_QUBITS; q++) begin
-      if (tag_i[q].in_window) begin
-        tap_tag_q[q] <= '{
+      if (select == qubit_id_t'(q)) begin
+        in_valid = tag_i[q].in_window && !flush_i[q];
+        in_tag = '{
             capture: tag_i[q].trace.capture,
             bin: tag_i[q].trace.bin,
             length: tag_i[q].length,
@@ -97,37 +101,47 @@ module aq_trace
             last: tag_i[q].last,
             fault: tag_i[q].fault
         };
-        tap_sample_q[q] <= sample_i[q];
+        in_sample = sample_i[q];
+        in_causes = causes_i[q];
       end
     end
-    tap_causes_q <= causes_i;
   end
 
-  // Selected qubit. A window being added keeps its own qubit to its end.
-  logic      active_q;
-  qubit_id_t keep_qubit_q;
-  qubit_id_t select;
-  logic      tap_valid;
-  tap_tag_t  tap_tag;
-  sample_t   tap_sample;
-  cause_t    tap_causes;
-  logic      flush;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_valid_q <= 1'b0;
+      tap_qubit_q <= '0;
+    end else begin
+      tap_valid_q <= in_valid;
+      tap_qubit_q <= select;
+    end
+  end
 
-  assign select = active_q ? keep_qubit_q : cfg_i.qubit;
+  always_ff @(posedge clk_i) begin
+    if (in_valid) begin
+      tap_tag_q    <= in_tag;
+      tap_sample_q <= in_sample;
+    end
+    tap_causes_q <= in_causes;
+  end
+
+  // The tap's view of this cycle, and the flush of its qubit
+  logic     tap_valid;
+  tap_tag_t tap_tag;
+  sample_t  tap_sample;
+  cause_t   tap_causes;
+  logic     flush;
+
+  assign tap_valid  = tap_valid_q;
+  assign tap_tag    = tap_tag_q;
+  assign tap_sample = tap_sample_q;
+  assign tap_causes = tap_causes_q;
 
   always_comb begin
-    tap_valid  = 1'b0;
-    tap_tag    = '0;
-    tap_sample = '0;
-    tap_causes = '0;
-    flush      = 1'b0;
+    flush = 1'b0;
     for (int q = 0; q < NUM_QUBITS; q++) begin
-      if (select == qubit_id_t'(q)) begin
-        tap_valid  = tap_valid_q[q];
-        tap_tag    = tap_tag_q[q];
-        tap_sample = tap_sample_q[q];
-        tap_causes = tap_causes_q[q];
-        flush      = flush_i[q];
+      if (tap_qubit_q == qubit_id_t'(q)) begin
+        flush = flush_i[q];
       end
     end
   end
@@ -150,7 +164,7 @@ module aq_trace
     end
   end
 
-  assign done = &bin_full && !busy;
+  assign done = cfg_i.arm && &bin_full && !busy;
 
   // Capture test at the first sample. Each bin's terms are formed from its own registers, and the
   // sample's bin picks them late, to keep the selected tag off the compares.
@@ -174,7 +188,7 @@ module aq_trace
   end
 
   assign tap_bin = tap_tag.bin;
-  assign start = tap_valid && tap_tag.first && !active_q;
+  assign start = tap_valid && tap_tag.first && !active_q && tap_qubit_q == cfg_i.qubit;
   assign candidate = start && tap_tag.capture && cfg_i.arm && room[tap_bin];
   assign skip = |(tap_causes & cfg_i.skip_mask);
   assign mismatch = held[tap_bin] && !same_length[tap_bin];
@@ -214,7 +228,7 @@ module aq_trace
       armed_q  <= cfg_i.arm;
       active_q <= window_sample && !window_end;
       if (capture) begin
-        keep_qubit_q <= select;
+        keep_qubit_q <= tap_qubit_q;
         keep_bin_q   <= tap_bin;
         fresh_q      <= window_fresh;
       end
@@ -378,10 +392,9 @@ module aq_trace
 
   `AQ_ASSERT_KNOWN(a_control_known, {flush_i, host_req_i, cfg_i.arm}, clk_i, rst_ni)
   `AQ_ASSERT(a_window_continues, active_q |-> tap_valid && !tap_tag.first, clk_i, rst_ni)
-  `AQ_ASSERT(
-      a_window_length,
-      capture |-> tap_tag.length >= WINDOW_LEN_WIDTH'(MIN_WINDOW) && tap_tag.length <= WINDOW_LEN_WIDTH'(ENTRIES),
-      clk_i, rst_ni)
+  `AQ_ASSERT(a_window_short, capture |-> tap_tag.length >= WINDOW_LEN_WIDTH'(MIN_WINDOW), clk_i,
+             rst_ni)
+  `AQ_ASSERT(a_window_long, capture |-> tap_tag.length <= WINDOW_LEN_WIDTH'(ENTRIES), clk_i, rst_ni)
   `AQ_ASSERT(a_entry_in_window, active_q |-> WINDOW_LEN_WIDTH'(entry_q) < bin_q[keep_bin_q].length,
              clk_i, rst_ni)
   `AQ_ASSERT(
@@ -389,7 +402,8 @@ module aq_trace
       window_sample && tap_tag.last |-> WINDOW_LEN_WIDTH'(entry) == bin_q[window_bin].length - 1'b1,
       clk_i, rst_ni)
   `AQ_ASSERT(a_arm_when_idle, arm_rise |-> !busy, clk_i, rst_ni)
-  `AQ_ASSERT(a_qubit_held, active_q |-> cfg_i.qubit == keep_qubit_q, clk_i, rst_ni)
+  `AQ_ASSERT(a_qubit_held, active_q |-> cfg_i.qubit == keep_qubit_q && tap_qubit_q == keep_qubit_q,
+             clk_i, rst_ni)
   `AQ_ASSERT(a_idle_when_not_busy, !busy |-> !pending && !add_valid_q, clk_i, rst_ni)
   `AQ_ASSERT(a_host_not_capture, host_read |-> !busy && !window_sample, clk_i, rst_ni)
   for (genvar b = 0; b < TRACE_BINS; b++) begin : g_bin_checks

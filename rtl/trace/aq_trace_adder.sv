@@ -219,15 +219,23 @@ module aq_trace_adder
 
   // A fresh group adds to zero, which is loaded in the cycle it closes. No read of another group
   // lands then, because the next group's read answers one cycle later at the earliest.
+  logic forward_add;
+  logic forward_sum;
+  logic forward_buffer;
+
+  assign forward_add = add_q && group_word_q == read_word_q;
+  assign forward_sum = sum_seen_q && sum_word_q == read_word_q;
+  assign forward_buffer = buffer_valid_q && buffer_word_q == read_word_q;
+
   always_ff @(posedge clk_i) begin
     if (close_q && collect_fresh_q) begin
       old_q <= '0;
     end else if (read_q) begin
-      if (add_q && group_word_q == read_word_q) begin
+      if (forward_add) begin
         old_q <= sum_d;
-      end else if (sum_seen_q && sum_word_q == read_word_q) begin
+      end else if (forward_sum) begin
         old_q <= sum_q;
-      end else if (buffer_valid_q && buffer_word_q == read_word_q) begin
+      end else if (forward_buffer) begin
         old_q <= buffer_q;
       end else begin
         old_q <= ram_rdata;
@@ -289,10 +297,9 @@ module aq_trace_adder
 `endif
 
   `AQ_COVER(c_buffer_used, move, clk_i, rst_ni)
-  `AQ_COVER(c_forward_add, read_q && add_q && group_word_q == read_word_q, clk_i, rst_ni)
-  `AQ_COVER(
-      c_forward_buffer,
-      read_q && buffer_valid_q && buffer_word_q == read_word_q && !(sum_seen_q && sum_word_q == read_word_q),
-      clk_i, rst_ni)
+  `AQ_COVER(c_forward_add, read_q && forward_add, clk_i, rst_ni)
+  `AQ_COVER(c_forward_sum, read_q && !forward_add && forward_sum, clk_i, rst_ni)
+  `AQ_COVER(c_forward_buffer, read_q && !forward_add && !forward_sum && forward_buffer, clk_i,
+            rst_ni)
 
 endmodule

@@ -7,7 +7,7 @@ module trace_tb;
   parameter int Entries = TRACE_ENTRIES;
   parameter int SampleWidth = DDC_WIDTH;
   parameter int SumWidth = TRACE_SUM_WIDTH;
-  parameter int Runs = 150;
+  parameter int Runs = 200;
 
   localparam int WatchdogCycles = 3000000;
   localparam int HostAddrWidth = TRACE_ADDR_WIDTH;
@@ -94,6 +94,9 @@ module trace_tb;
   int gen_shown_length[NumQubits];
   int halts_aimed = 0;
   int windows_sent = 0;
+  int windows_aimed = 0;
+  int aim_qubit = -1;
+  int hold_qubit = -1;
 
   function automatic int pick_length(int q);
     if (run_active && q == int'(cfg.qubit) && $urandom_range(0, 19) != 0) begin
@@ -120,6 +123,7 @@ module trace_tb;
       for (int q = 0; q < NumQubits; q++) begin
         bit selected;
         bit halt;
+        bit aimed;
 
         selected = q == int'(cfg.qubit);
         halt = (run_halts || !selected) && $urandom_range(0, selected ? 799 : 4999) == 0;
@@ -141,6 +145,19 @@ module trace_tb;
           causes[q] = ($urandom_range(0, 2) == 0) ? cause_t'(CAUSE_WIDTH'($urandom())) : '0;
         end
 
+        // A window aimed at the first tap cycles of an arm starts now, whatever its gap
+        aimed = aim_qubit == q && !gen_open[q];
+        if (hold_qubit == q && !gen_open[q] && !aimed) begin
+          gen_gap[q] = (gen_gap[q] > 0) ? gen_gap[q] : 1;
+        end
+        if (aimed) begin
+          gen_pause[q] = 0;
+          gen_gap[q]   = 0;
+          halt         = 1'b0;
+          flush[q]     = 1'b0;
+          windows_aimed++;
+        end
+
         if (gen_pause[q] > 0) begin
           gen_pause[q]--;
         end else if (gen_open[q] || gen_gap[q] == 0) begin
@@ -150,6 +167,10 @@ module trace_tb;
             gen_capture[q] = $urandom_range(0, 9) < (selected ? 8 : 5);
             gen_bin[q]     = $urandom_range(0, 1);
             gen_length[q]  = pick_length(q);
+            if (aimed) begin
+              gen_capture[q] = 1'b1;
+              gen_length[q]  = run_length[gen_bin[q]];
+            end
             windows_sent++;
           end
           // A halted window may or may not show its sample in the halt cycle
@@ -171,7 +192,13 @@ module trace_tb;
           if (gen_index[q] == gen_length[q]) begin
             gen_open[q] = 1'b0;
             if (selected) begin
-              gen_gap[q] = ($urandom_range(0, 9) < 7) ? 0 : $urandom_range(1, 12);
+              case ($urandom_range(
+                  0, 19
+              ))
+                0, 1, 2: gen_gap[q] = $urandom_range(4, 12);
+                3, 4, 5, 6, 7: gen_gap[q] = $urandom_range(1, 3);
+                default: gen_gap[q] = 0;
+              endcase
             end else begin
               gen_gap[q] = $urandom_range(0, 30);
             end
@@ -242,6 +269,7 @@ module trace_tb;
   sample_t     [    NumQubits-1:0] tap_sample;
   cause_t      [    NumQubits-1:0] tap_causes;
   logic        [    NumQubits-1:0] tap_valid = '0;
+  int                              tap_qubit = 0;
   logic                            read_pending = 1'b0;
   logic        [HostAddrWidth-1:0] read_addr;
   bit                              answer_due = 1'b0;
@@ -254,6 +282,7 @@ module trace_tb;
   int                              captured_at_arm = 0;
   int                              stopped = 0;
   int                              stopped_first = 0;
+  int                              unseen = 0;
   int                              samples_added = 0;
   int                              reads_answered = 0;
   int                              reads_refused = 0;
@@ -292,7 +321,7 @@ module trace_tb;
     for (int b = 0; b < 2; b++) begin
       count_now[b] = arm_rise ? 0 : ref_count[b];
     end
-    done = !busy && count_now[0] == int'(cfg.windows) &&
+    done = cfg.arm && !busy && count_now[0] == int'(cfg.windows) &&
         (!cfg.two_bins || count_now[1] == int'(cfg.windows));
     if (done) begin
       done_cycles++;
@@ -390,8 +419,13 @@ module trace_tb;
         end
       end
     end else begin
+      // The tap holds the qubit selected in the cycle before, so a window of a qubit selected
+      // only now is never tested
       q = int'(cfg.qubit);
-      if (q < NumQubits && tap_valid[q] && tap_tag[q].first && tap_tag[q].trace.capture) begin
+      if (q != tap_qubit && tap_valid[q] && tap_tag[q].first && tap_tag[q].trace.capture) begin
+        unseen++;
+      end
+      if (q == tap_qubit && tap_valid[q] && tap_tag[q].first && tap_tag[q].trace.capture) begin
         bin = int'(tap_tag[q].trace.bin);
         if (cfg.arm && (bin == 0 || cfg.two_bins) && ref_count[bin] < int'(cfg.windows)) begin
           if ((tap_causes[q] & cfg.skip_mask) != '0) begin
@@ -442,17 +476,41 @@ module trace_tb;
     tap_tag      = tag;
     tap_sample   = sample;
     tap_causes   = causes;
+    tap_qubit    = int'(cfg.qubit);
     read_pending = rst_n && host_req;
     read_addr    = host_addr;
   end
 
   // Host side: writes are checked against BUSY in their execute cycle and take effect in the next
-  task automatic write_cfg(trace_cfg_t value);
+  // The task works between a rising edge and the next falling one, where the generator has not
+  // yet driven the cycle. An arm may aim a window of its qubit at T(0) = 3 (never tested) or
+  // T(0) = 4 (the first that can be).
+  task automatic write_cfg(trace_cfg_t value, bit aim = 1'b0);
+    int aim_cycle;
+    aim_cycle = aim ? $urandom_range(2, 3) : 0;
+    // Keep the qubit's windows back until the aimed one
+    if (aim) begin
+      hold_qubit = int'(value.qubit);
+      while (gen_open[hold_qubit]) begin
+        @(negedge clk);
+      end
+    end
     do begin
-      @(negedge clk);
+      @(posedge clk);
+      #0.5;
     end while (status.busy);
-    @(negedge clk);
+    if (aim_cycle == 2) begin
+      aim_qubit = int'(value.qubit);
+    end
+    @(posedge clk);
+    #0.5;
     cfg = value;
+    if (aim_cycle == 3) begin
+      aim_qubit = int'(value.qubit);
+    end
+    @(negedge clk);
+    aim_qubit  = -1;
+    hold_qubit = -1;
   endtask
 
   task automatic wait_cycles(int count);
@@ -505,7 +563,7 @@ module trace_tb;
     end else if (longest > 9) begin
       settings.windows = TRACE_COUNT_WIDTH'($urandom_range(1, 10));
     end else begin
-      settings.windows = TRACE_COUNT_WIDTH'($urandom_range(1, 40));
+      settings.windows = TRACE_COUNT_WIDTH'($urandom_range(1, 100));
     end
     case ($urandom_range(
         0, 3
@@ -515,11 +573,14 @@ module trace_tb;
       default: settings.skip_mask = cause_t'(7'b0001101);
     endcase
 
-    write_cfg(settings);
+    // The settings go in with the arm or in a write of their own before it
+    if ($urandom_range(0, 1) == 0) begin
+      write_cfg(settings);
+    end
     run_active = 1'b1;
     run_halts = $urandom_range(0, 1);
     settings.arm = 1'b1;
-    write_cfg(settings);
+    write_cfg(settings, $urandom_range(0, 1) == 0);
 
     budget = 4000 + 40 * int'(settings.windows) * (longest + 12);
     disarm_at = ($urandom_range(0, 6) == 0) ? $urandom_range(10, budget / 2) : budget;
@@ -561,6 +622,8 @@ module trace_tb;
              windows_sent, captured, captured_at_arm, stopped);
     $display("trace_tb: %0d halts aimed at a window's edges, %0d stopped at the first sample",
              halts_aimed, stopped_first);
+    $display("trace_tb: %0d windows aimed at an arm, %0d whose qubit was selected too late",
+             windows_aimed, unseen);
     $display("trace_tb: %0d samples added, %0d reads answered (%0d nonzero), %0d refused",
              samples_added, reads_answered, reads_nonzero, reads_refused);
     $display("trace_tb: %0d cycles, %0d of them DONE", cycle, done_cycles);

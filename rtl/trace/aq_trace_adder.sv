@@ -1,8 +1,8 @@
 // Trace word pipeline: the samples of a group of four entries are collected while the group's word
 // is read from the sums RAM, added to it lane by lane and written back. A write that meets a read
-// waits in a one-word buffer, and a read of a word that is still being added, waits to be written
-// or sits in the buffer takes that newer copy instead of the RAM's. The first window of a bin adds
-// to zero and never reads.
+// waits in a one-word buffer. A read takes the newest copy of its word, which can be in the adder,
+// in the sum waiting for the port or in the buffer before it is in the RAM. The first window of a
+// bin adds to zero and never reads.
 
 `include "aq_assert.svh"
 

@@ -63,8 +63,9 @@ Reset
 ``rst_ni`` clears every control register of the block asynchronously. Its release is synchronized by two
 flip-flops, so the logic leaves reset in the cycle that begins with the second rising edge at which
 ``rst_ni`` is high. While the logic is in reset no port accepts or offers a transfer: the AXI4-Lite ready
-and valid outputs are low, the AXI4 master's valid outputs are low, no drive or readout trigger is raised, the ADC
-inputs are ignored and ``irq_o`` is low. A register access presented in the first cycle out of reset is
+and valid outputs are low, the AXI4 master's valid outputs are low, no drive or readout trigger is raised,
+``dec_tvalid_o`` is low, the ADC inputs are ignored and ``irq_o`` is low. A reset ends the decoder stream, and
+Decoder port gives the beats that it loses. A register access presented in the first cycle out of reset is
 accepted normally.
 
 The cycle counter ``NOW`` reads 0 in the first cycle out of reset and counts every cycle after that, so it

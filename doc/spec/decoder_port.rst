@@ -146,3 +146,23 @@ A write of DEC_SEQ loads the sequence counter in cycle 3 of the write. A beat wr
 that cycle takes the loaded value, and drops counted in that cycle take the numbers after it, so the
 numbers after a load follow on from the loaded value without a gap or a repeat until they wrap.
 DEC_STATUS bit 1 is high while a beat is in a queue, the FIFO or the spare of the output slice.
+
+Global reset
+~~~~~~~~~~~~
+
+``rst_ni`` clears the port asynchronously like the rest of the block. A beat is delivered if the
+decoder takes it in a cycle that ends before ``rst_ni`` falls. When ``rst_ni`` falls in cycle c, after
+the rising edge that begins c and before the one that ends it, the beats taken up to c - 1 are
+delivered and every other beat is lost. This includes the beat on the port, the one in the spare,
+those in the FIFO and the queues, and the results that arrive from c on, which give no beat at all.
+``dec_tvalid_o`` is low from the fall of ``rst_ni``, so no beat is taken in c even with
+``dec_tready_i`` high. Nothing that was lost is sent again. The sequence counter, DEC_DROP_COUNT, the
+settings and the arbiter's turn return to their reset values, so the first beat after the reset has
+number 0 and comes only once DEC_CTRL is written again. A decoder should therefore take a global
+reset as the end of the stream, whatever the numbers of the last beats were.
+
+For example, every qubit measures a window of 16 words at ts 20 in a shot with T0 = 1000, so 16 results
+arrive in 1060 and their beats are on the port from 1063, one per cycle. TREADY is low in 1066 and
+1067, and ``rst_ni`` falls just after the rising edge that begins 1070. The beats of qubits 0 to 4,
+taken in 1063, 1064, 1065, 1068 and 1069, are delivered. The beat of qubit 5 on the port, those of
+qubits 6 to 8 in the FIFO and those of qubits 9 to 15, which are still in their queues, are lost.

@@ -120,6 +120,7 @@ class Decoder:
         self.fifo_full = 0
         self.last_port = None
         self.end_state = None
+        self.lost = {}
 
     # Events of the control model
 
@@ -229,7 +230,10 @@ class Decoder:
 
     def run(self, ready, start, end, cut=None):
         """Queues, arbiter, FIFO, register slice and counters from `start`, until the traffic has
-        drained or the reset in `cut`. TREADY is high past the pattern."""
+        drained or the reset in `cut`. TREADY is high past the pattern.
+
+        With a cut, rst_ni falls just after the rising edge that begins cycle `cut`, so the beats
+        taken in cycles up to cut - 1 are delivered and every other beat is lost, wherever it is."""
         self.ready = ready
         self.drops = []
         self.worst_fill = self.sixteen = self.queue_full = self.fifo_full = 0
@@ -329,10 +333,14 @@ class Decoder:
         if cut is not None:
             for beat in self.beats:
                 beat.cut = True
+            self.lost = {"port": int(main is not None), "spare": int(skid is not None),
+                         "fifo": len(fifo), "queues": sum(len(q) for q in queues),
+                         "later": sum(1 for b in self.beats if b.cycle >= cut)}
         self.end_state = {"seq": counter, "drop_count": drop_count, "end": cycle}
         return self
 
     def sent(self):
+        """Beats the port delivers. In a run cut by reset these are the ones taken before it."""
         return [b for b in self.beats if not b.dropped and (b.port >= 0 or not b.cut)]
 
     def corners(self):
@@ -342,9 +350,15 @@ class Decoder:
 
     def summary(self):
         kinds = {k: sum(1 for b in self.sent() if b.kind == k) for k in KINDS}
-        return (f"decoder: {len(self.beats)} results and halt beats, {len(self.sent())} beats sent "
+        text = (f"decoder: {len(self.beats)} results and halt beats, {len(self.sent())} beats sent "
                 f"({', '.join(f'{v} {k}' for k, v in kinds.items() if v)}), {len(self.drops)} dropped,"
                 f" worst FIFO fill {self.worst_fill}")
+        if self.lost:
+            lost = self.lost
+            text += (f"; lost with the reset: {lost['port']} on the port, {lost['spare']} in the"
+                     f" spare, {lost['fifo']} in the FIFO, {lost['queues']} in the queues,"
+                     f" {lost['later']} results after it")
+        return text
 
 
 def expectations(case, model, decoder):
@@ -385,6 +399,34 @@ def expectations(case, model, decoder):
             for name in ("herald", "halt", "state", "adc_fault", "shelved", "seq"):
                 if name in want and getattr(b, name) != int(want[name]):
                     problems.append(f"decoder: {want}: beat has {name} {getattr(b, name)}")
+    return problems
+
+
+def reset_expectations(case, phases):
+    """Beats that a global reset lets through and loses, as the case gives them by hand: the
+    beats delivered before it, the port cycles of the last ones taken, counted from the strobe of
+    the reset's shot, and where the lost ones stood."""
+    reset = case.get("reset") or {}
+    want = reset.get("decoder")
+    if not want or len(phases) < 2:
+        return []
+    first = phases[0]
+    decoder = first.decoder
+    strobe = first.strobe_cycles[int(reset["shot"])]
+    problems = []
+    delivered = sorted(b.port for b in decoder.sent())
+    if "delivered" in want and len(delivered) != int(want["delivered"]):
+        problems.append(f"decoder: {len(delivered)} beats delivered before the reset, the case says"
+                        f" {want['delivered']}")
+    if "last_taken" in want:
+        last = [port - strobe for port in delivered[-len(want["last_taken"]):]]
+        if last != [int(c) for c in want["last_taken"]]:
+            problems.append(f"decoder: last beats before the reset taken in {last}, the case says"
+                            f" {want['last_taken']}")
+    for name in ("port", "spare", "fifo", "queues"):
+        if name in want and decoder.lost.get(name) != int(want[name]):
+            problems.append(f"decoder: {decoder.lost.get(name)} beats lost in the {name} at the"
+                            f" reset, the case says {want[name]}")
     return problems
 
 

@@ -3216,6 +3216,9 @@ def generate(case_path, out_dir):
                               cut=phase.cut if phase.cut < phase.length else None)
     except aq_decoder.DecoderError as error:
         raise ModelError(str(error)) from error
+    problems = aq_decoder.reset_expectations(case, phases)
+    if problems:
+        raise ModelError("; ".join(problems))
     aq_decoder.write_beats(out, phases, case)
 
     # With the consumer paused, records past what the ring holds may drop. Records of bursts in

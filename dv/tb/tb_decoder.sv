@@ -30,6 +30,8 @@ module tb_decoder
   int taken = 0;
   int kinds[5] = '{default: 0};
   int skipped = 0;
+  int resets = 0;
+  int taken_before_reset = 0;
   int longest_wait = 0;
   longint latency_least = -1;
   longint latency_most = -1;
@@ -75,7 +77,6 @@ module tb_decoder
   function automatic int missing();
     int count = 0;
     foreach (expected[n]) begin
-      if (expected[n].cut != 0) continue;
       count++;
       if (count <= 20)
         $display("ERROR: decoder: expected beat %h (due in %0d) never came", expected[n].word,
@@ -87,6 +88,9 @@ module tb_decoder
   function automatic void report();
     $display("decoder: %0d beats taken (%0d plain, %0d first, %0d herald, %0d halt), %0d numbers skipped, longest wait with TREADY low %0d cycles",
              taken, kinds[1], kinds[2], kinds[3], kinds[4], skipped, longest_wait);
+    if (resets != 0)
+      $display("decoder: %0d of them taken before the %0d global reset(s) that cut a run",
+               taken_before_reset, resets);
     if (latency_least >= 0)
       $display("decoder: last converter word to the beat taken, %0d to %0d cycles", latency_least,
                latency_most);
@@ -99,16 +103,16 @@ module tb_decoder
     if (next >= 0 && next < longint'(Depth)) ready_o <= stimulus[next[$clog2(Depth)-1:0]];
   end
 
-  // A reset ends the run it cuts. Beats that the model has on the port in the last cycles before
-  // it may still have been in the register slice, so only earlier ones must have come
+  // A reset ends the run it cuts. The model lists only the beats taken before rst_ni fell, so
+  // every one of them left in the queue is missing
   task automatic cut_run();
     while (expected.size() > 0 && expected[0].cut != 0) begin
-      if (expected[0].cycle >= 0 && expected[0].cycle < cycle_i - 2)
-        fail($sformatf("beat %h due in %0d never came before the reset", expected[0].word,
-                       expected[0].cycle));
+      fail($sformatf("beat %h due in %0d never came before the reset", expected[0].word,
+                     expected[0].cycle));
       void'(expected.pop_front());
     end
     have_seq = 0;
+    resets++;
   endtask
 
   // The cycle that just ended, against the ready that was driven in it
@@ -156,6 +160,7 @@ module tb_decoder
     else if (want.cycle >= 0 && want.cycle != cycle_i)
       fail($sformatf("beat %h taken in %0d, due in %0d", data_i, cycle_i, want.cycle));
     kinds[want.kind]++;
+    if (want.cut != 0) taken_before_reset++;
     if (want.last >= 0) begin
       if (latency_least < 0 || cycle_i - want.last < latency_least) latency_least = cycle_i - want.last;
       if (cycle_i - want.last > latency_most) latency_most = cycle_i - want.last;

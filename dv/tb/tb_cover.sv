@@ -48,6 +48,7 @@ module tb_cover
     input int index,
     input int element
   );
+  import "DPI-C" function int tb_shelve_reset();
 
   localparam int unsigned InstrDepth = INSTR_DEPTH;
   localparam int unsigned BeatBytes = AXI_DATA_WIDTH / 8;
@@ -562,6 +563,7 @@ module tb_cover
   longint lru_counter_addr[NumQubits];
   longint timing_addr[NumQubits];
   longint depletion_addr[NumQubits];
+  longint shelve_addr[NumQubits];
   longint command_global_addr;
   longint stream_ctrl_addr;
   longint ring_base_low_addr;
@@ -597,6 +599,7 @@ module tb_cover
       lru_counter_addr[q] = tb_reg_addr("COUNTER_LRU", q, 0);
       timing_addr[q] = tb_reg_addr("QCFG_TIMING", q, 0);
       depletion_addr[q] = tb_reg_addr("QCFG_DEPLETION", q, 0);
+      shelve_addr[q] = tb_reg_addr("QCFG_SHELVE", q, 0);
       ff_pulse_addr[q] = tb_reg_addr("QCFG_FF_PULSE", q, 0);
       track_status_addr[q] = tb_reg_addr("QSTATUS_TRACK", q, 0);
       for (int k = 0; k < int'(NUM_BOUNDARIES); k++) begin
@@ -646,11 +649,16 @@ module tb_cover
   logic [31:0] herald_active[NumQubits];
   int delay_shadow[NumQubits];
   int delay_active[NumQubits];
-  // Measures with the DEPLETE flag of each program by window length, with the length at each PC
+  int lead_shadow[NumQubits];
+  int lead_active[NumQubits];
+  // Measures with the DEPLETE flag of each program by window length, with the length at each PC.
+  // Resets with the SHELVE flag count apart, because their rounds are a lead longer
   int deplete_plain_count[NumQubits][MaxWindow+1];
   int deplete_reset_count[NumQubits][MaxWindow+1];
+  int deplete_shelved_count[NumQubits][MaxWindow+1];
   int deplete_plain_at[NumQubits][InstrDepth];
   int deplete_reset_at[NumQubits][InstrDepth];
+  int deplete_shelved_at[NumQubits][InstrDepth];
   // Depletion triggers by the last word of their window, the ends that a record of a window with
   // the flag looks for, and the port cycles whose pending count is still open
   bit readout_end[NumQubits][longint];
@@ -710,6 +718,8 @@ module tb_cover
       herald_active[q] = '0;
       delay_shadow[q] = 0;
       delay_active[q] = 0;
+      lead_shadow[q] = int'(tb_shelve_reset() >> 16) & 8'hFF;
+      lead_active[q] = lead_shadow[q];
       ff_pulse_shadow[q] = '0;
       ff_pulse_active[q] = '0;
     end
@@ -759,6 +769,7 @@ module tb_cover
         lru_reset_at[q][pc] = 0;
         deplete_plain_at[q][pc] = 0;
         deplete_reset_at[q][pc] = 0;
+        deplete_shelved_at[q][pc] = 0;
         op_at[q][pc] = -1;
         play_at[q][pc] = -1;
         table_at[q][pc] = -1;
@@ -769,6 +780,7 @@ module tb_cover
         lru_reset_count[q][length] = 0;
         deplete_plain_count[q][length] = 0;
         deplete_reset_count[q][length] = 0;
+        deplete_shelved_count[q][length] = 0;
       end
     end
   end
@@ -782,6 +794,7 @@ module tb_cover
       if (addr == timing_addr[q]) timing_shadow[q] = data;
       if (addr == herald_addr[q]) herald_shadow[q] = data;
       if (addr == depletion_addr[q]) delay_shadow[q] = int'(data[DEPLETION_DELAY_WIDTH-1:0]);
+      if (addr == shelve_addr[q]) lead_shadow[q] = int'(data[16+:SHELVE_LEAD_WIDTH]);
       if (addr == ff_pulse_addr[q]) ff_pulse_shadow[q] = data;
       for (int k = 0; k < int'(NUM_BOUNDARIES); k++) begin
         if (addr == boundary_ab_addr[q][k]) host_ab[q][k][longint'(data)] = 1'b1;
@@ -799,6 +812,7 @@ module tb_cover
         timing_active[q] = timing_shadow[q];
         herald_active[q] = herald_shadow[q];
         delay_active[q] = delay_shadow[q];
+        lead_active[q] = lead_shadow[q];
       end
       if (addr == lru_counter_addr[q]) begin
         lru_loaded[q] = data;
@@ -905,18 +919,21 @@ module tb_cover
     int length;
     if (deplete_plain_at[q][pc] != 0) deplete_plain_count[q][deplete_plain_at[q][pc]]--;
     if (deplete_reset_at[q][pc] != 0) deplete_reset_count[q][deplete_reset_at[q][pc]]--;
+    if (deplete_shelved_at[q][pc] != 0) deplete_shelved_count[q][deplete_shelved_at[q][pc]]--;
     deplete_plain_at[q][pc] = 0;
     deplete_reset_at[q][pc] = 0;
+    deplete_shelved_at[q][pc] = 0;
     length = int'(low[10:0]);
     if (op != OP_MEASURE || !low[MEASURE_DEPLETE_BIT] || (low[20:0] & MeasureReserved) != '0 ||
         length < int'(MIN_WINDOW) || length > int'(MaxWindow))
       return;
-    // A shelved reset's herald windows are a lead further apart than the rounds this module
-    // computes, so such resets count for no depletion bin
-    if (low[11] && !low[MEASURE_SHELVE_BIT]) begin
+    if (low[11] && low[MEASURE_SHELVE_BIT]) begin
+      deplete_shelved_at[q][pc] = length;
+      deplete_shelved_count[q][length]++;
+    end else if (low[11]) begin
       deplete_reset_at[q][pc] = length;
       deplete_reset_count[q][length]++;
-    end else if (!low[11]) begin
+    end else begin
       deplete_plain_at[q][pc] = length;
       deplete_plain_count[q][length]++;
     end
@@ -1125,14 +1142,17 @@ module tb_cover
 
   // Window ends of a plain or reset record for every length of the program's measures with the
   // flag. A reset's first window must also fit its first engine trigger when it sent one, and its
-  // herald windows follow it a round apart, one for each attempt.
-  function automatic void depletion_record(input logic [AXI_DATA_WIDTH-1:0] beat);
+  // herald windows follow it a round apart, one for each attempt. A shelved round is the lead
+  // longer. The shelved bit comes with beat 1, so a states-only record (shelved -1) tries both.
+  function automatic void depletion_record(input logic [AXI_DATA_WIDTH-1:0] beat, input int shelved);
     int qubit;
     int kind;
     int attempts;
     int slot_settle;
     longint first;
     longint round_length;
+    bit plain_round;
+    bit shelved_round;
     qubit = int'(beat[115:112]);
     kind = int'(beat[117:116]);
     attempts = int'(beat[125:122]);
@@ -1145,12 +1165,18 @@ module tb_cover
       longint last;
       last = first + longint'(length) - 1;
       if (kind == int'(REC_MEASURE) && deplete_plain_count[qubit][length] != 0) window_end(qubit, last, 1);
-      if (kind != int'(REC_RESET) || deplete_reset_count[qubit][length] == 0) continue;
+      if (kind != int'(REC_RESET)) continue;
       if (attempts != 0 && !port_log[qubit].exists(last + longint'(FEEDBACK_LATENCY))) continue;
+      plain_round = shelved != 1 && deplete_reset_count[qubit][length] != 0;
+      shelved_round = shelved != 0 && deplete_shelved_count[qubit][length] != 0;
+      if (!plain_round && !shelved_round) continue;
       window_end(qubit, last, 2);
-      if (beat[31])
-        for (int round = 1; round <= attempts; round++)
-          window_end(qubit, last + longint'(round) * round_length, 3);
+      if (!beat[31]) continue;
+      for (int round = 1; round <= attempts; round++) begin
+        if (plain_round) window_end(qubit, last + longint'(round) * round_length, 3);
+        if (shelved_round)
+          window_end(qubit, last + longint'(round) * (round_length + longint'(lead_active[qubit])), 3);
+      end
     end
   endfunction
 
@@ -1268,7 +1294,6 @@ module tb_cover
     record_kind = int'(beat[117:116]);
     state_class = int'(beat[119:118]);
     records_seen.sample();
-    depletion_record(beat);
     if ($countones(causes) == 1) begin
       cause_single = causes;
       causes_alone_seen.sample();
@@ -1434,11 +1459,13 @@ module tb_cover
         beat = beats.pop_front();
         if (!full_mode) begin
           record_seen(beat);
+          depletion_record(beat, -1);
           lru_record_seen(beat, '0, 1'b0);
         end else if (addr[4] == 1'b0) begin
           record_seen(beat);
           first_beat = beat;
         end else begin
+          depletion_record(first_beat, int'(beat[64+LRU_COUNT_WIDTH]));
           lru_record_seen(first_beat, beat, 1'b1);
           track_record_seen(first_beat, beat);
           shelve_record_seen(first_beat, beat);

@@ -139,6 +139,9 @@ long long tb_reg_addr(const char *name, int index, int element) {
   return -1;
 }
 
+/* Reset value of a qubit's SHELVE register */
+int tb_shelve_reset(void) { return (int)AQ_QCFG_SHELVE_RESET; }
+
 /* Host memory, sparse, in 16-byte lines */
 
 typedef struct {

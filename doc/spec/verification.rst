@@ -973,7 +973,9 @@ either snapshot.
 The depletion bins take the delay of a qubit as the host last applied it, and a trigger's window
 ends that many cycles before its port cycle. A record names the first word of its window but not its
 length, so the window bins try every length of the program's measures with the DEPLETE flag, as the
-LRU bins do. The bins are:
+LRU bins do. Resets with the SHELVE flag are counted apart from the others, with the lead as the host
+last applied it. A full record tells by its shelved bit which of the two it is, and a states-only
+record tries both. The bins are:
 
 =================================== ============== ===================================================
 bin                                 taken from     hit by
@@ -988,9 +990,11 @@ bin                                 taken from     hit by
                                                    where a reset that sent a trigger must also have
                                                    it at the drive port FEEDBACK_LATENCY after that
                                                    end
-``depletion_windows``: ``herald``   records        a trigger whose window ends k rounds of R after
-                                                   that first window, for k from 1 to the record's
-                                                   attempts, in a heralded reset record
+``depletion_windows``: ``herald``   records        a trigger whose window ends k rounds after that
+                                                   first window, for k from 1 to the record's
+                                                   attempts, in a heralded reset record. A round is
+                                                   R, or R + shelve_lead for a measure with the
+                                                   SHELVE flag
 ``depletion_pendings``: ``single``, readout port   the count of windows of one qubit whose last word
 ``several``, ``most``                              has passed and whose trigger has not, in the port
                                                    cycle of a trigger: 1, 2 to 63, or
@@ -1059,13 +1063,18 @@ result that reaches an engine and every halt or restart flush, and it judges the
 their own cycle, then runs the queues, the arbiter, the FIFO and the output slice under the case's
 TREADY pattern, with the sequence counter, DEC_DROP_COUNT and DEC_STATUS. It writes the TREADY bit of
 every cycle (``dec_ready.mem``) and the beats in port order (``decoder.txt``), each with the cycle
-that takes it. The rules of Decoder port fix every stage, so every beat is checked in its cycle.
+that takes it. The rules of Decoder port fix every stage, so every beat is checked in its cycle. A
+run that a global reset cuts is stopped at the reset cycle c, and its list holds exactly the beats
+taken up to c - 1. The model also counts where the lost beats were (on the port, in the spare, the
+FIFO or the queues), and a case may state the delivered beats, the cycles of the last ones and those
+counts by hand under ``reset: decoder``, which the model checks before the case runs.
 
 The testbench (``dv/tb/tb_decoder.sv``) drives ``dec_tready_i`` from the pattern and fails a case on
 any of these:
 
 * a beat taken in a cycle other than the model's, or with other data, or one the model does not have,
-* a beat of the model that never comes, except the last ones before a global reset,
+* a beat of the model that never comes, which for a run cut by a global reset fails in the reset
+  cycle,
 * ``dec_tvalid_o`` not low in reset or in the first cycle after it, or unknown out of reset,
 * a beat that leaves the port, or changes its data, before it is taken,
 * a nonzero reserved field.
@@ -1098,8 +1107,12 @@ case                     what it shows
 ``dec_counters``         a DEC_DROP_COUNT load whose execute cycle meets drops, a DEC_SEQ load in a
                          cycle that writes a beat and counts drops, the numbers wrapping through 0, and
                          DEC_DROP_COUNT stopping at 0xFFFFFFFF
-``dec_reset``            a global reset with 32 beats queued behind a low TREADY, accesses from the first
-                         cycle out of reset, and numbers from 0 again
+``dec_reset``            a global reset with 32 beats held behind a low TREADY (one on the port, one in the
+                         spare, 30 in the FIFO) and all lost, accesses from the first cycle out of reset,
+                         and numbers from 0 again
+``dec_reset_stream``     a global reset while beats stream out, the example of Decoder port: the beat
+                         taken in the cycle before the reset is delivered, and the one on the port, three
+                         in the FIFO and seven in the queues are lost
 ``small_dec``            the 1 x 4 build, with mask and herald bits beyond the build ignored
 ``dec_rate266``          16 results in one cycle every 266 cycles under TREADY high on 25% of cycles,
                          none lost

@@ -10,6 +10,8 @@ plan against the requirements, made once the whole signal path ran. The later fe
 the same way before their design, and their findings join the table as each feature is built. Findings
 31 to 33 come from the review of the plan for shelving and the decoder port, 34 to 39 from the review
 of the shelving section of the specification and 40 to 49 from that of the decoder port section.
+Findings 50 to 54 come from the review of the plan for trace averaging, and the later ones from the
+review of its section of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -411,3 +413,103 @@ of the shelving section of the specification and 40 to 49 from that of the decod
      - low
      - The arbiter starts at qubit 0 after reset.
      - Top cases ``dec_rate32`` and ``dec_reset`` (16 results in one cycle after reset).
+   * - 50
+     - A 128-sample window captured into a bin fixed at 256 samples wrote words 0 to 31 before its last
+       flag came at sample 127, so entries 0 to 127 held one window more than entries 128 to 255, and
+       nothing said so.
+     - high
+     - The window's length travels in its tag with the capture flags, and every capture test is made
+       at the first sample. A window of another length is not added and counts as a mismatch.
+     - Top case ``trace_mismatch`` (mismatch counted, count and sums unchanged).
+   * - 51
+     - A disarm at 10,100 with a 1,024-sample window being added since 10,000 and a re-arm at 10,104
+       restarted the count, let the old window finish into the new sums and made later windows add
+       where they should write. A qubit change in the re-arm fed the old window another qubit's
+       samples.
+     - high
+     - TRACE_CTRL is refused with SLVERR while a window is being added, a disarm changes ARM alone, and
+       TRACE_STATUS shows BUSY.
+     - Top case ``trace_ctrl_busy`` (a write in every cycle of a window being added after a disarm,
+       refused, and in the first cycle after it, accepted).
+   * - 52
+     - With reset boundaries every result reads leakage, so skipping on every cause skipped the bin 1
+       window of every shot after the first window had marked it, and the run never finished.
+     - medium
+     - A skip mask in TRACE_CTRL whose reset value holds the channel, late and timeout causes and not
+       the state cause.
+     - Top cases ``trace_calib`` (a two-bin run with untrained boundaries finishes) and
+       ``trace_calib_state`` (the state cause in the mask, skips counted).
+   * - 53
+     - A host read checked in the cycle before an arm took effect reached the RAM two cycles later, in
+       the cycle where a captured window read its first word, and both returned wrong data with OKAY.
+     - medium
+     - The unit decides a window read in the cycle it would use the RAM, and refuses it while armed
+       and not done or busy, so a read never shares a RAM cycle with a capture. The specification
+       lists the outcome among the host and hardware meetings.
+     - Top case ``trace_read_arm`` (a read in each cycle around an arm with a captured window starting
+       at once).
+   * - 54
+     - A 1,024-sample window right after a 4-sample window in one bin is a length mismatch by the
+       plan's own rule, so the listed check of forwarding between windows of different lengths could
+       not happen.
+     - low
+     - Those pairs run across the two bins, and back-to-back windows in one bin use equal lengths of 4
+       to 8.
+     - Top cases ``trace_cross`` and ``trace_back_to_back``.
+   * - 55
+     - A disarm written while a 64-sample window was being added was refused by the BUSY rule but
+       accepted by the text on disarming, so the model and the design could disagree on BRESP and
+       ARMED.
+     - medium
+     - A disarm is refused while BUSY is high like every other write, and the text on disarming
+       covers only a disarm whose execute cycle is the window's test cycle. The host stops the
+       capturing lanes before it disarms an unfinished run.
+     - Top case ``trace_ctrl_busy``.
+   * - 56
+     - An arm that also moved QUBIT from 0 to 5 in execute cycle 200 was said to test qubit 5's window
+       with T(0) = 201, but the tap still held qubit 0's sample in 201, so the window was lost.
+     - medium
+     - The tap takes the new qubit from cycle 3 of the write, and the first window of a new qubit that
+       can be captured has T(0) = 4 at the earliest. A window whose sample 0 never reaches the tap is
+       never tested.
+     - Top cases ``trace_qubits`` and ``trace_edges``.
+   * - 57
+     - A 1,024-sample window stopped by a halt in 1,010 still counted in TAINTED at the end of its
+       last sample's cycle 2,023, after a re-arm had cleared the counts.
+     - medium
+     - A stopped window never counts in TAINTED. Its bin is marked INVALID.
+     - Top case ``trace_halt``.
+   * - 58
+     - A disarm written as 0 was refused because N = 0 is out of range.
+     - low
+     - The N and QUBIT checks do not apply to a disarm, which changes ARM alone.
+     - Top case ``trace_edges`` and the register unit test (``make test-regs``).
+   * - 59
+     - A settings write while disarmed (N from 1,000 to 400 with bin 0 at 1,000) could raise DONE and
+       the interrupt although no run had finished.
+     - low
+     - DONE requires the unit to be armed, and the settings can change only while it is disarmed.
+     - Top case ``trace_full``.
+   * - 60
+     - The reason given for leaving the state cause out of the skip mask was false for a window that
+       starts within 13 cycles of the previous window's last word.
+     - low
+     - The reason names the later windows of a shot whose first sample leaves the down-converter after
+       the previous result has marked the shot.
+     - Top case ``trace_calib_state``.
+   * - 61
+     - The capture test named a register TRACE_QUBIT that the map does not have.
+     - low
+     - The text names the QUBIT field of TRACE_CTRL.
+     - Specification text, no test.
+   * - 62
+     - Reads of 0x108 and 0x10C inside the trace registers had no defined response.
+     - low
+     - They give DECERR.
+     - Register unit test (``make test-regs``).
+   * - 63
+     - A write to the trace window that reaches no RAM could delay a window read met in its execute
+       cycle or not, so RVALID could come in cycle 6 or 7.
+     - low
+     - A trace window write counts as a RAM window write for the wait rule.
+     - Register unit test (``make test-regs``).

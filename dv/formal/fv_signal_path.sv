@@ -44,6 +44,7 @@ module fv_signal_path
     adc_word = '0;
     adc_word[0].overrange = overrange_i;
     for (int q = 0; q < NUM_QUBITS; q++) begin
+      win_req_data[q].trace = '0;
       win_req_data[q].length = window_len_t'(MIN_WINDOW) + window_len_t'(extra_length_i[q]);
       win_req_data[q].tag = tag_i[q];
     end

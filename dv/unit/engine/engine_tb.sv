@@ -536,6 +536,7 @@ module engine_tb;
     decoder_pending_t view;
     longint lead;
     lead = lead_of(unit, shelve);
+    request         = '0;
     request.length  = window_len_t'(length);
     request.mode    = mode;
     request.lru     = lru;

@@ -167,6 +167,29 @@ SHELVE_LEAD_MIN = PKG["SHELVE_LEAD_MIN"]
 SHELVE_LEAD_MAX = (1 << PKG["SHELVE_LEAD_WIDTH"]) - 1
 RESET_MAP = ("ground", "excited", "excited", "ambiguous")
 
+# Short windows at the end of a shot, from a stream of their own: a case draws a few LRU
+# measures, each followed by a plain window of 4 or 5 words up to 3 cycles later
+SHORT_CASE_CHANCE = 0.5
+SHORT_PAIRS = (1, 3)
+SHORT_LENGTHS = (MIN_WINDOW, MIN_WINDOW + 1)
+SHORT_GAPS = (0, 0, 0, 1, 1, 2, 3)
+SHORT_LRU_LENGTHS = (*SHORT_LENGTHS, 8, 12, 16, 24)
+SHORT_SECOND_LRU_CHANCE = 0.25
+SHORT_MORE_SLOTS_CHANCE = 0.3
+
+# A window of 4 or 5 words misdecides where another tone of its feedline overlaps it, since the
+# tones are not orthogonal over 16 or 20 samples. Such windows open this many cycles after the
+# last word that any other lane of the feedline can still sample in that shot
+QUIET_GUARD = 16
+
+# Points of the qubit with mixed outcomes: three pairwise boundaries through the origin cut the
+# plane into six sectors of 60 degrees, read as excited, ambiguous, ground, leakage, ambiguous and
+# excited in turn. Ground, leakage and ambiguous sit in the middle of their sectors, 30 degrees
+# from a boundary, so they are sent at 212 to keep the margin of a point at 150 that is 45 degrees
+# from its boundaries
+MIXED_ANGLES = (0.0, 210.0, 60.0, 120.0)
+MIXED_AMPLITUDES = (212.0, 150.0, 212.0, 212.0)
+
 
 class Qubit:
     """Fixed settings of one qubit for the whole case."""
@@ -254,6 +277,7 @@ class LaneWriter:
         self.lead = None
         self.planned = False
         self.depleted = None
+        self.history = []
 
     # Shots and segments
 
@@ -267,12 +291,17 @@ class LaneWriter:
         self.lru_ports = []
         self.lookups = []
         self.deplete_spans = []
+        self.quiet_low = []
         self.busy_until = 0
+        self.windows_until = 0
         self.stop_from = 0
         self.begin_segment(0, STROBE_GAP)
 
-    def begin_segment(self, start, gap):
+    def begin_segment(self, start, gap, slack=0):
+        """`slack` is how much earlier than `start` the segment may really begin, when a
+        release comes before the latest arrival of its group."""
         self.start = start
+        self.slack = slack
         self.shift = 0
         self.earliest = gap
         self.measure_free = 0
@@ -280,6 +309,9 @@ class LaneWriter:
 
     def now(self, ts):
         return self.start + self.shift + ts
+
+    def window_ends(self, act, length):
+        self.windows_until = max(self.windows_until, self.now(act) + MEAS_LEAD - 1 + length)
 
     def emit(self, ts, *entry):
         self.words.append([ts, *entry])
@@ -385,6 +417,7 @@ class LaneWriter:
         if deplete:
             self.depletion_trigger(start, MEAS_LEAD - 1 + length)
             self.depleted = (start, length)
+        self.window_ends(start, length)
         if self.anchored and start == ts:
             self.anchors.append((self.qubit.index, self.shot_measures, ts, length))
         # The slot of a measure that waits for meas_ready is not known here
@@ -400,11 +433,9 @@ class LaneWriter:
 
     def back_to_back(self):
         """An LRU measure with another one whose window starts right after it, up to 3 cycles
-        later, so both slots or the slot and the plain record are pending together.
-
-        Windows stay at 8 words or more. Shorter ones misdecide now and then where another
-        qubit's tone on the feedline overlaps them, so records deferred behind an LRU record,
-        which need a window of 4 or 5 words, are left to the directed cases."""
+        later, so both slots or the slot and the plain record are pending together. Windows
+        here stay at 8 words or more, because other lanes of the feedline may measure at the
+        same time. Those of 4 and 5 words come at the end of a shot (short_pair)."""
         if self.shot_measures + 2 > MAX_MEASURES:
             return
         first_length = self.measure_length()
@@ -413,15 +444,21 @@ class LaneWriter:
         gap = self.rng.randint(0, 3)
         self.measure(ts=ts + first_span + gap, lru=self.rng.random() < 0.25)
 
-    def depletion_burst(self, count):
+    def quiet_start(self, quiet):
+        """First timestamp at which a window of the lane opens QUIET_GUARD after the cycle
+        `quiet`, even when the segment began as early as its slack allows."""
+        return quiet + QUIET_GUARD + self.slack + 1 - MEAS_LEAD - self.start - self.shift
+
+    def depletion_burst(self, count, quiet):
         """Back-to-back windows of MIN_WINDOW words with the flag. At the longest delay, 64 of
         them keep DEPLETION_PENDING triggers pending at once. The burst comes last in its shot,
-        where no later draw of the lane depends on the measure count."""
-        start = max(self.earliest + self.dp.randint(0, 6), self.measure_free)
+        where no later draw of the lane depends on the measure count, and after `quiet`."""
+        start = max(self.earliest + self.dp.randint(0, 6), self.measure_free, self.quiet_start(quiet))
         for number in range(count):
             ts = start + number * MIN_WINDOW
             self.emit_measure(ts, MIN_WINDOW, deplete=True)
             self.depletion_trigger(ts, MEAS_LEAD - 1 + MIN_WINDOW)
+        self.window_ends(ts, MIN_WINDOW)
         self.shot_measures += count
         self.earliest = ts + 1
         self.measure_free = ts + MIN_WINDOW + 4
@@ -434,6 +471,7 @@ class LaneWriter:
         ts = max(self.earliest, self.measure_free)
         self.emit_measure(ts, length, deplete=True)
         self.depletion_trigger(ts, MEAS_LEAD - 1 + length)
+        self.window_ends(ts, length)
         self.shot_measures += 1
         self.measure_free = ts + length + 4
         self.earliest = ts + MEAS_LEAD + length
@@ -495,7 +533,7 @@ class LaneWriter:
         length = 0
         for _ in range(self.rng.randint(1, 3)):
             if measures == 0 and self.rng.random() < 0.4:
-                _, length = self.measure()
+                body, length = self.measure()
                 measures += 1
                 self.shot_measures -= 1
             else:
@@ -522,6 +560,8 @@ class LaneWriter:
         if advanced:
             self.advance_bases(advanced[0], advanced[1] * iterations)
         self.shift += (iterations - 1) * period
+        if measures:
+            self.window_ends(body, length)
         self.earliest = ts + 1
         self.slots = []
         self.last_pass_depletion()
@@ -574,6 +614,7 @@ class LaneWriter:
         self.shot_measures += iterations
         self.shot_advance[qubit] = min(255, self.shot_advance.get(qubit, 0) + iterations)
         self.shift += (iterations - 1) * period
+        self.window_ends(first, length)
         self.earliest = ts + 1
         self.busy_until = max(self.busy_until, self.now(ts) + PLAY_LATENCY + 2)
         self.slots = []
@@ -693,6 +734,7 @@ class LaneWriter:
         self.shot_measures += iterations
         self.advance_bases(mask, iterations)
         self.shift += (iterations - 1) * period
+        self.window_ends(first, length)
         self.earliest = ts + 1
         self.busy_until = max(self.busy_until, self.now(ts) + PLAY_LATENCY + 2)
         self.slots = []
@@ -730,7 +772,7 @@ class LaneWriter:
 
     def sync(self, reset):
         """Barrier or conditional reset measure. Returns the cycle after the strobe from which the
-        member has arrived, at the latest."""
+        member has arrived, at the latest, and keeps the earliest one in `arrival_from`."""
         if self.planned:
             self.planned_lookup()
         if reset and self.shot_measures < MAX_MEASURES:
@@ -755,18 +797,50 @@ class LaneWriter:
                 self.anchored = False
                 self.depletion_trigger(ts, self.qubit.last_window(length, shelve))
             self.shot_measures += 1
+            self.windows_until = max(self.windows_until,
+                                     self.now(ts) + self.qubit.last_window(length, shelve))
             arrival = self.now(ts) + self.qubit.reset_span(length, shelve)
+            # A first result that needs no round arrives right after its window
+            self.arrival_from = self.now(ts) - self.slack + MEAS_LEAD - 1 + first \
+                + RESULT_LATENCY + ENGINE_LATENCY
             self.busy_until = max(self.busy_until, arrival + 8)
             return arrival
         # The barrier waits for the last window so the next segment measures freely
         self.anchored = False
         ts = max(self.stamp(), self.measure_free)
         self.emit(ts, "barrier")
+        self.arrival_from = self.now(ts) + 1 - self.slack
         return self.now(ts) + 1
 
-    def end_shot(self, stop):
+    def short_pair(self, draw, quiet):
+        """LRU measures, each followed by a plain window of 4 or 5 words that starts up to 3
+        cycles after it, after `quiet`. A plain window that ends at most 5 cycles after the LRU
+        window has its record deferred behind the LRU record. Now and then the second window
+        has the flag as well, or two more LRU windows come first, so more slots are pending."""
+        ts = max(self.earliest + draw.randint(0, 6), self.measure_free, self.quiet_start(quiet))
+        lru_count = 1 + (2 if draw.random() < SHORT_MORE_SLOTS_CHANCE else 0)
+        for _ in range(lru_count):
+            length = draw.choice(SHORT_LRU_LENGTHS)
+            self.quiet_measure(draw, ts, length, lru=True)
+            ts += length + draw.choice(SHORT_GAPS)
+        self.quiet_measure(draw, ts, draw.choice(SHORT_LENGTHS),
+                           lru=draw.random() < SHORT_SECOND_LRU_CHANCE)
+
+    def quiet_measure(self, draw, ts, length, lru):
+        self.emit_measure(ts, length, lru=lru)
+        self.window_ends(ts, length)
+        if lru and self.anchored and draw.random() < LRU_READY_LOW_CHANCE:
+            self.quiet_low.append(self.now(ts) + length + LRU_SLOT_DELAY)
+        self.shot_measures += 1
+        self.earliest = ts + 1
+        self.measure_free = ts + length + 4
+        self.busy_until = max(self.busy_until, self.now(ts) + length + RESULT_ARRIVAL + 8)
+
+    def end_shot(self, stop, pause=None):
+        """WAIT or STOP `pause` cycles after the lane's earliest timestamp, drawn here unless a
+        lane that ends its shot later has drawn it already."""
         # A lane that stops clears its entry, so a source of the round stops after the round
-        ts = self.stamp(10)
+        ts = self.stamp(10) if pause is None else self.earliest + pause
         if stop:
             ts = max(ts, self.stop_from - self.start - self.shift)
         self.emit(ts, "stop" if stop else "wait")
@@ -1303,6 +1377,21 @@ def generate(seed, build=None):
         illegal = {"shot": rng.randrange(shot_count - 2), "group": rng.choice(sorted(groups))}
         illegal["qubit"] = rng.choice(groups[illegal["group"]])
         illegal["kind"] = rng.choice(("opcode", "opcode", "reserved", "window", "runoff"))
+
+    # Short windows come last in their shot, once no other lane of the feedline can still
+    # sample. A restarted group runs its programs again from the second strobe after its halt,
+    # out of step with the others, so its lanes draw none
+    barred = set(groups[illegal["group"]]) if illegal else set()
+    if burst and burst["qubit"] in barred:
+        burst = None
+    tl = random.Random(f"short windows {seed}")
+    pairs = set()
+    if tl.random() < SHORT_CASE_CHANCE:
+        for _ in range(tl.randint(*SHORT_PAIRS)):
+            pairs.add((tl.randrange(shot_count), tl.randrange(count)))
+    pairs = {(shot, q) for shot, q in pairs if q not in barred}
+    quiet_ends = {}
+
     durations = []
     drive_low = []
     lookups = []
@@ -1317,6 +1406,10 @@ def generate(seed, build=None):
             lane.lead = lead.get(lane.qubit.index)
             lane.planned = plan is not None and ff.random() < FF_PLANNED_CHANCE
         ends = {}
+        pauses = {}
+        tails = {q for s, q in pairs if s == shot}
+        if burst and burst["shot"] == shot:
+            tails.add(burst["qubit"])
         # Lanes are written in random order, and a lane branches on measures of lanes written
         # before it whose T0 is still the strobe
         for group, members in sorted(groups.items(), key=lambda _: rng.random()):
@@ -1327,7 +1420,7 @@ def generate(seed, build=None):
                 for q in rng.sample(members, len(members)):
                     lane = lanes[q]
                     if segment > 0:
-                        lane.begin_segment(start, RELEASE_GAP)
+                        lane.begin_segment(start, RELEASE_GAP, slack)
                     if illegal and illegal["shot"] == shot and q == illegal["qubit"] \
                             and segment == 0:
                         if (lane.qubit.delay or 0) >= 24 and dp.random() < DEPLETION_HALT_CHANCE:
@@ -1341,15 +1434,39 @@ def generate(seed, build=None):
                     lane.written = shot
                 if segment < syncs:
                     start = max(arrivals) + BARRIER_LATENCY + 2
+                    slack = start - max(lanes[q].arrival_from for q in members) \
+                        - BARRIER_LATENCY - 2
             for q in members:
-                if burst and burst["shot"] == shot and burst["qubit"] == q \
-                        and len(lanes[q].words) + burst["count"] < DEPTH - 8:
-                    lanes[q].depletion_burst(burst["count"])
-                ends[q] = lanes[q].end_shot(stop=shot == shot_count - 1)
+                if q in tails:
+                    pauses[q] = rng.randint(0, 10)
+                else:
+                    ends[q] = lanes[q].end_shot(stop=shot == shot_count - 1)
             # Nobody branches on a group that halts in this shot
             if illegal and illegal["shot"] == shot and group == illegal["group"]:
                 for q in members:
                     lanes[q].anchors = []
+
+        # Short windows of each feedline, one lane after the other
+        for feedline in range(feedlines):
+            members = range(feedline * per_feedline, (feedline + 1) * per_feedline)
+            quiet = max(lanes[q].windows_until for q in members)
+            rerun = shot - illegal["shot"] - 2 if illegal else -1
+            if rerun >= 0:
+                quiet = max([quiet] + [lanes[q].history[rerun] for q in members if q in barred])
+            for q in tl.sample(sorted(tails & set(members)), len(tails & set(members))):
+                lane = lanes[q]
+                if burst and burst["shot"] == shot and burst["qubit"] == q:
+                    if len(lane.words) + burst["count"] < DEPTH - 8:
+                        lane.depletion_burst(burst["count"], quiet)
+                elif len(lane.words) + 8 < DEPTH - 8:
+                    lane.short_pair(tl, quiet)
+                if lane.windows_until > quiet:
+                    quiet = lane.windows_until
+                    quiet_ends[shot] = quiet
+                ends[q] = lane.end_shot(stop=shot == shot_count - 1, pause=pauses[q])
+        for lane in lanes:
+            lane.history.append(lane.windows_until)
+            drive_low.extend([lane.qubit.index, shot, port] for port in lane.quiet_low)
         durations.append(max(ends.values()) + STROBE_MARGIN)
         lookups.extend((shot, act, table, lane.qubit.index) for lane in lanes
                        for act, table in lane.lookups)
@@ -1383,18 +1500,30 @@ def generate(seed, build=None):
         durations = [period] * shot_count
 
     # Now and then a strobe comes while lanes still run, and they hold it. Every shot after it
-    # starts no later than planned, so only that one strobe moves
+    # starts no later than planned, so only that one strobe moves.
+    #
+    # The lanes that hold it run their shot late, and the others may begin theirs before the
+    # short windows at the end of the shot before are done. So a shot with short windows keeps
+    # its strobe, and an early strobe comes only after those of the shot before. A lost strobe
+    # leaves lanes a shot apart for the rest of the case, so it needs a case without short
+    # windows from its shot on. The draws are made anyway to keep the random sequence
     if source != "periodic" and shot_count > 1 and rng.random() < 0.3:
         shot = rng.randrange(1, shot_count)
-        offsets[shot] -= rng.randint(1, durations[shot - 1] // 3)
+        early = rng.randint(1, durations[shot - 1] // 3)
+        if shot - 1 in quiet_ends:
+            early = min(early, durations[shot - 1] - quiet_ends[shot - 1] - QUIET_GUARD)
+        held = early > 0 and shot not in quiet_ends
+        if held:
+            offsets[shot] -= early
 
         # A second strobe a few cycles later finds the first one still held and is lost, and
         # the lanes that lose it mark their next shot late. A soft shot is a timed write, so it
         # keeps further from the one before
-        if rng.random() < 0.5:
+        lose = rng.random() < 0.5
+        gap = (rng.randint(2, 12) if source == "external" else rng.randint(10, 14)) if lose else 0
+        if lose and held and not any(s >= shot for s in quiet_ends):
             extra = shot + 1
-            offsets.insert(extra, offsets[shot] + (rng.randint(2, 12) if source == "external"
-                                                   else rng.randint(10, 14)))
+            offsets.insert(extra, offsets[shot] + gap)
             durations.insert(extra, max(100, offsets[extra + 1] - offsets[extra])
                              if extra < len(offsets) - 1 else durations[shot])
             moved = lambda s: s + 1 if s >= extra else s
@@ -1479,15 +1608,15 @@ def generate(seed, build=None):
         case["qubits"][qubit]["boundaries"] = [[0, 0, 0], [0, 0, 0], [-1, -1, 100]]
         case["draw"][qubit] = {"ambiguous": 1.0}
 
-    # Another may mix ambiguous results with ground and leakage. Its boundary between ground and
-    # excited never votes for excited, so the excited tone, which is nearer leakage than ground and
-    # nearer excited than leakage, votes cyclically. The two fitted boundaries keep the margins
-    # of every other qubit's leakage
+    # Another may read every class, ambiguous among them, from the points and boundaries of
+    # mixed_boundaries. Its excited chance comes from a stream of its own
     if rng.random() < 0.4:
         qubit = rng.choice([q for q in range(count) if q not in chosen])
-        case["qubits"][qubit].update(angles=[0.0, 180.0, 90.0, 180.0],
-                                     boundaries=[[0, None, None], [0, None, None], [1, None, None]])
-        weights = [rng.uniform(0.2, 1.0), 0.0, rng.uniform(0.1, 0.5), rng.uniform(0.2, 1.0)]
+        case["qubits"][qubit].update(angles=list(MIXED_ANGLES), amplitudes=list(MIXED_AMPLITUDES))
+        case["qubits"][qubit]["boundaries"] = mixed_boundaries(case, qubit)
+        mixed = random.Random(f"mixed {seed}")
+        weights = [rng.uniform(0.2, 1.0), mixed.uniform(0.2, 1.0), rng.uniform(0.1, 0.5),
+                   rng.uniform(0.2, 1.0)]
         total = sum(weights)
         case["draw"][qubit] = {name: round(w / total, 3) for name, w in zip(STATES, weights)}
         chosen.append(qubit)
@@ -1650,6 +1779,25 @@ def generate(seed, build=None):
     return case
 
 
+def mixed_boundaries(case, qubit):
+    """Boundaries through the origin whose votes are cyclic in the sector of the ambiguous
+    point. Each one is normal to a point's integrated centre: excited over ground where the
+    leakage centre is not (v0), leakage over excited toward ground (v1) and leakage over ground
+    toward the ambiguous point (v2). Lines through the origin decide a window of any length
+    alike, since every centre grows with the length."""
+    setup = aq_tlm.qubit_setups(normalised(case))[qubit]
+    ground, _, leakage, ambiguous = aq_tlm.calibrate(
+        setup.freq, setup.phase, setup.tone.phase, setup.tone.points, setup.kernel_i,
+        setup.kernel_q, setup.shift, setup.kernel_words)
+    rows = [[], [], []]
+    for normal in (-leakage, ground, ambiguous):
+        scale = 32767 / max(abs(normal.real), abs(normal.imag))
+        rows[0].append(round(normal.real * scale))
+        rows[1].append(round(normal.imag * scale))
+        rows[2].append(0)
+    return rows
+
+
 def draw_decoder(dc, count, shot_count):
     """Decoder port settings and a TREADY pattern. Most cases serve most qubits, and a low span
     of up to 400 cycles fills the FIFO and the queues where results are dense."""
@@ -1706,6 +1854,8 @@ def features(case):
                     found.add("deplete reset" if entry[3] == "reset" else "deplete plain")
                     if entry[2] == MIN_WINDOW:
                         found.add("deplete burst")
+                elif entry[2] in SHORT_LENGTHS:
+                    found.add("short window")
                 if "shelve" in entry[3:]:
                     found.add("shelve reset" if entry[3] == "reset" else "shelve plain")
             elif entry[1] == "count" and entry[4] == DEPTH - 2:
@@ -1868,6 +2018,33 @@ def shelving_outcomes(case):
     return aq_shelve_corners.shelve_counts(phases, ends)
 
 
+def short_outcomes(case):
+    """What the model makes of a case's short windows and of its qubit with mixed outcomes, over
+    every run: windows of 4 or 5 words with and without the depletion flag, the plain records
+    deferred behind an LRU record, the short windows that another window of their feedline
+    overlaps (there should be none) and the mixed qubit's decisions by class."""
+    phases, ends = model_phases(case)
+    per_feedline = int(case["build"].split("x")[1])
+    mixed = [q for q, draw in case["draw"].items() if 0 < draw.get("ambiguous", 0) < 1]
+    names = ("short plain", "short deplete", "deferred", "short met",
+             *(f"mixed {state}" for state in STATES))
+    counts = dict.fromkeys(names, 0)
+    for model, end in zip(phases, ends):
+        windows = [w for w in model.windows if w.first < end]
+        for w in windows:
+            if w.length < 8 and not w.herald:
+                counts["short deplete" if w.deplete else "short plain"] += 1
+                counts["short met"] += any(
+                    o.qubit != w.qubit and o.qubit // per_feedline == w.qubit // per_feedline
+                    and o.first <= w.last and w.first <= o.last for o in model.windows)
+            if w.qubit in mixed and not w.abandoned:
+                counts[f"mixed {STATES[w.state]}"] += 1
+        counts["deferred"] += sum(
+            1 for r in model.records if r.kind == aq_tlm.KIND_MEASURE and r.window and r.cycle < end
+            and r.window.last + RESULT_LATENCY + 1 < r.cycle < r.window.last + FEEDBACK_LATENCY + 2)
+    return counts
+
+
 def depletion_outcomes(case):
     """What the model's readout channels make of a case, over every run: windows with the flag by
     kind, triggers at the port, dropped by a low ready or let out by a flush in their port cycle,
@@ -1929,13 +2106,18 @@ def main(argv=None):
                         help="run the model on the case and count what its readout channels do")
     parser.add_argument("--shelving", action="store_true",
                         help="run the model on the case and count its shelving events")
+    parser.add_argument("--short", action="store_true",
+                        help="run the model on the case and count its short windows, deferred "
+                             "records and the mixed qubit's classes")
     args = parser.parse_args(argv)
     if args.features:
         print(f"{args.seed}: " + ", ".join(features(generate(args.seed, args.build))))
         return 0
-    if args.tracking or args.depletion or args.shelving:
+    if args.tracking or args.depletion or args.shelving or args.short:
         case = generate(args.seed, args.build)
-        if args.shelving:
+        if args.short:
+            counts = short_outcomes(case)
+        elif args.shelving:
             counts = shelving_outcomes(case)
         else:
             counts = tracking_outcomes(case) if args.tracking else depletion_outcomes(case)

@@ -1462,7 +1462,7 @@ def generate(seed, build=None):
                     lane.short_pair(tl, quiet)
                 if lane.windows_until > quiet:
                     quiet = lane.windows_until
-                    quiet_ends[shot] = quiet
+                    quiet_ends[shot] = max(quiet_ends.get(shot, 0), quiet)
                 ends[q] = lane.end_shot(stop=shot == shot_count - 1, pause=pauses[q])
         for lane in lanes:
             lane.history.append(lane.windows_until)

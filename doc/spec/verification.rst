@@ -1196,8 +1196,8 @@ Random cases
 ``dv/model/aq_random.py`` writes a case from a seed. The features that came after release 1.0 draw
 from random streams of their own, seeded from the seed and the feature's name, so a new feature
 leaves the draws of the earlier ones as they were wherever its own choices do not move a timestamp or
-a shot's length. ``--features`` lists what a case holds, and ``--tracking``, ``--depletion`` and
-``--shelving`` run the model on it and count what the feature did.
+a shot's length. ``--features`` lists what a case holds, and ``--tracking``, ``--depletion``,
+``--shelving`` and ``--short`` run the model on it and count what the feature did.
 ``make sweep-random`` runs many seeds (1000 to 1199 unless SWEEP_SEEDS names others) in Verilator
 alone and writes one line per seed with its result and the model's count of its shelving events.
 
@@ -1217,8 +1217,8 @@ delay      share  what it gives
 A lane with the flag drains until the fault report of its last trigger, so the generator adds the
 delay to the time a shot takes. About one case in three ends a shot of one qubit with a burst of
 back-to-back 4-word windows at a long delay, and half of those bursts have 64 to 70 windows at a delay
-of 255, which keeps DEPLETION_PENDING triggers pending at once. These windows have no LRU flag, so a
-misdecided one changes only its own record. A restart that the generator draws moves, in 60% of the
+of 255, which keeps DEPLETION_PENDING triggers pending at once. The bursts are placed as the short
+windows described below. A restart that the generator draws moves, in 60% of the
 cases, into a span in which a trigger of its group is pending. An illegal word that halts a group
 follows a measure with the flag just as often where the delay is 24 or more, so that the halt comes
 after the window's last word and before its port cycle.
@@ -1245,6 +1245,50 @@ lead       share  what it gives
 255        10%    the longest lead
 1 to 255   20%    any lead
 ========== ====== ==================================================================
+
+Windows of 4 and 5 words are placed apart from the other lanes of their feedline. The model's tones
+of one feedline are orthogonal over every multiple of 32 samples, so a window of 8 words or more
+sees little of another qubit's window that overlaps it, but one of 16 or 20 samples can be moved
+across a boundary. The generator therefore writes every lane's shot first and then adds the short
+windows at its end. It takes the last word that any other lane of the feedline can still sample in
+the shot, counting herald rounds up to the retry limit, and opens the short windows 16 cycles after
+it, one lane after the other. A segment after a barrier or a reset can begin earlier than planned,
+by the difference between its group's latest and earliest release, and the short windows start
+that much later. Strobes that lanes hold would let one lane run behind the others, so a shot with
+short windows keeps its strobe, an early strobe comes only after the short windows of the shot
+before, and a lost strobe is drawn only where no shot from its own on has short windows. A group
+that an illegal word halts runs its programs again from the second strobe after the halt, out of
+step with the others, so its lanes draw no short windows and the other lanes keep theirs clear of
+what it runs.
+
+Half of the cases draw one to three short pairs from a stream of their own. A pair is an LRU measure
+of 4 to 24 words, with two more before it in 30% of the pairs, and a window of 4 or 5 words that
+starts 0 to 3 cycles after it and carries the LRU flag in a quarter of the pairs. A plain window
+that ends at most 5 cycles after the LRU window has its record deferred behind the LRU record, as in
+``lru_back_to_back``. ``--short`` runs the model and counts the short windows, the deferred plain
+records, the short windows that another window of their feedline overlaps (there must be none) and
+the decisions of the qubit with mixed outcomes by class.
+
+One qubit may read ambiguous throughout (about one case in three), and another one in 40% of the
+cases reads every class. Its three boundaries pass through the origin, so a window is decided by
+the direction of its result whatever its length, and their votes cut the plane into six sectors of
+60 degrees. In turn these read
+excited, ambiguous, ground, leakage, ambiguous and excited. Each boundary is normal to the
+integrated centre of one point, as follows:
+
+========== ============================ ===========================================
+boundary   vote                         normal to
+========== ============================ ===========================================
+0          excited over ground          the leakage centre, negated
+1          leakage over excited         the ground centre
+2          leakage over ground          the ambiguous centre
+========== ============================ ===========================================
+
+The points are sent at 0, 210, 60 and 120 degrees for ground, excited, leakage and ambiguous. Ground,
+leakage and ambiguous sit 30 degrees from their nearest boundary, and they are sent at an amplitude
+of 212 rather than 150, which gives them the margin of a point at 150 that is 45 degrees from its
+boundaries, as every other qubit's points are. The excited point lies on boundary 2, whose vote
+does not change its class, and 60 degrees from the other two.
 
 The decoder port draws from a stream of its own, so the earlier draws of a seed stay as they were.
 The port is enabled in 90% of the cases. Every qubit is in the mask with a chance of 80%, or all of

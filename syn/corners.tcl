@@ -33,6 +33,11 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay max -from [all_inputs] -group_count 40 \
     -endpoint_count 1 > $reports/${corner_stage}_setup_${corner}_inputs.rpt
 
+  # Every hold endpoint near the margin, with its startpoint, so that the routed slack of each can
+  # be set against the estimate after the clock tree
+  report_checks -corner $corner -path_delay min -format summary -slack_max 200 \
+    -group_count 10000000 -endpoint_count 1 > $reports/${corner_stage}_hold_${corner}_endpoints.rpt
+
   # Earliest and latest clock arrival at the registers, which the port clock's latency follows
   report_clock_latency -corner $corner -clock [get_clocks clk] \
     > $reports/${corner_stage}_clock_latency_${corner}.rpt

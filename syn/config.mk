@@ -49,15 +49,17 @@ export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SYN_DIR)/dont_use.tcl
 # Repair every violating endpoint, not only the worst few
 export TNS_END_PERCENT = 100
 
-# Hold repair margin. The 1 x 4 build's own clock tree is shorter than the full build's, whose
-# insertion delay the output clock carries, and detailed routing took up to 50 ps of hold slack from
-# its outputs, which no step repairs afterwards. Its repair therefore keeps 70 ps, while the full
-# build keeps 30 ps.
+# Hold repair margin. Detailed routing takes most hold slack at the ports and the macros' pins,
+# which get margins of their own in the repairs after the clock tree and after global route
+# (hold_margins.tcl), so the margin of every other path stays small.
 ifeq ($(PNR_BUILD),2x8)
 export HOLD_SLACK_MARGIN = 30
 else
-export HOLD_SLACK_MARGIN = 70
+export HOLD_SLACK_MARGIN = 20
 endif
+export PRE_CTS_TCL = $(SYN_DIR)/hold_margins.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_margins.tcl
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_margins_end.tcl
 
 # Hold is repaired again after the clock tree with a higher buffer limit, as in the full build
 export POST_CTS_TCL = $(SYN_DIR)/cts_corners.tcl

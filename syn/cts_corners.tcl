@@ -10,5 +10,8 @@ repair_timing -hold -setup_margin $::env(SETUP_SLACK_MARGIN) -hold_margin $::env
 detailed_placement
 report_design_area_metrics
 
+# Constraints' own hold uncertainty for the reports and the SDC of the step
+clear_hold_margins
+
 set corner_stage 4
 source [file join [file dirname [info script]] corners.tcl]

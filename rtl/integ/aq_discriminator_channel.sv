@@ -213,7 +213,8 @@ module aq_discriminator_channel
 
   // The active map changes only at a shot start or while the qubit is idle, when none of its
   // windows is in flight, so a copy taken every cycle always holds the map of the window's shot.
-  // The copy keeps the register block's wires out of the decision stage.
+  // The copy keeps the register block's wires out of the decision stage. The top checks the rule
+  // against the shelved windows in flight (a_shelve_map_in_flight).
   qstate_e [2**$bits(qstate_e)-1:0] map_q;
 
   always_ff @(posedge clk_i) begin

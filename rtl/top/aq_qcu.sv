@@ -463,6 +463,32 @@ module aq_qcu
       .result_o      (disc_result)
   );
 
+`ifdef AQ_ASSERTIONS_ON
+  // The discriminator decides a shelved window through its own copy of the qubit's shelve map, so
+  // the active map must not change between a shelved window's request and its decision. We count
+  // shelved requests against shelved decisions, and a flush drops every window in flight.
+  for (genvar q = 0; q < NumQubits; q++) begin : g_shelve_map_check
+    logic [7:0] in_flight_q;
+    logic requested;
+    logic decided;
+
+    assign requested = win_req[q] && win_req_data[q].tag.shelved;
+    assign decided = disc_valid[q] && disc_result[q].tag.shelved && in_flight_q != '0;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        in_flight_q <= '0;
+      end else if (member_halt[q]) begin
+        in_flight_q <= '0;
+      end else begin
+        in_flight_q <= in_flight_q + 8'(requested) - 8'(decided);
+      end
+    end
+
+    `AQ_ASSERT(a_shelve_map_in_flight, in_flight_q != '0 |-> $stable(shelve_map[q]), clk_i, rst_n)
+  end
+`endif
+
   // Feedback network
   aq_feedback #(
       .NUM_QUBITS(NumQubits)

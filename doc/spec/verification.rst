@@ -1183,7 +1183,15 @@ case                     what it shows
 ``shelve_track``         the tracker following the physical class while the records show the swapped one
 ``shelve_apply``         a map and pulse change applied in a shot, taken at the next shot start, and a
                          SHELVE write with a lead of 0 refused with SLVERR
+``shelve_apply_window``  APPLY written in exactly a cycle in which a shelved window is open, with the
+                         copy taken at the next shot start
 ======================== ================================================================================
+
+The discriminator decides a shelved window through its own copy of the qubit's shelve map, taken
+every cycle. The copy is exact because the active map changes only at a shot start or while the
+qubit is idle. ``aq_qcu`` checks this in every top-level case with ``a_shelve_map_in_flight``. For
+each qubit it counts shelved window requests against shelved decisions, clears the count on a
+flush, and asserts that the map is stable while the count is not zero.
 
 A herald's shelve never meets a lane trigger at the ports. The lane acts nothing after a MEASURE in
 reset mode until the group is released, and its member arrives only after the last herald's result,
@@ -1357,7 +1365,9 @@ own checks. A build error or a wall-clock time-out fails the target. The first r
 shot comparison of a feedforward lookup, which only ``ff_shot_behind`` catches, because a source's
 entry is cleared when its lane takes the next strobe. In that case the target group is a shot behind
 its source, and the source has already written its next shot's result under the same measure index
-when the target looks it up.
+when the target looks it up. The second row copies a qubit's configuration as soon as APPLY is
+written, so the shelve map can change while a shelved window is in flight. ``shelve_apply_window``
+catches it, both by the model's records and by ``a_shelve_map_in_flight`` (see Shelving cases).
 
 Netlist runs
 ~~~~~~~~~~~~

@@ -49,14 +49,11 @@ export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SYN_DIR)/dont_use.tcl
 # Repair every violating endpoint, not only the worst few
 export TNS_END_PERCENT = 100
 
-# Hold repair margin. Detailed routing takes most hold slack at the ports and the macros' pins,
-# which get margins of their own in the repairs after the clock tree and after global route
-# (hold_margins.tcl), so the margin of every other path stays small.
-ifeq ($(PNR_BUILD),2x8)
-export HOLD_SLACK_MARGIN = 30
-else
-export HOLD_SLACK_MARGIN = 20
-endif
+# Hold repair margin of every path but those to the outputs and the macros' pins, which get margins
+# of their own in the repairs after the clock tree and after global route (hold_margins.tcl).
+# Detailed routing took up to 12 ps from the registers that the repair had left within 5 ps of
+# their margin (make pnr).
+export HOLD_SLACK_MARGIN = 15
 export PRE_CTS_TCL = $(SYN_DIR)/hold_margins.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_margins.tcl
 export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_margins_end.tcl

@@ -66,5 +66,7 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corners.tcl
 
 export NUM_CORES ?= 4
 
-# Setup is repaired with 10 ps to spare, because routing took back up to 30 ps at the AXI4 write data
-export SETUP_SLACK_MARGIN = 10
+# Setup is repaired with 30 ps to spare. Routing took back up to 30 ps at the AXI4 write data, and
+# 17 to 26 ps on the input paths into the AXI4 write slice and the decoder port's slice, through
+# the chains of hold buffers that the repair puts in front of registers fed by input ports.
+export SETUP_SLACK_MARGIN = 30

@@ -49,15 +49,14 @@ export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SYN_DIR)/dont_use.tcl
 # Repair every violating endpoint, not only the worst few
 export TNS_END_PERCENT = 100
 
-# Hold repair margin. The 1 x 4 build's own clock tree is shorter than the full build's, whose
-# insertion delay the output clock carries, and detailed routing took up to 50 ps of hold slack from
-# its outputs, which no step repairs afterwards. Its repair therefore keeps 70 ps, while the full
-# build keeps 30 ps.
-ifeq ($(PNR_BUILD),2x8)
-export HOLD_SLACK_MARGIN = 30
-else
-export HOLD_SLACK_MARGIN = 70
-endif
+# Hold repair margin of every path but those to the outputs and the macros' pins, which get margins
+# of their own in the repairs after the clock tree and after global route (hold_margins.tcl).
+# Detailed routing took up to 12 ps from the registers that the repair had left within 5 ps of
+# their margin (make pnr).
+export HOLD_SLACK_MARGIN = 15
+export PRE_CTS_TCL = $(SYN_DIR)/hold_margins.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_margins.tcl
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_margins_end.tcl
 
 # Hold is repaired again after the clock tree with a higher buffer limit, as in the full build
 export POST_CTS_TCL = $(SYN_DIR)/cts_corners.tcl
@@ -67,5 +66,7 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corners.tcl
 
 export NUM_CORES ?= 4
 
-# Setup is repaired with 10 ps to spare, because routing took back up to 30 ps at the AXI4 write data
-export SETUP_SLACK_MARGIN = 10
+# Setup is repaired with 30 ps to spare. Routing took back up to 30 ps at the AXI4 write data, and
+# 17 to 26 ps on the input paths into the AXI4 write slice and the decoder port's slice, through
+# the chains of hold buffers that the repair puts in front of registers fed by input ports.
+export SETUP_SLACK_MARGIN = 30

@@ -89,3 +89,23 @@ bind aq_seq_lane aq_lane_play_props u_play_props (
     .play_valid_o   (play_valid_o),
     .ff_valid_o     (ff_valid_o)
 );
+
+bind aq_trace aq_trace_props #(
+    .NUM_QUBITS  (NUM_QUBITS),
+    .ENTRIES     (ENTRIES),
+    .SAMPLE_WIDTH(SAMPLE_WIDTH),
+    .SUM_WIDTH   (SUM_WIDTH)
+) u_trace_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .sample_i    (sample_i),
+    .tag_i       (tag_i),
+    .causes_i    (causes_i),
+    .flush_i     (flush_i),
+    .cfg_i       (cfg_i),
+    .status_o    (status_o),
+    .host_req_i  (host_req_i),
+    .host_addr_i (host_addr_i),
+    .host_rdata_o(host_rdata_o),
+    .host_error_o(host_error_o)
+);

@@ -12,4 +12,5 @@ dv/tb/tb_qcu.sv
 dv/props/aq_qcu_props.sv
 dv/props/aq_lane_play_props.sv
 dv/props/aq_track_props.sv
+dv/props/aq_trace_props.sv
 dv/props/aq_qcu_bind.sv

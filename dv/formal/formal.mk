@@ -1,10 +1,10 @@
-# Formal proofs of the nine key properties, and their deliberate test bugs
+# Formal proofs of the ten key properties, and their deliberate test bugs
 
 FORMAL_DIR = $(BUILD)/fv
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(words $(FORMAL_PROPERTIES))
 FORMAL_PROPERTIES := group_bound group_release discard stream_sequence feedback_latency signal_path \
-  feedforward tracker decoder_sequence
+  feedforward tracker decoder_sequence trace
 
 .PHONY: formal formal-bugs $(addprefix formal-run-,$(FORMAL_PROPERTIES)) \
   $(addprefix formal-bug-,$(FORMAL_PROPERTIES))
@@ -34,7 +34,7 @@ $(addprefix formal-bug-,$(FORMAL_PROPERTIES)): formal-bug-%:
 # harness carries the covers of properties 1 and 2. The feedback latency harness runs each cover
 # on its own, one after the other, and FORMAL_COVER_TIMEOUT applies to every run.
 FORMAL_COVERS := group_bound discard stream_sequence feedback_latency signal_path feedforward \
-  tracker decoder_sequence
+  tracker decoder_sequence trace
 FORMAL_COVER_TIMEOUT ?= 1800
 
 .PHONY: formal-cover $(addprefix formal-cover-,$(FORMAL_COVERS))

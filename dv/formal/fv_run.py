@@ -217,6 +217,33 @@ PROPERTIES = {
             "new": "assign pop = 1'b0;",
         }],
     },
+    "trace": {
+        "title": "10 trace sums",
+        "sby": "trace.sby",
+        "task": "prove",
+        "bug_task": "bug",
+        "files": [PKG, "rtl/lib/aq_ram_1p.sv", "rtl/trace/aq_trace_adder.sv", "rtl/trace/aq_trace.sv",
+                  "dv/props/aq_trace_props.sv", "dv/formal/fv_trace.sv"],
+        "bugs": [{
+            "key": "forward_sum_off",
+            "file": "rtl/trace/aq_trace_adder.sv",
+            "what": "a read ignores the word still being added",
+            "old": "      if (add_q && group_word_q == read_word_q) begin",
+            "new": "      if (1'b0) begin",
+        }, {
+            "key": "forward_buffer_off",
+            "file": "rtl/trace/aq_trace_adder.sv",
+            "what": "a read ignores the word in the write buffer",
+            "old": "end else if (buffer_valid_q && buffer_word_q == read_word_q) begin",
+            "new": "end else if (1'b0) begin",
+        }, {
+            "key": "buffer_dropped",
+            "file": "rtl/trace/aq_trace_adder.sv",
+            "what": "the write buffer drops the word it takes",
+            "old": "buffer_valid_q <= move || (buffer_valid_q && !write_buffer);",
+            "new": "buffer_valid_q <= 1'b0;",
+        }],
+    },
     "tracker": {
         "title": "8 tracked boundary sets",
         "sby": "tracker.sby",
@@ -292,6 +319,12 @@ DEPTHS = {
     # that holds the queues back
     "decoder_sequence": "10",
     "decoder_sequence_cover": "DECODER_FIFO_DEPTH + 5",
+    # a first window tested in step 2, after an arm written in step 1, and a second one back to
+    # back, both of the harness's longest (8 samples), BUSY through the last sample's step plus
+    # TRACE_ADD_DEPTH, and a read of their sums decided in the next step and answered in the one
+    # after
+    "trace": "2 + 2 * 8 + TRACE_ADD_DEPTH + 2",
+    "trace_cover": "2 + 2 * 8 + TRACE_ADD_DEPTH + 2",
     # induction lengths, long enough for every state that the helper invariants leave free to have
     # passed out of the pipelines
     "group_induction": "10",

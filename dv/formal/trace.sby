@@ -1,0 +1,26 @@
+[tasks]
+prove
+bug
+cover
+
+[options]
+prove: mode bmc
+prove: depth @DEPTH:trace@
+bug: mode bmc
+bug: depth @DEPTH:trace@
+cover: mode cover
+cover: depth @DEPTH:trace_cover@
+
+[engines]
+prove: smtbmc bitwuzla
+bug: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -I @INCLUDE@ -f files.f --top fv_trace
+prep -flatten -top fv_trace
+memory_map
+opt -full
+
+[files]
+files.f

@@ -72,6 +72,7 @@ module tb_cover
   localparam int unsigned StatusKindLow = 2;
   localparam int unsigned EpochLow = 72;
   localparam int unsigned AlarmBit = 80;
+  localparam int unsigned TraceDoneBit = 4;
 
   // Sampled values
   int opcode;
@@ -111,6 +112,10 @@ module tb_cover
   int shelve_event;
   int decoder_kind;
   int decoder_event;
+  int trace_outcome;
+  int trace_add;
+  int trace_bin;
+  int trace_event;
 
   covergroup opcodes;
     opcode: coverpoint opcode {
@@ -551,6 +556,49 @@ module tb_cover
   decoder_beats decoder_beats_seen = new();
   decoder_events decoder_events_seen = new();
 
+  // Trace averaging: capture outcomes, adds and bins at the trace unit's ports, the done
+  // interrupt at the host's
+  covergroup trace_outcomes;
+    outcome: coverpoint trace_outcome {
+      bins added = {1};
+      bins skipped = {2};
+      bins mismatch = {3};
+      bins full = {4};
+      bins tainted = {5};
+      bins invalid = {6};
+    }
+  endgroup
+
+  // Adds by the bin's first window and later ones, a read of a word that takes a newer copy than
+  // the RAM's, and a write that meets a read and waits in the write buffer
+  covergroup trace_adds;
+    add: coverpoint trace_add {
+      bins first_write = {1};
+      bins later_window = {2};
+      bins forwarding = {3};
+      bins write_buffer = {4};
+    }
+  endgroup
+
+  covergroup trace_bins;
+    added: coverpoint trace_bin {
+      bins bin0 = {0};
+      bins bin1 = {1};
+    }
+  endgroup
+
+  covergroup trace_events;
+    event_id: coverpoint trace_event {
+      bins done = {1};
+      bins done_interrupt = {2};
+    }
+  endgroup
+
+  trace_outcomes trace_outcomes_seen = new();
+  trace_adds trace_adds_seen = new();
+  trace_bins trace_bins_seen = new();
+  trace_events trace_events_seen = new();
+
   // Register addresses
   longint retry_addr[NumQubits];
   longint group_addr[NumQubits];
@@ -567,6 +615,7 @@ module tb_cover
   longint ring_base_low_addr;
   longint ring_base_high_addr;
   longint ring_size_addr;
+  longint int_status_addr;
   longint ff_pulse_addr[NumQubits];
   longint ff_ctrl_addr[FF_TABLES];
   longint ff_mask_addr[FF_TABLES];
@@ -630,6 +679,7 @@ module tb_cover
     ring_base_low_addr = tb_reg_addr("REG_RING_BASE_LO", 0, 0);
     ring_base_high_addr = tb_reg_addr("REG_RING_BASE_HI", 0, 0);
     ring_size_addr = tb_reg_addr("REG_RING_SIZE", 0, 0);
+    int_status_addr = tb_reg_addr("REG_INT_STATUS", 0, 0);
   end
 
   // Programmed state, as the host wrote it
@@ -1026,6 +1076,10 @@ module tb_cover
         snapped = read_snap.pop_front();
         table_access(addr, rdata_i, rresp_i, 1'b1);
         if (rresp_i == 2'b00) tracking_read(addr, rdata_i, snapped);
+        if (rresp_i == 2'b00 && addr == int_status_addr && rdata_i[TraceDoneBit]) begin
+          trace_event = 2;
+          trace_events_seen.sample();
+        end
         for (int q = 0; q < NumQubits; q++) begin
           if (rresp_i == 2'b00 && addr == lru_counter_addr[q] && rdata_i == '1 &&
               lru_loaded[q] + lru_taken[q] > longint'(32'hFFFF_FFFF)) begin
@@ -1459,6 +1513,81 @@ module tb_cover
   end
 
   always @(negedge rst_ni) reset_programmed();
+
+`ifndef NETLIST
+  // Trace unit, from its ports and from the adder's forwarding and write buffer, which no port
+  // shows. A count, skip, mismatch or taint shows in the status one cycle after its event, and a
+  // window that meets a full bin is told from the selected qubit's tag at the tap against the
+  // count of that cycle.
+  trace_status_t trace_status_q;
+  trace_cfg_t trace_cfg_q;
+  logic trace_tap_q;
+  logic trace_tap_bin_q;
+
+  always @(posedge clk_i) begin
+    trace_status_t status;
+    trace_cfg_t cfg;
+    window_tag_t tag;
+    status = tb_qcu.dut.u_trace.status_o;
+    cfg = tb_qcu.dut.u_trace.cfg_i;
+    if (!rst_ni) begin
+      trace_status_q <= '0;
+      trace_cfg_q <= '0;
+      trace_tap_q <= 1'b0;
+    end else begin
+      for (int b = 0; b < int'(TRACE_BINS); b++) begin
+        if (status.bin[b].count == trace_status_q.bin[b].count + 1'b1) begin
+          trace_outcome = 1;
+          trace_outcomes_seen.sample();
+          trace_bin = b;
+          trace_bins_seen.sample();
+          trace_add = trace_status_q.bin[b].count == '0 ? 1 : 2;
+          trace_adds_seen.sample();
+        end
+        trace_outcome = 0;
+        if (status.bin[b].skipped > trace_status_q.bin[b].skipped) trace_outcome = 2;
+        if (status.bin[b].mismatch > trace_status_q.bin[b].mismatch) trace_outcome = 3;
+        if (trace_outcome != 0) trace_outcomes_seen.sample();
+        if (status.bin[b].tainted > trace_status_q.bin[b].tainted) begin
+          trace_outcome = 5;
+          trace_outcomes_seen.sample();
+        end
+        if (status.bin[b].invalid && !trace_status_q.bin[b].invalid) begin
+          trace_outcome = 6;
+          trace_outcomes_seen.sample();
+        end
+      end
+      if (trace_tap_q && cfg.arm && trace_cfg_q.arm && (!trace_tap_bin_q || cfg.two_bins) &&
+          status.bin[trace_tap_bin_q].count == cfg.windows) begin
+        trace_outcome = 4;
+        trace_outcomes_seen.sample();
+      end
+      if (tb_qcu.dut.u_trace.u_adder.read_q &&
+          (tb_qcu.dut.u_trace.u_adder.add_q &&
+           tb_qcu.dut.u_trace.u_adder.group_word_q == tb_qcu.dut.u_trace.u_adder.read_word_q ||
+           tb_qcu.dut.u_trace.u_adder.sum_seen_q &&
+           tb_qcu.dut.u_trace.u_adder.sum_word_q == tb_qcu.dut.u_trace.u_adder.read_word_q ||
+           tb_qcu.dut.u_trace.u_adder.buffer_valid_q &&
+           tb_qcu.dut.u_trace.u_adder.buffer_word_q == tb_qcu.dut.u_trace.u_adder.read_word_q)) begin
+        trace_add = 3;
+        trace_adds_seen.sample();
+      end
+      if (tb_qcu.dut.u_trace.u_adder.move) begin
+        trace_add = 4;
+        trace_adds_seen.sample();
+      end
+      if (status.done && !trace_status_q.done) begin
+        trace_event = 1;
+        trace_events_seen.sample();
+      end
+      tag = tb_qcu.dut.u_trace.tag_i[cfg.qubit];
+      trace_tap_q <= tag.in_window && tag.first && tag.trace.capture;
+      trace_tap_bin_q <= tag.trace.bin;
+      trace_status_q <= status;
+      trace_cfg_q <= cfg;
+    end
+  end
+`endif
 
   // Corner cases that the ports cannot show, as the model found them in the case
   initial begin

@@ -228,14 +228,14 @@ PROPERTIES = {
             "key": "forward_sum_off",
             "file": "rtl/trace/aq_trace_adder.sv",
             "what": "a read ignores the word still being added",
-            "old": "      if (add_q && group_word_q == read_word_q) begin",
-            "new": "      if (1'b0) begin",
+            "old": "assign forward_add = add_q && group_word_q == read_word_q;",
+            "new": "assign forward_add = 1'b0;",
         }, {
             "key": "forward_buffer_off",
             "file": "rtl/trace/aq_trace_adder.sv",
             "what": "a read ignores the word in the write buffer",
-            "old": "end else if (buffer_valid_q && buffer_word_q == read_word_q) begin",
-            "new": "end else if (1'b0) begin",
+            "old": "assign forward_buffer = buffer_valid_q && buffer_word_q == read_word_q;",
+            "new": "assign forward_buffer = 1'b0;",
         }, {
             "key": "buffer_dropped",
             "file": "rtl/trace/aq_trace_adder.sv",

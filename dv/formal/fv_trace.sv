@@ -186,11 +186,10 @@ module fv_trace
   logic [3:0] seen_q;
   logic [3:0] answer_seen_q;
 
-  assign forward_sum = u_trace.u_adder.read_q && u_trace.u_adder.add_q
-      && u_trace.u_adder.group_word_q == u_trace.u_adder.read_word_q;
-  assign forward_buffer = u_trace.u_adder.read_q && u_trace.u_adder.buffer_valid_q
-      && u_trace.u_adder.buffer_word_q == u_trace.u_adder.read_word_q
-      && !(u_trace.u_adder.sum_seen_q && u_trace.u_adder.sum_word_q == u_trace.u_adder.read_word_q);
+  assign forward_sum = u_trace.u_adder.read_q
+      && (u_trace.u_adder.forward_add || u_trace.u_adder.forward_sum);
+  assign forward_buffer = u_trace.u_adder.read_q && !u_trace.u_adder.forward_add
+      && !u_trace.u_adder.forward_sum && u_trace.u_adder.forward_buffer;
   assign buffer_held = u_trace.u_adder.buffer_valid_q;
   assign both_done = status.done && cfg_q.two_bins && status.bin[1].count != '0;
 

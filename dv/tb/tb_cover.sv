@@ -1589,13 +1589,8 @@ module tb_cover
         trace_outcome = 4;
         trace_outcomes_seen.sample();
       end
-      if (tb_qcu.dut.u_trace.u_adder.read_q &&
-          (tb_qcu.dut.u_trace.u_adder.add_q &&
-           tb_qcu.dut.u_trace.u_adder.group_word_q == tb_qcu.dut.u_trace.u_adder.read_word_q ||
-           tb_qcu.dut.u_trace.u_adder.sum_seen_q &&
-           tb_qcu.dut.u_trace.u_adder.sum_word_q == tb_qcu.dut.u_trace.u_adder.read_word_q ||
-           tb_qcu.dut.u_trace.u_adder.buffer_valid_q &&
-           tb_qcu.dut.u_trace.u_adder.buffer_word_q == tb_qcu.dut.u_trace.u_adder.read_word_q)) begin
+      if (tb_qcu.dut.u_trace.u_adder.read_q && (tb_qcu.dut.u_trace.u_adder.forward_add ||
+          tb_qcu.dut.u_trace.u_adder.forward_sum || tb_qcu.dut.u_trace.u_adder.forward_buffer)) begin
         trace_add = 3;
         trace_adds_seen.sample();
       end

@@ -1,16 +1,18 @@
 Verification notes
 ------------------
 
-Nine properties carry the promises of this specification that a test can only sample: the group
+Ten properties carry the promises of this specification that a test can only sample: the group
 completion bound, the release of a group only once all of it is done, the discard bit, contiguous
 sequence numbers in the ring, the fixed latency of feedback and depletion triggers, the fixed latency of
 the signal path, the fixed latency of lane triggers and feedforward corrections, the rule that a tracked
 boundary set reaches the discriminator only at a shot start of its qubit and only with the qubit's
-current generation, and the decoder port's numbering, in which no beat is sent twice. Each is proved
+current generation, the decoder port's numbering, in which no beat is sent twice, and the sums of
+trace averaging, to which every sample of every captured window is added exactly once. Each is proved
 with SymbiYosys on the RTL as it is, in the smallest composition of units that carries it. Properties 1
 to 5 and 7 are also checked by concurrent assertions that are bound into ``aq_qcu`` for the top-level
-tests, the tracker's own assertions check the timing of property 8, and the decoder port's own
-assertions check the numbers and the order of its beats in every test. ``make formal`` runs the proofs
+tests, the tracker's own assertions check the timing of property 8, the decoder port's own
+assertions check the numbers and the order of its beats in every test, and the checker of property 10
+is bound into the trace unit in every test. ``make formal`` runs the proofs
 in parallel and prints one line per property. ``make formal-bugs`` runs every property again, once for
 each of its deliberate test bugs on a copy of the RTL that carries that bug, and reports whether it
 failed.
@@ -57,7 +59,7 @@ shadow of them. The deliberate test bugs and
 the covers run without the helper invariants (``FV_NO_HELPERS``), so a bug has to fail the property
 itself.
 
-Property 4 is a bounded model check, and so are the runs of the deliberate test bugs. A bounded proof
+Properties 4 and 10 are bounded model checks, and so are the runs of the deliberate test bugs. A bounded proof
 shows that no trace of up to its depth, counted in cycles from reset, violates the property. We choose
 each depth so that it holds the deepest sequence the property speaks of for the earliest start, and a
 cover of the same harness (``make formal-cover``) shows the step in which that sequence is first
@@ -119,6 +121,12 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
      - smtbmc bitwuzla
      - k = 2
      - all
+   * - 10 trace sums
+     - ``aq_trace`` (2 qubits, 8 entries per bin, 4-bit samples, 8-bit sums)
+     - smtbmc bitwuzla
+     - 26
+     - up to step 26, which holds two windows of 8 samples back to back in one bin and a read of
+       their sums (25)
 
 ``make formal`` runs all nine proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
 property 4. With FORMAL_JOBS=1 on an 8-core machine shared with other jobs (load 9 to 15) the run took
@@ -793,6 +801,70 @@ invariants. A drop that takes no number fails ``a_seq_step`` in step 8. A grant 
 the queue fills the queue while the harness counts it emptied, and fails ``a_drop_full`` in step 3.
 Without that check it sent the beat twice and failed ``a_once`` in step 5.
 
+Trace sums
+^^^^^^^^^^
+
+``aq_trace`` runs with two qubits, 8 entries per bin, 4-bit samples and 8-bit sums, so each bin has
+two RAM words and the RAM wrapper holds them in flops. Samples, causes, flushes, window tags, TRACE_CTRL
+writes and window reads are free within the assumptions below. The harness keeps TRACE_CTRL as the
+register block does, with the write checks of Host access, and instantiates the checker
+``dv/props/aq_trace_props.sv``, which the top-level tests bind into the unit as well. The checker has
+its own tap of every qubit, tests every window by the rules of Tap and capture test, and keeps a shadow
+of each bin: its counts, length and flags, and the I and Q sums of every entry, which the bin's first
+window writes and later windows add to. It asserts that:
+
+======== =======================================================================================
+check    assertion
+======== =======================================================================================
+sums     an accepted window read returns the shadow's sum of its entry, or 0 at or past the bin's
+         length or from an empty bin (``a_trace_read_sum``). Reads of an INVALID bin are not
+         compared.
+reads    a window read is refused exactly when the unit is armed and not done, or BUSY, in its
+         cycle 3 (``a_trace_read_refused``)
+counts   COUNT, the length, INVALID, TAINTED, SKIPPED and MISMATCH of each bin equal the shadow's
+         in every cycle (``a_trace_count``, ``a_trace_length``, ``a_trace_invalid``,
+         ``a_trace_tainted``, ``a_trace_skipped``, ``a_trace_mismatch``)
+status   ARMED, BUSY and DONE equal the shadow's in every cycle (``a_trace_armed``,
+         ``a_trace_busy``, ``a_trace_done``)
+RAM port in cycle 3 of an accepted read of a stored entry the RAM port carries one read, of
+         that entry's word, and in every other cycle the port is used only while the unit is
+         armed and not done, or BUSY (``a_trace_ram_host``, ``a_trace_ram_owner``)
+======== =======================================================================================
+
+The sums are seen only through the reads, which the unit accepts once BUSY is low. A sample that is
+lost, added twice or added to the wrong entry or bin, and a first window that adds to the RAM's old
+contents, all show as a wrong sum in a read after the window. The RAM checks are bound into the RAM
+wrapper and compare its port with the harness's view of the read. They are the only checks that are
+not in the checker, because the top-level tests cannot bind them to the trace unit's RAM alone.
+
+The assumptions are:
+
+* a qubit has one window at a time, of 4 to 8 samples, with first, last, index, length, flags and tag
+  as the converter interface gives them and the same over the window, back to back or apart, and a
+  herald window has no CAPTURE flag,
+* a flush of a qubit abandons its window, and the next cycle carries no sample of that qubit, because
+  the flush also clears the converter interface and the down-converter,
+* TRACE_CTRL changes only by writes that pass its checks, with its reset value 0x00011A00 after reset,
+* writes are at least 6 cycles apart and window reads at least 7, as Bus behaviour allows, and
+  neither comes in the reset cycle.
+
+The proof is bounded, at depth 26 with Bitwuzla. The first window can be tested in step 2, after an
+arm written in step 1, and two windows of 8 samples back to back keep the unit BUSY through step 23.
+Their read is decided in step 24 and answered in step 25. The proof took 254 seconds on the shared
+machine at a load of about 24, 126 of them for the last step, and each of the last five steps took 1.5
+to 3 times as long as the one before, so a deeper bound does not fit the time of ``make formal``. Yices took about twice as long at every step. The
+proof names no register of the unit, so it has no helper invariants and no k-induction.
+
+The covers are each seen through a later read of the sums that they touched: a read that takes the
+word still being added in step 17, the write buffer holding a word in step 18, a read that takes the
+word in the buffer in step 20, and both bins done in step 15 (``c_forward_sum``,
+``c_buffer_held``, ``c_forward_buffer`` and ``c_both_done``). These four name the adder's forwarding
+terms and its buffer register. Skipped, mismatched, tainted and INVALID windows and a refused read
+are reached in steps 2 to 6. The three deliberate test bugs run at the same depth, and each fails
+``a_trace_read_sum``: without forwarding from the word being added in step 18 (32 seconds), without
+forwarding from the buffer in step 21 (60 seconds), and with a buffer that drops its word in step 21
+(55 seconds).
+
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -800,7 +872,7 @@ The bugs below are deliberate test bugs. Each is applied by ``make formal-bugs``
 in a copy of one RTL file in the build folder, never in the product RTL, and each must make a bounded
 check of its property fail with a trace. Property 1 has two, property 5 has six, properties 7 and 9
 have two each and
-property 8 has three, each in a copy of its own. For the
+properties 8 and 10 have three, each in a copy of its own. For the
 unbounded proofs that check leaves out the helper invariants and runs to the depth given in the
 property's section.
 
@@ -826,6 +898,9 @@ property                         file                     deliberate test bug
 8 tracked boundary sets          ``aq_track_qubit.sv``    a pending set is applied one cycle after the shot start
 9 decoder beat sequence          ``aq_decoder_port.sv``   a drop is counted but takes no sequence number
 9 decoder beat sequence          ``aq_stream_stage.sv``   the arbiter moves a queue's beat without popping it
+10 trace sums                    ``aq_trace_adder.sv``    a read ignores the word still being added
+10 trace sums                    ``aq_trace_adder.sv``    a read ignores the word in the write buffer
+10 trace sums                    ``aq_trace_adder.sv``    the write buffer drops the word it takes
 ================================ ======================== =====================================================================
 
 Concurrent checks
@@ -880,6 +955,11 @@ property                         assertion
 ``dv/props/aq_lane_play_props.sv`` is bound into every lane and checks the lane's side of property
 7: each PLAY and FEEDFORWARD becomes its request exactly LANE_ISSUE_DEPTH after its act, and a lane
 acts at most one of them per cycle.
+
+``dv/props/aq_trace_props.sv`` is bound into the trace unit and holds the checker of property 10
+(see Trace sums above) at the built size: 1,024 entries per bin, 18-bit samples and 32-bit sums.
+Every top-level test therefore compares each accepted window read with the shadow's sum, and the
+trace status with the shadow's in every cycle.
 
 Functional bins
 ~~~~~~~~~~~~~~~
@@ -1054,6 +1134,36 @@ bin                                 taken from     hit by
 ``decoder_events``:                 model          ``decoder_sixteen``: 16 results in one cycle
 ``sixteen_results``
 =================================== ============== ===================================================
+
+The trace bins are taken where the unit shows its events: the outcomes, adds and bins from the trace
+unit's status and tap, and the interrupt from the register bus. Forwarding and the write buffer show
+at no port, because a wrong choice there only changes a sum, so those two bins read the adder's
+forwarding terms and its move into the buffer. The bins are:
+
+=================================== ============== ===================================================
+bin                                 taken from     hit by
+=================================== ============== ===================================================
+``trace_outcomes``: ``added``,      unit status    COUNT, SKIPPED, MISMATCH or TAINTED of a bin one
+``skipped``, ``mismatch``,                         higher than in the cycle before, or INVALID rising
+``tainted``, ``invalid``
+``trace_outcomes``: ``full``        unit tap       a window with CAPTURE of the selected qubit at the
+                                                   tap of an armed unit, in a bin of the run that
+                                                   already holds N windows
+``trace_adds``: ``first_write``,    unit status    a COUNT that rises from 0, or from 1 or more
+``later_window``
+``trace_adds``: ``forwarding``      adder          a RAM read that takes the word being added, the
+                                                   sum or the buffer instead of the RAM's answer
+``trace_adds``: ``write_buffer``    adder          a write that meets a read and moves into the
+                                                   buffer
+``trace_bins``: ``bin0``, ``bin1``  unit status    a window added to that bin
+``trace_events``: ``done``          unit status    DONE rising
+``trace_events``:                   register bus   an INT_STATUS read with bit 4 set
+``done_interrupt``
+=================================== ============== ===================================================
+
+The nineteen trace cases hit every trace bin (first_write 70 times, later_window 79, forwarding 75,
+write_buffer 5, full 13, invalid 2, mismatch 1, skipped 12, tainted 3, done 40 and done_interrupt 17
+in ``make coverage`` on those cases alone).
 
 Decoder port cases
 ~~~~~~~~~~~~~~~~~~

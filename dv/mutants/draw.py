@@ -85,9 +85,11 @@ CONTROL_FILES = {
     "rtl/regs/aq_regs_global.sv",
     "rtl/regs/aq_regs_qubit.sv",
     "rtl/regs/aq_regs_ram.sv",
+    "rtl/regs/aq_regs_trace.sv",
     "rtl/track/aq_tracker.sv",
     "rtl/track/aq_track_boundary.sv",
     "rtl/track/aq_track_qubit.sv",
+    "rtl/trace/aq_trace.sv",
 }
 
 # Test meant to catch a fault in each file: the unit test that holds the module, else a top case
@@ -119,6 +121,8 @@ TESTS = {
     "rtl/lib/aq_skid.sv": "test-stream-sim",
     "rtl/stream/aq_decoder_port.sv": "test-decoder-sim",
     "rtl/top/aq_qcu.sv": "test-top-plain_all-sim",
+    "rtl/trace/aq_trace.sv": "test-trace-sim",
+    "rtl/trace/aq_trace_adder.sv": "test-trace-sim",
 }
 TEST_BY_FOLDER = {
     "rtl/regs/": "test-regs-sim",

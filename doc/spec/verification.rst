@@ -1524,6 +1524,30 @@ M118 survived ``plain_all``, the case that the draw names for the top, because t
 SHELVE flag and the map is wired only in ``aq_qcu``. Its row now names ``shelve_plain``, which measures
 shelved windows under maps other than the reset map and catches it. None of these rows is waived.
 
+The rows of the trace averaging draw ran against the RTL of the feature, each against the test it
+was drawn with:
+
+==== ====================================================== ============================= ======
+row  fault                                                  test                          result
+==== ====================================================== ============================= ======
+M119 a disarm writes every field, other writes only ARM     ``test-regs-sim``             killed
+M120 a TRACE_CTRL write sets QUBIT to 0                     ``test-regs-sim``             killed
+M121 the tap loads only in cycles without an input          ``test-trace-sim``            killed
+M122 the entry counter steps only outside window samples    ``test-trace-sim``            killed
+M123 BUSY stuck low in the status                           ``test-trace-sim``            killed
+M124 the collecting group loads only without a sample       ``test-trace-sim``            killed
+M125 a group's word and fresh flag load in every cycle but  ``test-trace-sim``            killed
+     that of its first sample
+M126 reset sets the add stage instead of clearing it        ``test-trace-sim``            killed
+M127 a closed group loads in every cycle but its closing    ``test-trace-sim``            killed
+     one
+M128 every closing group adds to zero, not only a fresh one ``test-trace-sim``            killed
+==== ====================================================== ============================= ======
+
+None of the ten rows is waived. M122, M125 and M126 fail the unit's own assertions, the two register
+rows the register test's read-back of TRACE_CTRL, and the others the unit test's checks of BUSY and of
+window reads against its reference.
+
 Deliberate simulation test bugs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -128,8 +128,8 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
      - up to step 26, which holds two windows of 8 samples back to back in one bin and a read of
        their sums (25)
 
-``make formal`` runs all nine proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
-property 4. With FORMAL_JOBS=1 on an 8-core machine shared with other jobs (load 9 to 15) the run took
+``make formal`` runs all ten proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
+the longest, property 4 or property 10. With FORMAL_JOBS=1 on an 8-core machine shared with other jobs (load 9 to 15) the run took
 17.1 minutes, and the proofs took 116, 97, 19, 435, 169, 138, 37 and 8 seconds in the order of the
 table. Property 4 took 243 seconds at its earlier depth of 22, and its last step alone now takes about
 four minutes. ``make formal-bugs`` took 10.8 minutes in the same way, 7.5 of them for the three bugs of
@@ -850,9 +850,10 @@ The assumptions are:
 
 The proof is bounded, at depth 26 with Bitwuzla. The first window can be tested in step 2, after an
 arm written in step 1, and two windows of 8 samples back to back keep the unit BUSY through step 23.
-Their read is decided in step 24 and answered in step 25. The proof took 254 seconds on the shared
-machine at a load of about 24, 126 of them for the last step, and each of the last five steps took 1.5
-to 3 times as long as the one before, so a deeper bound does not fit the time of ``make formal``. Yices took about twice as long at every step. The
+Their read is decided in step 24 and answered in step 25. The proof took 254 and 202 seconds in two
+runs on the shared machine, at loads of about 24 and 10 to 20, and the last step took about half of
+that. Each of the last five steps took 1.5 to 3 times as long as the one before, so a deeper bound
+does not fit the time of ``make formal``. Yices took about twice as long at every step. The
 proof names no register of the unit, so it has no helper invariants and no k-induction.
 
 The covers are each seen through a later read of the sums that they touched: a read that takes the

@@ -102,7 +102,8 @@ SLVERR   RING_BASE_LO, RING_BASE_HI or RING_SIZE write while the stream is enabl
 SLVERR   RING_SIZE value outside 12 to 24
 SLVERR   SHELVE write with a shelve lead below SHELVE_LEAD_MIN
 SLVERR   TRACE_CTRL write refused by the trace unit's rules (see Trace averaging)
-SLVERR   trace window read while the trace unit is not idle in the read's cycle 3
+SLVERR   trace window read while the trace unit is not idle in the read's cycle 3, or of a bin
+         whose INVALID bit is set
 DECERR   no register at the address, or a qubit or group index the build does not have
 ======== =======================================================================================
 

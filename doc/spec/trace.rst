@@ -73,8 +73,9 @@ sample's tap cycle T(L - 1). A stopped window (below) never counts in TAINTED.
 
 A halt of the selected qubit's group in cycle h, or the flush of its restart, stops a captured window
 that is being added: no sample with T(n) > h is added, and if T(0) <= h < T(L - 1) the bin's sticky
-INVALID bit is set at the end of h. The window stays counted. Once INVALID is set the bin's entries are
-not defined until the next arm, and the host must discard the run. A window with T(0) > h is flushed
+INVALID bit is set at the end of h. The window stays counted. Once INVALID is set the bin's entries hold
+unequal numbers of windows until the next arm, so window reads of the bin are refused and the host must
+discard the run. A window with T(0) > h is flushed
 before its test and counts nowhere.
 
 RAM and write buffer
@@ -155,7 +156,8 @@ RAM window writes.
 A window read follows the RAM window timing of Bus behaviour, and the unit decides it in cycle 3 of the
 read, the cycle in which it would use the RAM. The unit is idle in that cycle when it is not armed or
 the run is done, and BUSY is low. An idle unit returns the entry with OKAY, and a busy or armed one
-refuses the read (SLVERR, data 0). Windows use the RAM only while the unit is armed or BUSY, so a read
+refuses the read (SLVERR, data 0). A read of a bin whose INVALID bit is set is refused in the same way,
+and it does not reach the RAM. Windows use the RAM only while the unit is armed or BUSY, so a read
 never shares a RAM cycle with a capture.
 
 Host and hardware meetings

@@ -546,8 +546,8 @@ class TraceUnit:
         if not shot.idle():
             return 0, 0xFFFFFFFF, RESP_SLVERR
         if invalid:
-            # The entries of a bin that a flush left INVALID are not defined until the next arm
-            return 0, 0, RESP_OKAY
+            # A flush left the bin's entries with unequal numbers of windows, so they are refused
+            return 0, 0xFFFFFFFF, RESP_SLVERR
         if access.element >= length:
             return 0, 0xFFFFFFFF, RESP_OKAY
         sums = self.sums[access.index][version][0 if name == "TRACE_I" else 1]

@@ -271,8 +271,8 @@ module aq_trace_props
       answer_q <= read_q;
     end
     read_addr_q       <= host_addr_i;
-    answer_accept_q   <= read_accept;
-    answer_checked_q  <= read_accept && !invalid_now[read_bin];
+    answer_accept_q   <= read_accept && !invalid_q[read_bin];
+    answer_checked_q  <= read_accept && !invalid_q[read_bin];
     answer_expected_q <= read_expected;
   end
 

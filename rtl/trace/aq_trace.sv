@@ -326,7 +326,7 @@ module aq_trace
   logic [        WordWidth-1:0] host_word;
 
   assign host_idle  = !(cfg_i.arm && !done) && !busy;
-  assign host_read  = host_req_q && host_idle;
+  assign host_read  = host_req_q && host_idle && !bin_q[host_bin].invalid;
   assign host_bin   = host_addr_q[TRACE_ADDR_WIDTH-1];
   assign host_entry = host_addr_q[TRACE_ENTRY_WIDTH:1];
 
@@ -338,7 +338,7 @@ module aq_trace
     end else begin
       host_req_q    <= host_req_i;
       host_answer_q <= host_read;
-      host_error_q  <= host_req_q && !host_idle;
+      host_error_q  <= host_req_q && !host_read;
     end
   end
 

@@ -366,7 +366,7 @@ module trace_tb;
       read_entry = int'(read_addr[TRACE_ENTRY_WIDTH:1]);
       read_bin = int'(read_addr[TRACE_ENTRY_WIDTH+1]);
       answer_due = 1'b1;
-      answer_error = (cfg.arm && !done) || busy;
+      answer_error = (cfg.arm && !done) || busy || ref_invalid[read_bin];
       if (answer_error) begin
         reads_refused++;
         answer_check_data = 1'b1;
@@ -377,7 +377,7 @@ module trace_tb;
           answer_check_data = 1'b1;
           answer_data = 0;
         end else begin
-          answer_check_data = !ref_invalid[read_bin];
+          answer_check_data = 1'b1;
           answer_data = ref_sum[read_bin][read_entry][read_half];
         end
       end

@@ -806,7 +806,8 @@ module lane_tb;
   endfunction
 
   function automatic longint meas_data(int length, meas_mode_e mode, int index, bit lru = 1'b0,
-                                       bit deplete = 1'b0, bit shelve = 1'b0);
+                                       bit deplete = 1'b0, bit shelve = 1'b0, bit capture = 1'b0,
+                                       bit bin = 1'b0);
     meas_req_t request;
     check_field("length", longint'(length), WINDOW_LEN_WIDTH);
     check_field("index", longint'(index), MEAS_INDEX_WIDTH);
@@ -816,6 +817,8 @@ module lane_tb;
         lru: lru,
         shelve: shelve,
         deplete: deplete,
+        capture: capture,
+        bin: bin,
         index: MEAS_INDEX_WIDTH'(index)
     };
     return longint'(request);
@@ -1326,13 +1329,16 @@ module lane_tb;
     illegal_run("reserved_play", encode(OP_PLAY, 15, 21'h0200), HALT_RESERVED);
     illegal_run("reserved_wait", encode(OP_WAIT, 15, 21'h0020), HALT_RESERVED);
     illegal_run("reserved_barrier", encode(OP_BARRIER, 15, 21'h100000), HALT_RESERVED);
-    illegal_run("reserved_measure", raw_measure(bit_at(15), 64), HALT_RESERVED);
+    illegal_run("reserved_measure", raw_measure(bit_at(MEASURE_BIN_BIT + 1), 64), HALT_RESERVED);
     illegal_run("reserved_measure_top", raw_measure(bit_at(20), 64), HALT_RESERVED);
-    flags = bit_at(MEASURE_SHELVE_BIT) | bit_at(15);
+    flags = bit_at(MEASURE_SHELVE_BIT) | bit_at(MEASURE_BIN_BIT + 1);
     illegal_run("measure_shelve_reserved", raw_measure(flags, 64), HALT_RESERVED);
-    // A reserved bit is found before the window length, and the LRU, SHELVE and DEPLETE flags
-    // leave the length check
-    illegal_run("measure_reserved_window_3", raw_measure(bit_at(15), 3), HALT_RESERVED);
+    // A reserved bit is found before the window length, and the LRU, SHELVE, DEPLETE, CAPTURE and
+    // BIN flags leave the length check
+    illegal_run("measure_reserved_window_3", raw_measure(bit_at(MEASURE_BIN_BIT + 1), 3),
+                HALT_RESERVED);
+    illegal_run("measure_capture_bin_window_3",
+                raw_measure(bit_at(MEASURE_CAPTURE_BIT) | bit_at(MEASURE_BIN_BIT), 3), HALT_WINDOW);
     illegal_run("measure_shelve_window_3", raw_measure(bit_at(MEASURE_SHELVE_BIT), 3),
                 HALT_WINDOW);
     illegal_run("measure_all_flags_reset_window_1025",

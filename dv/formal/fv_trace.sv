@@ -169,7 +169,7 @@ module fv_trace
   logic [WordWidth-1:0] ram_host_word;
   logic                 ram_capture;
 
-  assign ram_host = u_props.read_q && u_props.read_accept;
+  assign ram_host = u_props.read_q && u_props.read_accept && !u_props.invalid_q[u_props.read_bin];
   assign ram_host_stored = ram_host && u_props.count_now[u_props.read_bin] != '0
       && 32'(u_props.read_entry) < 32'(u_props.length_now[u_props.read_bin]);
   assign ram_host_word = WordWidth'(32'(u_props.read_bin) * ENTRIES / TRACE_WORD_ENTRIES

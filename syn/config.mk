@@ -51,8 +51,8 @@ export TNS_END_PERCENT = 100
 
 # Hold repair margin of every path but those to the outputs and the macros' pins, which get margins
 # of their own in the repairs after the clock tree and after global route (hold_margins.tcl).
-# Detailed routing took up to 12 ps from the registers that the repair had left within 5 ps of
-# their margin (make pnr).
+# Detailed routing took at most 7 to 12 ps from the registers that the repair had left within 5 ps
+# of their margin, in two layouts (make pnr).
 export HOLD_SLACK_MARGIN = 15
 export PRE_CTS_TCL = $(SYN_DIR)/hold_margins.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_margins.tcl

@@ -1,6 +1,6 @@
 # Hold margins of the repairs after the clock tree and after global route
 
-# Detailed routing took up to 52 ps of hold slack at the outputs and 45 ps at the macros' pins
+# Detailed routing took up to 54 ps of hold slack at the outputs and 47 ps at the macros' pins
 # that the repair had left close to their margin, against 12 ps at the registers (make pnr), so
 # these paths get a margin of their own on top of the flow's HOLD_SLACK_MARGIN. The inputs need
 # none, because the input clock carries the slow corner's insertion delay and their hold slack stays

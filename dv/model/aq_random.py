@@ -14,6 +14,7 @@ import yaml
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import aq_tlm  # noqa: E402
+import aq_trace  # noqa: E402
 import aq_depletion_corners  # noqa: E402
 import aq_shelve_corners  # noqa: E402
 import aq_track  # noqa: E402
@@ -53,9 +54,8 @@ RECOVERY_SPAN = 3000
 
 # Operand bits of each opcode that must be 0. The table form of ADVANCE and FEEDFORWARD have
 # reserved bits of their own
-MEASURE_DEPLETE_BIT = PKG["MEASURE_DEPLETE_BIT"]
-MEASURE_SHELVE_BIT = PKG["MEASURE_SHELVE_BIT"]
-RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: range(MEASURE_DEPLETE_BIT + 1, 21),
+MEASURE_BIN_BIT = PKG["MEASURE_BIN_BIT"]
+RESERVED_BITS = {0: range(1, 21), 1: range(9, 21), 2: range(MEASURE_BIN_BIT + 1, 21),
                  5: range(0, 21), 6: range(13, 21)}
 ADVANCE_TABLE_RESERVED = (2, 3)
 FEEDFORWARD_RESERVED = (2, 3, *range(8, 18))
@@ -181,6 +181,33 @@ SHORT_MORE_SLOTS_CHANCE = 0.3
 # tones are not orthogonal over 16 or 20 samples. Such windows open this many cycles after the
 # last word that any other lane of the feedline can still sample in that shot
 QUIET_GUARD = 16
+
+# Chances of the trace averaging draws, from a stream of their own. Every lane flags some of
+# its measures, and the unit takes those of the selected qubit alone
+TRACE_CASE_CHANCE = 0.65
+TRACE_CAPTURE_CHANCE = 0.5
+TRACE_BIN_CHANCE = 0.4
+TRACE_RUNS = (1, 4)
+TRACE_OTHER_QUBIT_CHANCE = 0.2
+TRACE_TWO_BINS_CHANCE = 0.5
+TRACE_SMALL_N_CHANCE = 0.7
+TRACE_BAD_SETTINGS_CHANCE = 0.15
+TRACE_DISARM_CHANCE = 0.8
+TRACE_PROBES = (0, 3)
+TRACE_STOPPED_CHANCE = 0.6
+TRACE_OVERRANGE_CHANCE = 0.3
+TRACE_SKIPS = (("reset", 0.25), ("state", 0.15), ("none", 0.3), ("any", 0.3))
+TRACE_SKIP_RESET = aq_trace.RESET_SETTINGS.skip
+TRACE_STATE_CAUSE = 1 << aq_trace.CAUSE_BITS.index("state")
+TRACE_TAP = PKG["TRACE_TAP_LATENCY"]
+TRACE_ADD_DEPTH = PKG["TRACE_ADD_DEPTH"]
+TRACE_MAX_WINDOWS = PKG["TRACE_MAX_WINDOWS"]
+
+# Cycles between the timed accesses of one cluster, since a timed line takes 8 cycles of the
+# script, and the cycles kept free around a cluster. The spans of the other accesses hold
+# their own guard already
+TRACE_ACCESS_GAP = 10
+TRACE_GUARD = 12
 
 # Points of the qubit with mixed outcomes: three pairwise boundaries through the origin cut the
 # plane into six sectors of 60 degrees, read as excited, ambiguous, ground, leakage, ambiguous and
@@ -917,13 +944,13 @@ def emit_illegal(rng, lane, kind):
 
 
 def reserved_bit(rng, opcode):
-    """A reserved bit of the opcode. MEASURE draws from bits 13 to 20 as it did before SHELVE
-    and DEPLETE took bits 13 and 14, and gives bit 15 in their place, so that every seed keeps its
-    later draws and its halt."""
+    """A reserved bit of the opcode. MEASURE still draws from bits 13 to 20, as it did before
+    the flags took bits 13 to 16, and moves a flag bit up by four, so that every seed keeps its
+    later draws and halts on bits 17 to 20."""
     if opcode != 2:
         return rng.choice(RESERVED_BITS[opcode])
     bit = rng.choice(range(13, 21))
-    return MEASURE_DEPLETE_BIT + 1 if bit in (MEASURE_SHELVE_BIT, MEASURE_DEPLETE_BIT) else bit
+    return bit + 4 if bit <= MEASURE_BIN_BIT else bit
 
 
 def partition_groups(rng, count):
@@ -1720,15 +1747,15 @@ def generate(seed, build=None):
     # where a copy may meet an idle lane, keep out of them
     tr = random.Random(f"tracking {seed}")
     tracked = draw_tracking(tr, case, lanes, chosen, shot_count)
+    plan = BusPlan(offsets)
+    for cycle in cycles:
+        plan.take(cycle - TIMED_GUARD, cycle + TIMED_GUARD)
+    for cycle in patched:
+        plan.take(cycle - 80, cycle + 80)
+    if cut is not None:
+        plan.take(cut - 300, cut + 150)
+    plan.take(-(1 << 30), offsets[1] if recover else offsets[0] + 20)
     if tracked:
-        plan = BusPlan(offsets)
-        for cycle in cycles:
-            plan.take(cycle - TIMED_GUARD, cycle + TIMED_GUARD)
-        for cycle in patched:
-            plan.take(cycle - 80, cycle + 80)
-        if cut is not None:
-            plan.take(cut - 300, cut + 150)
-        plan.take(-(1 << 30), offsets[1] if recover else offsets[0] + 20)
         blocked = {q for command in kept for q in groups[command[2]]}
         if illegal:
             blocked |= set(groups[illegal["group"]])
@@ -1776,7 +1803,232 @@ def generate(seed, build=None):
         clear_pulse(patch[4], qubits[patch[2]])
 
     case["decoder"] = draw_decoder(random.Random(f"decoder {seed}"), count, len(offsets))
+
+    # Trace averaging goes last, so a seed without it keeps its case
+    draw_trace(random.Random(f"trace {seed}"), case, plan, durations)
     return case
+
+
+def program_words(words):
+    return words.values() if isinstance(words, dict) else words
+
+
+def trace_skip(tc):
+    kind = tc.choices([name for name, _ in TRACE_SKIPS], [weight for _, weight in TRACE_SKIPS])[0]
+    if kind == "reset":
+        return TRACE_SKIP_RESET
+    if kind == "state":
+        return TRACE_SKIP_RESET | TRACE_STATE_CAUSE
+    if kind == "none":
+        return 0
+    return tc.getrandbits(len(aq_trace.CAUSE_BITS))
+
+
+def trace_settings(tc, qubit):
+    if tc.random() < TRACE_SMALL_N_CHANCE:
+        windows = tc.randint(1, 4)
+    else:
+        windows = tc.choice((tc.randint(5, 60), TRACE_MAX_WINDOWS))
+    return {"arm": 1, "two_bins": int(tc.random() < TRACE_TWO_BINS_CHANCE), "qubit": qubit,
+            "skip": trace_skip(tc), "windows": windows}
+
+
+def bad_settings(tc, settings, count):
+    """Settings that a disarmed unit refuses: N of 0 or above the limit, or an absent qubit."""
+    bad = dict(settings)
+    if count < PKG["MAX_QUBITS"] and tc.random() < 0.5:
+        bad["qubit"] = tc.randrange(count, PKG["MAX_QUBITS"])
+    else:
+        bad["windows"] = tc.choice((0, tc.randint(TRACE_MAX_WINDOWS + 1, (1 << 15) - 1)))
+    return bad
+
+
+def trace_read(register, index=0, element=0):
+    return ["rd@", register, index, element, "auto", 0xFFFFFFFF, "auto"]
+
+
+def trace_probe(tc, settings, lengths):
+    """One timed access of a run: a status, count or window read, or a write."""
+    kind = tc.choices(("status", "count", "event", "window", "again", "disarm"),
+                      (0.2, 0.2, 0.1, 0.3, 0.1, 0.1))[0]
+    index = tc.choice(aq_trace.Settings.unpack(aq_trace.settings_word(settings)).bins())
+    if kind == "status":
+        return trace_read("TRACE_STATUS")
+    if kind == "count":
+        return trace_read("TRACE_COUNT", index)
+    if kind == "event":
+        return trace_read(tc.choice(aq_trace.BIN_REGISTERS[1:]), index)
+    if kind == "window":
+        return trace_read(tc.choice(("TRACE_I", "TRACE_Q")), index, tc.randrange(tc.choice(lengths)))
+    if kind == "again":
+        return ["trace_ctrl@", dict(settings, windows=tc.randint(1, 8))]
+    return ["trace_ctrl@", dict(settings, arm=0)]
+
+
+def cluster_fits(plan, start, size, end):
+    last = start + (size - 1) * TRACE_ACCESS_GAP
+    return 0 <= start and last <= end and plan.free(start - TRACE_GUARD, last + TRACE_GUARD)
+
+
+def place_cluster(plan, start, accesses, host, end):
+    """Timed accesses TRACE_ACCESS_GAP apart from `start`, if the bus is free around them.
+    Returns the cycle of the last one."""
+    if not cluster_fits(plan, start, len(accesses), end):
+        return None
+    last = start + (len(accesses) - 1) * TRACE_ACCESS_GAP
+    plan.take(start - TRACE_GUARD, last + TRACE_GUARD)
+    for number, access in enumerate(accesses):
+        host.append([*plan.position(start + number * TRACE_ACCESS_GAP), *access])
+    return last
+
+
+def free_start(tc, plan, low, high, size, end):
+    """A random start between `low` and `high` where a cluster of `size` accesses fits."""
+    if high < low:
+        return None
+    for _ in range(12):
+        start = tc.randint(low, high)
+        if cluster_fits(plan, start, size, end):
+            return start
+    return None
+
+
+def draw_trace(tc, case, plan, durations):
+    """CAPTURE and BIN flags on measures, and runs of the trace unit that timed accesses arm,
+    probe and disarm, with the model run twice beforehand to aim them. Neither the flags nor
+    the unit change any other path, so the first run gives the tap cycles of the flagged
+    windows and the second the windows that the drawn runs capture.
+
+    A run selects the qubit with the most flagged windows, another one now and then, or one
+    whose window a halt or restart will stop. It arms ahead of one of the qubit's next windows,
+    at times after a write with settings that the unit refuses or before another arm that
+    finds it armed, and ends with count reads, mostly a disarm, and window reads of the sums.
+    Probes then aim at the windows being added, and an overrange now and then at their words.
+    The model answers every access."""
+    if tc.random() >= TRACE_CASE_CHANCE:
+        return
+    programs = case["programs"]
+    count = len(case["qubits"])
+    per_feedline = int(case["build"].split("x")[1])
+    for q in sorted(programs):
+        for entry in program_words(programs[q]):
+            if entry[1] == "measure" and tc.random() < TRACE_CAPTURE_CHANCE:
+                entry.append("capture")
+                if tc.random() < TRACE_BIN_CHANCE:
+                    entry.append("bin")
+    case["averaging"] = {}
+
+    # Tap cycles of the flagged windows, in cycles from the first strobe
+    model = aq_tlm.simulate(normalised(case), {})
+    base = model.strobe_cycles[0] - plan.offsets[0]
+    taps = {}
+    stopped = []
+    for w in model.windows:
+        if w.capture:
+            taps.setdefault(w.qubit, []).append((w.first + TRACE_TAP - base, w.length))
+            if w.trace_stop is not None:
+                stopped.append((w.qubit, w.first + TRACE_TAP - base))
+    if not taps:
+        return
+    flagged = sorted(taps)
+    selected = max(flagged, key=lambda q: (len(taps[q]), tc.random()))
+    end = plan.offsets[-1] + durations[-1] + 200
+    host = []
+    runs = []
+    cursor = plan.offsets[0]
+    for _ in range(tc.randint(*TRACE_RUNS)):
+        target = None
+        if stopped and tc.random() < TRACE_STOPPED_CHANCE:
+            qubit, target = tc.choice(stopped)
+        elif tc.random() < TRACE_OTHER_QUBIT_CHANCE:
+            qubit = tc.choice(flagged)
+        else:
+            qubit = selected
+        ahead = [tap for tap in taps[qubit] if tap[0] > cursor + 2 * TRACE_GUARD]
+        if target is not None:
+            ahead = [tap for tap in ahead if tap[0] >= target]
+        if not ahead:
+            continue
+        settings = trace_settings(tc, qubit)
+        lengths = sorted({length for _, length in ahead})
+
+        # Arm ahead of one of the next few windows
+        arm = []
+        if tc.random() < TRACE_BAD_SETTINGS_CHANCE:
+            arm.append(["trace_ctrl@", bad_settings(tc, settings, count)])
+        if tc.random() < 0.3:
+            arm.append(trace_read("TRACE_STATUS"))
+        arm.append(["trace_ctrl@", settings])
+        pick = tc.random()
+        if pick < 0.2:
+            arm.append(["trace_ctrl@", dict(settings, two_bins=1 - settings["two_bins"])])
+        elif pick < 0.35:
+            arm.append(trace_read("TRACE_I", 0, tc.randrange(lengths[0])))
+        span = (len(arm) - 1) * TRACE_ACCESS_GAP
+        start = None
+        for tap, _ in ahead[:12]:
+            start = free_start(tc, plan, max(cursor + 1, tap - 400), tap - span - 8, len(arm), end)
+            if start is not None:
+                break
+        if start is None:
+            continue
+        cursor = armed = place_cluster(plan, start, arm, host, end)
+
+        # Counts, a disarm and the sums, mostly after the run should be done or a little
+        # earlier or later, or at any time
+        closing = [trace_read("TRACE_COUNT", index) for index in (0, 1)[:1 + settings["two_bins"]]]
+        if tc.random() < 0.5:
+            closing.append(trace_read(tc.choice(aq_trace.BIN_REGISTERS[1:]), tc.randint(0, 1)))
+        if tc.random() < TRACE_DISARM_CHANCE:
+            closing.append(["trace_ctrl@", dict(settings, arm=0)])
+        for _ in range(tc.randint(1, 4)):
+            length = tc.choice(lengths)
+            element = length if tc.random() < 0.1 else tc.randrange(length)
+            closing.append(trace_read(tc.choice(("TRACE_I", "TRACE_Q")),
+                                      tc.randint(0, settings["two_bins"]), element))
+        later = [tap for tap in taps[qubit] if tap[0] > armed + TRACE_GUARD]
+        wanted = settings["windows"] * (1 + settings["two_bins"]) + tc.randint(-1, 4)
+        wanted = min(len(later), max(1, wanted))
+        for attempt in range(6):
+            if later and attempt < 4:
+                tap, length = later[min(wanted - 1 + attempt, len(later) - 1)]
+                low = tap + length + TRACE_ADD_DEPTH - 4 + tc.randint(0, 100)
+                start = free_start(tc, plan, low, low + 200, len(closing), end)
+            else:
+                start = free_start(tc, plan, cursor + 1, end, len(closing), end)
+            if start is not None:
+                cursor = place_cluster(plan, start, closing, host, end)
+                break
+        runs.append((armed, cursor, settings, lengths))
+    if not host:
+        return
+    case.setdefault("host", []).extend(host)
+
+    # Probes of the windows that the runs capture, mostly while they are added (BUSY from
+    # T(0) + 1 to T(L - 1) + 6). An access offered in p samples or executes in p + 2, and a
+    # window read is decided in p + 3
+    model = aq_tlm.simulate(normalised(case), {})
+    captured = [(c.first - base, c.last - base if c.stop is None else c.stop - base, c.window)
+                for c in model.trace.captured]
+    probes = []
+    overrange = []
+    for armed, closed, settings, lengths in runs:
+        own = [c for c in captured if armed < c[0] < closed]
+        for tested, last, window in tc.sample(own, min(len(own), tc.randint(*TRACE_PROBES))):
+            offset = tc.randint(-1, last - tested + TRACE_ADD_DEPTH + 1)
+            accesses = [trace_probe(tc, settings, lengths) for _ in range(tc.randint(1, 3))]
+            place_cluster(plan, tested + offset - 2, accesses, probes, closed - TRACE_GUARD)
+        if own and tc.random() < TRACE_OVERRANGE_CHANCE:
+            tested, last, window = tc.choice(own)
+            cycle = tested - TRACE_TAP + tc.randrange(window.length)
+            overrange.append([window.qubit // per_feedline, *plan.position(cycle), tc.randrange(4)])
+    case["host"].extend(probes)
+    if overrange:
+        case["trace"].setdefault("overrange", []).extend(overrange)
+    offsets = plan.offsets
+    timed = [offsets[entry[0]] + entry[1] for entry in case["host"]]
+    timed += [offsets[entry["at"][0]] + entry["at"][1] for entry in case.get("apply", [])]
+    case["drain"] = 4000 + max(timed)
 
 
 def mixed_boundaries(case, qubit):
@@ -1932,6 +2184,26 @@ def features(case):
             found.add("shelve reset map" if tuple(fields["shelve_map"]) == RESET_MAP
                       else "shelve other map")
 
+    # Trace averaging
+    for words in case["programs"].values():
+        for entry in program_words(words):
+            if entry[1] == "measure" and "capture" in entry[3:]:
+                found.add("trace capture reset" if entry[3] == "reset" else "trace capture plain")
+                found.update(f"trace capture {flag}" for flag in ("lru", "shelve", "deplete", "bin")
+                             if flag in entry[3:])
+    settings = [entry[3] for entry in case.get("host", []) if entry[2] == "trace_ctrl@"]
+    if settings:
+        found.add("trace arm")
+    for fields in settings:
+        if fields["arm"] and fields["two_bins"]:
+            found.add("trace two bins")
+        if fields["arm"] and fields["skip"] & TRACE_STATE_CAUSE:
+            found.add("trace skip state")
+        if not fields["arm"]:
+            found.add("trace disarm")
+    if any(entry[2] == "rd@" and entry[3] in ("TRACE_I", "TRACE_Q") for entry in case.get("host", [])):
+        found.add("trace window read")
+
     # Decoder port
     decoder = case.get("decoder", {})
     if not decoder.get("enable"):
@@ -2045,6 +2317,57 @@ def short_outcomes(case):
     return counts
 
 
+def trace_outcomes(case):
+    """What the model's trace unit makes of a case, over every run: flagged windows by outcome,
+    captured windows that are tainted or stopped (INVALID), DONE edges, TRACE_CTRL writes by
+    kind and the reason of each refusal, and reads of the registers and of the sums, taken or
+    refused, with the entries read back at the end."""
+    phases, ends = model_phases(case)
+    names = ("flagged", "captured", "skipped", "mismatch", "ignored", "tainted", "invalid", "done",
+             "arms", "arms refused armed", "arms refused busy", "arms refused settings", "disarms",
+             "disarms refused busy", "register reads", "sum reads", "sum reads refused busy",
+             "sum reads refused armed", "final sum reads")
+    counts = dict.fromkeys(names, 0)
+    for model, end in zip(phases, ends):
+        unit = model.trace
+        for _, cycle, outcome in unit.outcomes:
+            if cycle < end:
+                counts["flagged"] += 1
+                counts["ignored" if outcome == "unseen" else outcome] += 1
+        for captured in unit.captured:
+            if captured.stop is not None and captured.stop < end:
+                counts["invalid"] += 1
+            elif captured.stop is None and captured.window.adc_fault and captured.last < end:
+                counts["tainted"] += 1
+        counts["done"] += sum(1 for cycle in unit.done_edges if cycle < end)
+        for access in unit.accesses:
+            if access.start is None or access.start >= end:
+                continue
+            refused = access.seen_resp != aq_trace.RESP_OKAY
+            if access.op == "wr" and access.name == "TRACE_CTRL":
+                state = unit.at(access.start + aq_trace.SAMPLE)
+                if not aq_trace.Settings.unpack(access.value).arm:
+                    counts["disarms refused busy" if refused else "disarms"] += 1
+                elif not refused:
+                    counts["arms"] += 1
+                else:
+                    reason = "busy" if state.busy else "armed" if state.settings.arm else "settings"
+                    counts[f"arms refused {reason}"] += 1
+            elif access.op == "rd" and access.name in ("TRACE_I", "TRACE_Q"):
+                state = unit.at(access.start + aq_trace.DECIDE)
+                if not refused:
+                    counts["sum reads"] += 1
+                else:
+                    counts["sum reads refused busy" if state.busy else "sum reads refused armed"] += 1
+            elif access.op == "rd":
+                counts["register reads"] += 1
+    final = phases[-1].trace.final
+    if phases[-1].trace.host and final:
+        counts["final sum reads"] = sum(2 * min(max(b[1] + 1, 1), aq_trace.ENTRIES)
+                                        for b in final.bins)
+    return counts
+
+
 def depletion_outcomes(case):
     """What the model's readout channels make of a case, over every run: windows with the flag by
     kind, triggers at the port, dropped by a low ready or let out by a flush in their port cycle,
@@ -2109,13 +2432,17 @@ def main(argv=None):
     parser.add_argument("--short", action="store_true",
                         help="run the model on the case and count its short windows, deferred "
                              "records and the mixed qubit's classes")
+    parser.add_argument("--trace", action="store_true",
+                        help="run the model on the case and count what its trace unit does")
     args = parser.parse_args(argv)
     if args.features:
         print(f"{args.seed}: " + ", ".join(features(generate(args.seed, args.build))))
         return 0
-    if args.tracking or args.depletion or args.shelving or args.short:
+    if args.tracking or args.depletion or args.shelving or args.short or args.trace:
         case = generate(args.seed, args.build)
-        if args.short:
+        if args.trace:
+            counts = trace_outcomes(case)
+        elif args.short:
             counts = short_outcomes(case)
         elif args.shelving:
             counts = shelving_outcomes(case)

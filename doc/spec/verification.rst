@@ -1265,7 +1265,7 @@ Random cases
 from random streams of their own, seeded from the seed and the feature's name, so a new feature
 leaves the draws of the earlier ones as they were wherever its own choices do not move a timestamp or
 a shot's length. ``--features`` lists what a case holds, and ``--tracking``, ``--depletion``,
-``--shelving`` and ``--short`` run the model on it and count what the feature did.
+``--shelving``, ``--short`` and ``--trace`` run the model on it and count what the feature did.
 ``make sweep-random`` runs many seeds (1000 to 1199 unless SWEEP_SEEDS names others) in Verilator
 alone and writes one line per seed with its result and the model's count of its shelving events.
 
@@ -1364,6 +1364,44 @@ them in 30% of the cases, and each herald bit is set with a chance of 50%. TREAD
 in 40% of the cases, high on a random share of 5% to 90% of the cycles in 30%, and in the other 30% it
 is low in one to three spans of 20 to 400 cycles, placed after a shot's strobe, and high or random
 elsewhere.
+
+Trace averaging is drawn in 65% of the cases, last of all and from a stream of its own, so a seed
+without it keeps its case and one with it differs only in its flags, its trace accesses and the
+overranges aimed at its windows. Every measure of every lane carries CAPTURE with a chance of 50%, and
+40% of those also carry BIN, on plain measures and conditional resets alike and with whatever LRU,
+SHELVE and DEPLETE flags the measure has. Neither the flags nor the unit change any other path, so
+the generator runs the model on the flagged case and takes the tap cycles of the flagged windows from
+it. One to four runs follow, each of them armed ahead of one of the next few windows of its qubit. A
+run selects the qubit with the most flagged windows, or in 20% of the runs any qubit with flagged
+windows. Where a halt or restart stops a flagged window as it is being added, 60% of the runs aim at
+that window instead, which sets INVALID. The settings of a run are drawn as follows:
+
+================ ===================================================================================
+field            draw
+================ ===================================================================================
+N                1 to 4 in 70% of the runs, otherwise 5 to 60 or 16,384
+TWO_BINS         half of the runs
+skip mask        the reset value (25%), the reset value with the state cause (15%), none (30%) or
+                 any of the seven causes (30%)
+================ ===================================================================================
+
+In 15% of the runs the arm follows a write that the unit refuses (N of 0 or above 16,384, or a qubit
+that the build lacks). In 20% a second arm follows it and finds the unit armed, and in another 15% a
+window read follows, which the armed unit refuses. A run ends about N windows per bin after its arm,
+or at any free time, with its count reads, a disarm in 80% of the runs and one to four window reads
+of the sums. The model then runs again with these accesses and gives the windows that each run
+captures. Up to three of them per run get one to three probes (status, count and window reads, a
+second arm or a disarm) timed from T(0) - 1 to the end of BUSY, so that some are refused while BUSY
+is high, and in a third of the runs an overrange falls in one of them, which makes it tainted. Every
+trace access is timed, 10 cycles apart within a cluster and clear of the other timed accesses, and
+the model gives every response and read value. At the end of the case the testbench reads every
+trace register and each defined entry of both bins. ``--trace`` counts the flagged windows by
+outcome, the tainted and INVALID windows, the DONE edges, the arms and disarms with the reason of
+each refusal, and the reads of the registers and of the sums.
+
+A MEASURE word that the generator halts for a reserved bit draws that bit as it always did, from
+bits 13 to 20, and moves a bit of 13 to 16 up by four. Bits 15 and 16 are now CAPTURE and BIN, so
+every such word halts on a bit of 17 to 20, and the seeds keep their later draws.
 
 Mutants
 ~~~~~~~

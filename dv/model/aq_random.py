@@ -2326,7 +2326,7 @@ def trace_outcomes(case):
     names = ("flagged", "captured", "skipped", "mismatch", "ignored", "tainted", "invalid", "done",
              "arms", "arms refused armed", "arms refused busy", "arms refused settings", "disarms",
              "disarms refused busy", "register reads", "sum reads", "sum reads refused busy",
-             "sum reads refused armed", "final sum reads")
+             "sum reads refused armed", "sum reads refused invalid", "final sum reads")
     counts = dict.fromkeys(names, 0)
     for model, end in zip(phases, ends):
         unit = model.trace
@@ -2357,8 +2357,12 @@ def trace_outcomes(case):
                 state = unit.at(access.start + aq_trace.DECIDE)
                 if not refused:
                     counts["sum reads"] += 1
+                elif state.busy:
+                    counts["sum reads refused busy"] += 1
+                elif state.settings.arm and not state.done:
+                    counts["sum reads refused armed"] += 1
                 else:
-                    counts["sum reads refused busy" if state.busy else "sum reads refused armed"] += 1
+                    counts["sum reads refused invalid"] += 1
             elif access.op == "rd":
                 counts["register reads"] += 1
     final = phases[-1].trace.final

@@ -334,6 +334,9 @@ DEPTHS = {
     "feedforward_induction": "PLAY_LATENCY + 2",
     "tracker_induction": "2",
     "decoder_sequence_induction": "2",
+    # the write buffer's backlog invariant rests on the spacing of group closes and reads, which
+    # induction does not see at k = 4
+    "trace_induction": "5",
 }
 
 # Package constants changed in the build folder's copy for some proofs

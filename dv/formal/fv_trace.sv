@@ -218,6 +218,249 @@ module fv_trace
     end
   end
 
+`ifndef FV_NO_HELPERS
+  // Helper invariants for induction. They tie the unit's tap, window state and word pipeline to
+  // the checker, and say that every defined shadow sum equals the newest copy of its word plus the
+  // samples still on their way to the adder.
+  localparam int unsigned Words = TRACE_BINS * ENTRIES / TRACE_WORD_ENTRIES;
+  localparam int unsigned Lanes = 2 * TRACE_WORD_ENTRIES;
+  localparam int unsigned EntryWidth = $clog2(ENTRIES);
+  localparam int unsigned SlotWidth = $clog2(TRACE_WORD_ENTRIES);
+
+  typedef logic [Lanes-1:0][SUM_WIDTH-1:0] word_t;
+
+  function automatic logic [SUM_WIDTH-1:0] widen(input logic [SAMPLE_WIDTH-1:0] sample);
+    return SUM_WIDTH'(signed'(sample));
+  endfunction
+
+  // Both taps loaded
+  logic settled_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    settled_q <= rst_ni;
+  end
+
+  // Newest copy of every word. The sum register stays the newest copy of its word once written,
+  // as the adder's forwarding takes it, and a_sum_written holds the written copy to it.
+  word_t committed[Words];
+  word_t newest[Words];
+  word_t expected[Words];
+  logic  collect_open;
+  logic  collect_live;
+
+  assign collect_open = u_trace.add_valid_q && u_trace.add_slot_q != '0;
+  assign collect_live = collect_open || u_trace.u_adder.close_q;
+
+  always_comb begin
+    for (int w = 0; w < Words; w++) begin
+      committed[w] = u_trace.u_adder.u_ram.g_flops.mem_q[w];
+      if (u_trace.u_adder.buffer_valid_q && 32'(u_trace.u_adder.buffer_word_q) == w) begin
+        committed[w] = u_trace.u_adder.buffer_q;
+      end
+      if (u_trace.u_adder.sum_seen_q && 32'(u_trace.u_adder.sum_word_q) == w) begin
+        committed[w] = u_trace.u_adder.sum_q;
+      end
+      newest[w] = committed[w];
+      if (u_trace.u_adder.add_q && 32'(u_trace.u_adder.group_word_q) == w) begin
+        newest[w] = u_trace.u_adder.sum_d;
+      end
+
+      // group being collected, then the sample on its way to it
+      expected[w] = newest[w];
+      if (collect_live && 32'(u_trace.u_adder.collect_word_q) == w) begin
+        for (int l = 0; l < Lanes; l++) begin
+          expected[w][l] = (u_trace.u_adder.collect_fresh_q ? '0 : expected[w][l])
+              + widen(u_trace.u_adder.collect_q[l]);
+        end
+      end
+      if (u_trace.add_valid_q && 32'(u_trace.add_word_q) == w) begin
+        for (int h = 0; h < 2; h++) begin
+          if (u_trace.add_slot_q == '0 && u_trace.add_fresh_q) begin
+            expected[w][2*u_trace.add_slot_q+h] = '0;
+          end
+          expected[w][2*u_trace.add_slot_q+h] += widen(
+              u_trace.add_sample_q[h*SAMPLE_WIDTH+:SAMPLE_WIDTH]);
+        end
+      end
+    end
+  end
+
+  // Entries that a read may return: those of a valid bin within its length, less the ones that
+  // the bin's first window has not written yet
+  logic [TRACE_BINS-1:0][ENTRIES-1:0] defined;
+
+  always_comb begin
+    for (int b = 0; b < TRACE_BINS; b++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        defined[b][e] = u_props.count_q[b] != '0 && !u_props.invalid_q[b]
+            && 32'(e) < 32'(u_props.length_q[b])
+            && !(u_props.adding_q && u_props.add_first_q && u_props.add_bin_q == b
+                 && 32'(e) >= 32'(u_props.add_entry_q));
+      end
+    end
+  end
+
+  logic [EntryWidth-1:0] last_entry;
+  window_tag_t           tap_tag;
+  window_tag_t           add_tag;
+
+  assign last_entry = EntryWidth'(u_props.add_entry_q - 1'b1);
+  assign tap_tag = u_props.tap_tag_q[u_props.tap_qubit_q[0]];
+  assign add_tag = tag_q[u_props.add_qubit_q];
+
+  always_comb begin
+    if (rst_ni && settled_q) begin
+      // settings and bins
+      a_qubit_range : assert (32'(cfg_q.qubit) < NUM_QUBITS);
+      a_armed : assert (u_trace.armed_q == u_props.arm_q);
+      for (int b = 0; b < TRACE_BINS; b++) begin
+        assert (u_props.count_q[b] == '0 ? u_props.length_q[b] == '0
+            : 32'(u_props.length_q[b]) >= MIN_WINDOW && 32'(u_props.length_q[b]) <= ENTRIES);
+      end
+
+      // tap
+      a_tap_qubit : assert (u_trace.tap_qubit_q == u_props.tap_qubit_q
+          && 32'(u_props.tap_qubit_q) < NUM_QUBITS);
+      a_tap_valid : assert (u_trace.tap_valid_q == tap_tag.in_window);
+      a_tap_causes : assert (u_trace.tap_causes_q == u_props.tap_causes_q[u_props.tap_qubit_q[0]]);
+      if (u_trace.tap_valid_q) begin
+        a_tap_sample : assert (u_trace.tap_sample_q
+            == u_props.tap_sample_q[u_props.tap_qubit_q[0]]);
+        a_tap_fields : assert (u_trace.tap_tag_q.capture == tap_tag.trace.capture
+            && u_trace.tap_tag_q.bin == tap_tag.trace.bin
+            && u_trace.tap_tag_q.length == tap_tag.length
+            && u_trace.tap_tag_q.first == tap_tag.first && u_trace.tap_tag_q.last == tap_tag.last
+            && u_trace.tap_tag_q.fault == tap_tag.fault);
+      end
+
+      // window being added
+      a_active : assert (u_trace.active_q == u_props.adding_q);
+      a_tail : assert (u_trace.tail_q == u_props.drain_q
+          && 32'(u_props.drain_q) <= TRACE_ADD_DEPTH);
+      if (u_props.adding_q) begin
+        a_add_qubit : assert (u_props.add_qubit_q == cfg_q.qubit[0]
+            && u_trace.keep_qubit_q == cfg_q.qubit && u_props.tap_qubit_q == cfg_q.qubit);
+        a_add_window : assert (!flushed_q[u_props.add_qubit_q] && add_tag.in_window
+            && !add_tag.first && 32'(add_tag.index) == 32'(u_props.add_entry_q)
+            && add_tag.length == u_props.add_length_q && add_tag.trace.bin == u_props.add_bin_q);
+        a_add_bin : assert (u_props.count_q[u_props.add_bin_q] != '0
+            && u_props.length_q[u_props.add_bin_q] == u_props.add_length_q);
+        a_add_state : assert (u_trace.keep_bin_q == u_props.add_bin_q
+            && u_trace.fresh_q == u_props.add_first_q && u_trace.fault_q == u_props.add_fault_q
+            && u_trace.entry_q == EntryWidth'(u_props.add_entry_q));
+      end
+
+      // samples to the word pipeline
+      a_add_valid : assert (u_trace.add_valid_q
+          == (u_props.adding_q || 32'(u_props.drain_q) == TRACE_ADD_DEPTH));
+      if (u_trace.add_valid_q) begin
+        a_add_word : assert (u_trace.add_word_q
+            == {u_props.add_bin_q, last_entry[EntryWidth-1:SlotWidth]}
+            && u_trace.add_slot_q == last_entry[SlotWidth-1:0]
+            && u_trace.add_fresh_q == u_props.add_first_q
+            && u_trace.add_close_q == (32'(u_props.drain_q) == TRACE_ADD_DEPTH
+                                       || last_entry[SlotWidth-1:0] == '1));
+      end
+
+      // group being collected
+      if (collect_open) begin
+        a_collect_word : assert (u_trace.u_adder.collect_word_q == u_trace.add_word_q
+            && u_trace.u_adder.collect_fresh_q == u_trace.add_fresh_q);
+        for (int l = 0; l < Lanes; l++) begin
+          if (l / 2 >= 32'(u_trace.add_slot_q)) begin
+            assert (u_trace.u_adder.collect_q[l] == '0);
+          end
+        end
+      end
+      if (u_trace.u_adder.close_q) begin
+        a_close_alone : assert (!collect_open);
+      end
+
+      // old word of the group
+      if (u_trace.u_adder.read_q) begin
+        a_read_group : assert (collect_live && !u_trace.u_adder.collect_fresh_q
+            && u_trace.u_adder.read_word_q == u_trace.u_adder.collect_word_q);
+        a_read_data : assert (u_trace.u_adder.u_ram.rdata_o
+            == u_trace.u_adder.u_ram.g_flops.mem_q[u_trace.u_adder.read_word_q]);
+      end else if (collect_live && !u_trace.u_adder.collect_fresh_q) begin
+        a_old_word : assert (u_trace.u_adder.old_q == newest[u_trace.u_adder.collect_word_q]);
+      end
+
+      // sum and write buffer
+      if (u_trace.u_adder.sum_seen_q && !u_trace.u_adder.sum_pending_q) begin
+        a_sum_written : assert (u_trace.u_adder.sum_q == (u_trace.u_adder.buffer_valid_q
+            && u_trace.u_adder.buffer_word_q == u_trace.u_adder.sum_word_q
+            ? u_trace.u_adder.buffer_q
+            : word_t'(u_trace.u_adder.u_ram.g_flops.mem_q[u_trace.u_adder.sum_word_q])));
+      end
+      // A full buffer with a sum behind it comes only from two groups that close back to back,
+      // and drains in the next cycle
+      if (u_trace.u_adder.buffer_valid_q && u_trace.u_adder.sum_pending_q) begin
+        a_backlog : assert (!u_trace.u_adder.read && !u_trace.u_adder.add_q);
+      end
+      if (u_trace.u_adder.add_q) begin
+        a_buffer_room : assert (!u_trace.u_adder.sum_pending_q || u_trace.u_adder.write_sum
+            || u_trace.u_adder.move);
+      end
+
+      // pipeline empty after the last window
+      if (!u_trace.active_q && 32'(u_trace.tail_q) < TRACE_ADD_DEPTH - 1) begin
+        a_drained_close : assert (!u_trace.u_adder.close_q && !u_trace.u_adder.read_q);
+      end
+      if (!u_trace.active_q && 32'(u_trace.tail_q) < TRACE_ADD_DEPTH - 2) begin
+        a_drained_add : assert (!u_trace.u_adder.add_q);
+      end
+      if (!u_trace.active_q && 32'(u_trace.tail_q) < TRACE_ADD_DEPTH - 3) begin
+        a_drained_sum : assert (!u_trace.u_adder.sum_pending_q
+            && !u_trace.u_adder.buffer_valid_q);
+      end
+
+      // host reads
+      a_host_request : assert (u_trace.host_req_q == u_props.read_q);
+      if (u_props.read_q) begin
+        a_host_address : assert (u_trace.host_addr_q == u_props.read_addr_q);
+      end
+      a_host_answer : assert (u_trace.host_answer_q == (u_props.answer_q && u_props.answer_accept_q)
+          && u_trace.host_error_q == (u_props.answer_q && !u_props.answer_accept_q)
+          && u_props.answer_checked_q == u_props.answer_accept_q);
+    end
+  end
+
+  // Windows at the inputs
+  for (genvar q = 0; q < NUM_QUBITS; q++) begin : g_input
+    always_comb begin
+      if (rst_ni && settled_q) begin
+        a_open : assert (open_q[q] == (!flushed_q[q] && tag_q[q].in_window && !tag_q[q].last));
+        a_tap_tag : assert (u_props.tap_tag_q[q] == (flushed_q[q] ? '0 : tag_q[q]));
+        if (!flushed_q[q] && tag_q[q].in_window) begin
+          a_tag_length : assert (32'(tag_q[q].length) >= MIN_WINDOW
+              && 32'(tag_q[q].length) <= ENTRIES);
+          a_tag_index : assert (32'(tag_q[q].index) < 32'(tag_q[q].length));
+          a_tag_first : assert (tag_q[q].first == (tag_q[q].index == '0));
+          a_tag_last : assert (tag_q[q].last
+              == (32'(tag_q[q].index) == 32'(tag_q[q].length) - 1));
+          a_tag_herald : assert (!tag_q[q].tag.herald || !tag_q[q].trace.capture);
+        end
+      end
+    end
+  end
+
+  // Shadow sums
+  for (genvar b = 0; b < TRACE_BINS; b++) begin : g_sum_bin
+    for (genvar e = 0; e < ENTRIES; e++) begin : g_sum_entry
+      localparam int unsigned Word = b * ENTRIES / TRACE_WORD_ENTRIES + e / TRACE_WORD_ENTRIES;
+      localparam int unsigned Lane = 2 * (e % TRACE_WORD_ENTRIES);
+
+      always_comb begin
+        if (rst_ni && settled_q && defined[b][e]) begin
+          a_sum_i : assert (u_props.sum_i_q[b][e] == expected[Word][Lane]);
+          a_sum_q : assert (u_props.sum_q_q[b][e] == expected[Word][Lane+1]);
+        end
+      end
+    end
+  end
+`endif
+
 endmodule
 
 // Checks at the trace unit's RAM port, bound into its wrapper

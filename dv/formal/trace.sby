@@ -4,8 +4,8 @@ bug
 cover
 
 [options]
-prove: mode bmc
-prove: depth @DEPTH:trace@
+prove: mode prove
+prove: depth @DEPTH:trace_induction@
 bug: mode bmc
 bug: depth @DEPTH:trace@
 cover: mode cover
@@ -17,7 +17,9 @@ bug: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I @INCLUDE@ -f files.f --top fv_trace
+prove: read_slang -D SYNTHESIS -I @INCLUDE@ -f files.f --top fv_trace
+bug: read_slang -D SYNTHESIS -D FV_NO_HELPERS -I @INCLUDE@ -f files.f --top fv_trace
+cover: read_slang -D SYNTHESIS -D FV_NO_HELPERS -I @INCLUDE@ -f files.f --top fv_trace
 prep -flatten -top fv_trace
 memory_map
 opt -full

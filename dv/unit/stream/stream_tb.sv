@@ -1292,6 +1292,63 @@ module stream_tb;
     finish_phase("tail_error", DROPS_NONE);
   endtask
 
+  // Qubit 0 sends in every cycle and qubits 1 to 15 in turn, one of them in 15 cycles of 16, so
+  // the round-robin reports about one drop of qubit 0 in 16 and its backlog passes 65,536. The
+  // memory takes no address meanwhile, so no more than the FIFO and a staging queue of qubit 0's
+  // records escape a drop. That bounds the backlog from below without looking into the unit.
+  localparam int unsigned BacklogHalf = 65536;
+  localparam int unsigned BacklogTarget = BacklogHalf + 64;
+  localparam int unsigned BacklogHeld = RECORD_FIFO_DEPTH + 2;
+
+  task automatic phase_backlog();
+    int unsigned sent = 0;
+    int unsigned quiet = 0;
+    int unsigned waited = 0;
+    longint over_cycle = -1;
+    longint under_cycle = -1;
+
+    set_axi(0, 100, 0, 4);
+    start_ring(1'b0, 40'h00_0900_0000, 12);
+
+    // Overload until the backlog is past the carry into the high half
+    while (longint'(sent) - longint'(BacklogHeld) - longint'(drops_reported[0])
+           < longint'(BacklogTarget)) begin
+      mask_t mask = mask_t'(1);
+      mask[sent%NumQubits] = 1'b1;
+      drive(mask);
+      sent++;
+      if (sent > 2 * BacklogTarget) begin
+        fail($sformatf("backlog: %0d drops of qubit 0 reported after %0d records",
+                       drops_reported[0], sent));
+        break;
+      end
+    end
+    over_cycle = longint'(cycle);
+
+    // Reports go on alone, and the backlog falls back through the borrow from the high half
+    while (quiet < QuietCycles) begin
+      drive('0);
+      waited++;
+      quiet = drop ? 0 : quiet + 1;
+      if (under_cycle < 0 && sent - drops_reported[0] < BacklogHalf) begin
+        under_cycle = longint'(cycle);
+      end
+      if (waited > 2 * BacklogTarget) begin
+        fail("backlog: drops still reported long after the overload");
+        break;
+      end
+    end
+    if (under_cycle < 0) begin
+      fail("backlog: the backlog of qubit 0 never came back under 65,536");
+    end
+    $display("backlog: %0d records of qubit 0, backlog over %0d in cycle %0d and under %0d in %0d",
+             sent, BacklogTarget, over_cycle, BacklogHalf, under_cycle);
+
+    // The held records go out and show every drop as a gap
+    set_axi(100, 100, 0, 4);
+    finish_phase("backlog", DROPS_SOME);
+  endtask
+
   // Sequence
 
   initial begin
@@ -1332,6 +1389,7 @@ module stream_tb;
     phase_tail_error();
     phase_lru(1'b1);
     phase_lru(1'b0);
+    phase_backlog();
 
     if (shelved_seen == 0) begin
       fail("no full record with the shelved bit set arrived");

@@ -55,11 +55,12 @@ port. Property 6 needs only that adc_if's window counters stay within the longes
 7 ties the feedback network's stages and entries to the harness's copy, and property 8 ties the
 tracker's per-qubit registers and the boundary unit's read registers to the harness's model. Property
 9 ties the beats held in the decoder port, with their numbers and identities, to the harness's
-shadow of them. The deliberate test bugs and
+shadow of them, and property 10 ties the trace unit's word pipeline to the shadow sums of its bins.
+The deliberate test bugs and
 the covers run without the helper invariants (``FV_NO_HELPERS``), so a bug has to fail the property
 itself.
 
-Properties 4 and 10 are bounded model checks, and so are the runs of the deliberate test bugs. A bounded proof
+Property 4 is a bounded model check, and so are the runs of the deliberate test bugs. A bounded proof
 shows that no trace of up to its depth, counted in cycles from reset, violates the property. We choose
 each depth so that it holds the deepest sequence the property speaks of for the earliest start, and a
 cover of the same harness (``make formal-cover``) shows the step in which that sequence is first
@@ -124,9 +125,8 @@ in-flight list ``aq_engine_inflight`` and its record builder ``aq_engine_records
    * - 10 trace sums
      - ``aq_trace`` (2 qubits, 8 entries per bin, 4-bit samples, 8-bit sums)
      - smtbmc bitwuzla
-     - 26
-     - up to step 26, which holds two windows of 8 samples back to back in one bin and a read of
-       their sums (25)
+     - k = 5
+     - all
 
 ``make formal`` runs all ten proofs at once unless FORMAL_JOBS says otherwise, so its time is that of
 the longest, property 4 or property 10. With FORMAL_JOBS=1 on an 8-core machine shared with other jobs (load 9 to 15) the run took
@@ -848,20 +848,24 @@ The assumptions are:
 * writes are at least 6 cycles apart and window reads at least 7, as Bus behaviour allows, and
   neither comes in the reset cycle.
 
-The proof is bounded, at depth 26 with Bitwuzla. The first window can be tested in step 2, after an
-arm written in step 1, and two windows of 8 samples back to back keep the unit BUSY through step 23.
-Their read is decided in step 24 and answered in step 25. The proof took 254 and 202 seconds in two
-runs on the shared machine, at loads of about 24 and 10 to 20, and the last step took about half of
-that. Each of the last five steps took 1.5 to 3 times as long as the one before, so a deeper bound
-does not fit the time of ``make formal``. Yices took about twice as long at every step. The
-proof names no register of the unit, so it has no helper invariants and no k-induction.
+The proof is unbounded, by k-induction with k = 5 in smtbmc with Bitwuzla, and takes 37 to 64
+seconds on the shared machine. Its helper invariants tie the unit's tap, window state, word pipeline
+(the word being collected, closed and added, the old word read from the RAM, the sum and the write
+buffer) and host read registers to the checker's shadow and to the harness's record of each qubit's
+window. The one that carries the proof states that every sum a read could return equals the newest
+copy of its word, in the RAM, the buffer or the adder, plus the samples still on their way to the
+adder. At k = 4 the step fails on the invariant that bounds the write buffer's backlog, because it
+rests on the spacing of group closes and reads. ABC's pdr without the helpers had no answer after 19
+minutes. With each of the three deliberate test bugs the step fails on a helper invariant, so the bugs
+run as bounded checks instead.
 
 The covers are each seen through a later read of the sums that they touched: a read that takes the
 word still being added in step 17, the write buffer holding a word in step 18, a read that takes the
 word in the buffer in step 20, and both bins done in step 15 (``c_forward_sum``,
 ``c_buffer_held``, ``c_forward_buffer`` and ``c_both_done``). These four name the adder's forwarding
 terms and its buffer register. Skipped, mismatched, tainted and INVALID windows and a refused read
-are reached in steps 2 to 6. The three deliberate test bugs run at the same depth, and each fails
+are reached in steps 2 to 6. The three deliberate test bugs run as bounded checks of depth 26, which
+holds two windows of 8 samples back to back in one bin and the read of their sums, and each fails
 ``a_trace_read_sum``: without forwarding from the word being added in step 18 (32 seconds), without
 forwarding from the buffer in step 21 (60 seconds), and with a buffer that drops its word in step 21
 (55 seconds).
@@ -1652,13 +1656,17 @@ entry is cleared when its lane takes the next strobe. In that case the target gr
 its source, and the source has already written its next shot's result under the same measure index
 when the target looks it up. The second row copies a qubit's configuration as soon as APPLY is
 written, so the shelve map can change while a shelved window is in flight. ``shelve_apply_window``
-catches it, both by the model's records and by ``a_shelve_map_in_flight`` (see Shelving cases).
+catches it, both by the model's records and by ``a_shelve_map_in_flight`` (see Shelving cases). The third
+row compares only bits 7:0 of the shot in a feedforward lookup. ``ff_shot_high`` catches it: a source
+keeps its entry of shot 3 while the target looks it up in every shot up to 8,199, so the shots 259,
+515 and so on to 8,195 differ from it only in bits 8 to 13.
 
 Netlist runs
 ~~~~~~~~~~~~
 
-``make test-netlist`` runs five small cases of the 1 x 4 build (``small_plain``, ``small_branch``,
-``small_cond_reset``, ``small_barrier`` and ``small_halt``) on the routed netlist, with the ASAP7 cell
+``make test-netlist`` runs eight small cases of the 1 x 4 build (``small_plain``, ``small_branch``,
+``small_cond_reset``, ``small_barrier``, ``small_halt``, ``small_dec``, ``shelve_withhold`` and
+``small_trace``) on the routed netlist, with the ASAP7 cell
 models without timing and our own models of the RAM macros. Each case runs twice, once with every
 register and RAM word starting unknown (X) and once with the whole netlist starting at random two-state
 values. In both runs ``rst_ni`` falls at 0.5 ns, before the first clock edge. The testbench compares the

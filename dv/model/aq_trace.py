@@ -264,9 +264,7 @@ class TraceUnit:
     def access(self, op, name, index, element, value, mask, resp, start, timed):
         if name not in REGISTERS and name != "REG_INT_STATUS":
             raise TraceError(f"no trace register {name}")
-        if op == "wr" and name not in ("TRACE_CTRL", "REG_INT_STATUS"):
-            raise TraceError(f"the case writes {name}, which only reads")
-        if op == "wr" and not timed:
+        if op == "wr" and name in ("TRACE_CTRL", "REG_INT_STATUS") and not timed:
             raise TraceError(f"a write of {name} changes the unit from its execute cycle, so it"
                              " must be timed")
         if name in BIN_REGISTERS + ("TRACE_I", "TRACE_Q") and not 0 <= index < BINS:
@@ -313,9 +311,12 @@ class TraceUnit:
                     raise TraceError(f"two TRACE_CTRL writes execute in {a.start + SAMPLE}")
                 writes[a.start + SAMPLE] = a
                 events.append(a.start + SAMPLE)
-            elif a.op == "wr":
+            elif a.op == "wr" and a.name == "REG_INT_STATUS":
                 clears[a.start + SAMPLE] = a
                 events.append(a.start + SAMPLE)
+            elif a.op == "wr":
+                # Writes of the read-only registers and of the trace window are ignored
+                a.seen_resp = RESP_OKAY
         tests = {}
         for w in self.windows:
             if w.trace_flushed:
@@ -499,10 +500,20 @@ class TraceUnit:
 
     def answer(self):
         cycles = [s.cycle for s in self.history]
+        # A window read whose cycle 1 meets the execute cycle of a window write waits a cycle
+        window_writes = {a.start + SAMPLE for a in self.accesses
+                         if a.op == "wr" and a.timed and a.name in ("TRACE_I", "TRACE_Q")}
         for a in self.accesses:
             if a.op == "wr":
+                if a.resp is not None and a.resp != a.seen_resp:
+                    raise TraceError(f"wr {a.name} {a.index} {a.element} at {a.start}: the case"
+                                     f" expects response {a.resp}, the unit gives {a.seen_resp}")
                 continue
-            point = a.start + (DECIDE if a.name in ("TRACE_I", "TRACE_Q") else SAMPLE)
+            point = a.start + SAMPLE
+            if a.name in ("TRACE_I", "TRACE_Q"):
+                point = a.start + DECIDE
+                if a.timed and a.start + 1 in window_writes:
+                    point += 1
             if not a.timed:
                 self.steady(a, point, cycles)
             value, mask, resp = self.read(a, self.at(point))
@@ -636,18 +647,35 @@ def host_action(model, strobe_cycles, shot, offset, op, args, exact, place, defe
         place_each(place, shot, offset, accesses)
         return True
     if name == "trace_race":
-        # [settings, bin, entry, I or Q, [aw, w, ar]]: a TRACE_CTRL write and a window read at once
+        # [write, bin, entry, read, [aw, w, ar]]: a write and a read at once. The write is
+        # TRACE_CTRL from a mapping of its fields, or a window word as [I or Q, bin, entry, value].
+        # The read is a window word (I or Q) or another trace register by name
         if not timed:
             raise TraceError("trace_race needs its cycle, so it is timed")
-        value = settings_word(args[0])
-        register = "TRACE_Q" if str(args[3]).upper() == "Q" else "TRACE_I"
+        if isinstance(args[0], list):
+            written, written_bin, written_entry, value = args[0]
+            written = "TRACE_Q" if str(written).upper() == "Q" else "TRACE_I"
+            written_bin, written_entry, value = int(written_bin), int(written_entry), int(value)
+        else:
+            written, written_bin, written_entry = "TRACE_CTRL", 0, 0
+            value = settings_word(args[0])
+        register = {"I": "TRACE_I", "Q": "TRACE_Q"}.get(str(args[3]).upper(), str(args[3]))
+        if register not in REGISTERS:
+            raise TraceError(f"trace_race reads {register}, which is no trace register")
+        index, element = int(args[1]), int(args[2])
+        if register in ("TRACE_CTRL", "TRACE_STATUS"):
+            index = element = 0
+        elif register in BIN_REGISTERS:
+            element = 0
         aw, w, ar = (int(v) for v in args[4])
-        write = unit.access("wr", "TRACE_CTRL", 0, 0, value, 0, None, cycle + max(aw, w), True)
-        read = unit.access("rd", register, int(args[1]), int(args[2]), None, 0xFFFFFFFF, None,
-                           cycle + ar, True)
+        write = unit.access("wr", written, written_bin, written_entry, value, 0, None,
+                            cycle + max(aw, w), True)
+        read = unit.access("rd", register, index, element, None, 0xFFFFFFFF, None, cycle + ar,
+                           True)
 
         def render():
-            return (f"race TRACE_CTRL 0 0 {value:08x} {write.seen_resp} {register} {read.index} "
+            return (f"race {written} {written_bin} {written_entry} {value & 0xFFFFFFFF:08x} "
+                    f"{write.seen_resp} {register} {read.index} "
                     f"{read.element} {read.seen_value & 0xFFFFFFFF:08x} {read.seen_mask:08x} "
                     f"{read.seen_resp} {aw} {w} {ar}")
         line = Line(render, [write, read])

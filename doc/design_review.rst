@@ -513,3 +513,12 @@ review of its section of the specification.
      - low
      - A trace window write counts as a RAM window write for the wait rule.
      - Register unit test (``make test-regs``).
+   * - 64
+     - The specification said both that an arm clears the counts "in cycle 3" and that the counts show
+       from the cycle after the event that changes them, so a count read in the arm's cycle 3 could
+       return the old run's values or 0. The model took 0 and the design the old values.
+     - low
+     - The counts, lengths and INVALID bits are cleared at the end of cycle 3, so a read that takes
+       them in cycle 3 returns the old run's values, while window tests and DONE belong to the new
+       run from cycle 3. The model follows it.
+     - Top case ``trace_host_rules`` (a count read in the arm's cycle 3).

@@ -132,8 +132,10 @@ register (so the write would arm again or change a setting of the run), when N i
 or when QUBIT is not below the number of qubits. Otherwise it writes every field. The unit takes the
 new settings in cycle 3.
 
-A write that sets ARM while the unit is disarmed arms a new run: in cycle 3 every count, length and
-INVALID bit is cleared, and a window tested in cycle 3 or later is tested in the new run. The tap
+A write that sets ARM while the unit is disarmed arms a new run in cycle 3: a window tested in cycle 3
+or later is tested in the new run, and DONE in cycle 3 already belongs to it. Every count, length and
+INVALID bit is cleared at the end of cycle 3, so a register read that takes them in cycle 3 (its cycle
+2) still returns the old run's values and one that takes them in cycle 4 or later the new run's. The tap
 registers the new qubit's samples from cycle 3, so after a change of QUBIT the first window that can
 be captured has T(0) = 4 at the earliest. A disarm stops new captures from cycle 3, and the counts
 and sums stay for the host. No write is accepted while a window is being added, which keeps a re-arm

@@ -345,11 +345,16 @@ class TraceUnit:
             # Settings of this cycle, and a new run from an arm. The tap takes the qubit that was
             # selected in the cycle before
             tap_qubit = Settings.unpack(register).qubit
+            shown = None
             if pending is not None and pending[0] == c:
                 before = Settings.unpack(register)
                 register = pending[1]
                 pending = None
                 if Settings.unpack(register).arm and not before.arm:
+                    # The run's tests and DONE take the cleared bins at once, the host sees them
+                    # cleared from the next cycle
+                    shown = tuple(b.frozen() for b in bins)
+                    heapq.heappush(events, c + 1)
                     for b in bins:
                         b.count = b.length = b.invalid = b.tainted = b.skipped = b.mismatch = 0
             cfg = Settings.unpack(register)
@@ -366,7 +371,7 @@ class TraceUnit:
                 heapq.heappush(events, c + 2)
             if c in raise_at:
                 raised = True
-            self.snapshot(c, register, busy, done, bins, raised)
+            self.snapshot(c, register, busy, done, bins, raised, shown)
 
             # Host writes executed in this cycle
             if c in writes:
@@ -479,9 +484,9 @@ class TraceUnit:
             found[id(w)] = (np.asarray(i18, dtype=np.int64), np.asarray(q18, dtype=np.int64))
         return found
 
-    def snapshot(self, cycle, register, busy, done, bins, raised):
+    def snapshot(self, cycle, register, busy, done, bins, raised, shown=None):
         shot = Snapshot(cycle=cycle, register=register, busy=busy, done=done,
-                        bins=tuple(b.frozen() for b in bins), raised=raised)
+                        bins=shown or tuple(b.frozen() for b in bins), raised=raised)
         if self.history and self.history[-1].key() == shot.key():
             return
         if self.history and self.history[-1].cycle == cycle:

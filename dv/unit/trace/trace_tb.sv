@@ -275,6 +275,7 @@ module trace_tb;
   bit                              answer_due = 1'b0;
   bit                              answer_error;
   bit                              answer_check_data;
+  logic        [HostAddrWidth-1:0] answer_addr;
   longint                          answer_data;
 
   // Statistics
@@ -349,7 +350,7 @@ module trace_tb;
     check(host_error == (answer_due && answer_error), "host read error");
     if (answer_due && answer_check_data) begin
       check(longint'(host_rdata) == (answer_data & SumMask), $sformatf(
-            "host read of %03x gave %x, expected %x", read_addr, host_rdata, answer_data & SumMask
+            "host read of %03x gave %x, expected %x", answer_addr, host_rdata, answer_data & SumMask
             ));
       if (host_rdata != '0) begin
         reads_nonzero++;
@@ -366,6 +367,7 @@ module trace_tb;
       read_entry = int'(read_addr[TRACE_ENTRY_WIDTH:1]);
       read_bin = int'(read_addr[TRACE_ENTRY_WIDTH+1]);
       answer_due = 1'b1;
+      answer_addr = read_addr;
       answer_error = (cfg.arm && !done) || busy || ref_invalid[read_bin];
       if (answer_error) begin
         reads_refused++;

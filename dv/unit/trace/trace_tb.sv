@@ -8,8 +8,8 @@ module trace_tb;
   parameter int SampleWidth = DDC_WIDTH;
   parameter int SumWidth = TRACE_SUM_WIDTH;
   parameter int Runs = 200;
+  parameter int FullCountLength = 8;
 
-  localparam int WatchdogCycles = 3000000;
   localparam int HostAddrWidth = TRACE_ADDR_WIDTH;
   localparam longint SumMask = (longint'(1) << SumWidth) - 1;
 
@@ -19,13 +19,14 @@ module trace_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int   cycle = 0;
+  int   watchdog_cycles = 3000000;
 
   always #1 clk = ~clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
+    if (cycle > watchdog_cycles) begin
+      $fatal(1, "watchdog: no end after %0d cycles", watchdog_cycles);
     end
   end
 
@@ -80,6 +81,19 @@ module trace_tb;
   int run_length[2];
   bit run_active = 1'b0;
   bit run_halts = 1'b0;
+
+  // Full-count run: the selected qubit sends back-to-back bin 0 windows of extreme samples. No
+  // decimated sample exceeds 4 x 2048 x 32767 / 2^11 = 131,068 in magnitude.
+  localparam int ExtremeSample = 131068;
+  bit full_count = 1'b0;
+
+  // Entries 0 to 3 of each group of eight take I at the top of the range and Q at the bottom, the
+  // next four the reverse, so every lane of a word adds both signs
+  function automatic sample_t extreme_sample(int index);
+    int i_value;
+    i_value = ((index % 8) < 4) ? ExtremeSample : -ExtremeSample;
+    return {SampleWidth'(-i_value), SampleWidth'(i_value)};
+  endfunction
 
   // Window generator: each qubit sends windows of its own, back to back or with gaps, and a halt
   // ends the window in its cycle and pauses the qubit for a while
@@ -171,6 +185,11 @@ module trace_tb;
               gen_capture[q] = 1'b1;
               gen_length[q]  = run_length[gen_bin[q]];
             end
+            if (full_count && selected) begin
+              gen_capture[q] = 1'b1;
+              gen_bin[q]     = 1'b0;
+              gen_length[q]  = FullCountLength;
+            end
             windows_sent++;
           end
           // A halted window may or may not show its sample in the halt cycle
@@ -184,14 +203,17 @@ module trace_tb;
             tag[q].trace.capture = gen_capture[q];
             tag[q].trace.bin     = gen_bin[q];
             tag[q].tag.index     = 8'($urandom());
-            sample[q]            = random_sample();
+            sample[q]            = (full_count && selected) ? extreme_sample(gen_index[q]) :
+                random_sample();
             gen_shown[q]         = gen_index[q];
             gen_shown_length[q]  = gen_length[q];
           end
           gen_index[q]++;
           if (gen_index[q] == gen_length[q]) begin
             gen_open[q] = 1'b0;
-            if (selected) begin
+            if (full_count && selected) begin
+              gen_gap[q] = 0;
+            end else if (selected) begin
               case ($urandom_range(
                   0, 19
               ))
@@ -289,6 +311,8 @@ module trace_tb;
   int                              reads_refused = 0;
   int                              reads_nonzero = 0;
   int                              done_cycles = 0;
+  bit                              exact_sums = 1'b0;
+  int                              exact_reads = 0;
 
   function automatic int saturate(int events);
     return (events >= (1 << TRACE_EVENT_WIDTH) - 1) ? events : events + 1;
@@ -348,7 +372,16 @@ module trace_tb;
 
     // Host answer decided in the last cycle
     check(host_error == (answer_due && answer_error), "host read error");
-    if (answer_due && answer_check_data) begin
+    // Sums are compared wrapped to their width, except in the full-count run, where a sum that
+    // left the signed range would fail
+    if (answer_due && answer_check_data && exact_sums) begin
+      check(longint'($signed(host_rdata)) == answer_data, $sformatf(
+            "host read of %03x gave %0d, expected %0d", answer_addr, $signed(host_rdata),
+            answer_data));
+      if (answer_data != 0) begin
+        exact_reads++;
+      end
+    end else if (answer_due && answer_check_data) begin
       check(longint'(host_rdata) == (answer_data & SumMask), $sformatf(
             "host read of %03x gave %x, expected %x", answer_addr, host_rdata, answer_data & SumMask
             ));
@@ -607,6 +640,71 @@ module trace_tb;
              settings.two_bins, ref_count[0], ref_count[1]);
   endtask
 
+  // One bin to TRACE_MAX_WINDOWS back-to-back windows of the down-converter's extreme samples,
+  // while the other qubits go on at random
+  task automatic full_count_run();
+    trace_cfg_t settings;
+    int start;
+    int budget;
+    longint expected;
+
+    settings           = '0;
+    settings.qubit     = qubit_id_t'($urandom_range(0, NumQubits - 1));
+    settings.windows   = TRACE_COUNT_WIDTH'(TRACE_MAX_WINDOWS);
+    settings.skip_mask = '0;
+    write_cfg(settings);
+
+    // A window that opened before the switch would set the bin's length
+    run_halts  = 1'b0;
+    full_count = 1'b1;
+    while (gen_open[settings.qubit]) begin
+      @(negedge clk);
+    end
+    wait_cycles(2);
+
+    budget = TRACE_MAX_WINDOWS * FullCountLength + 10000;
+    watchdog_cycles += budget;
+    start = cycle;
+    settings.arm = 1'b1;
+    write_cfg(settings);
+    for (int t = 0; t < budget && !status.done; t++) begin
+      @(negedge clk);
+    end
+    check(status.done == 1'b1, "full-count run reaches DONE");
+    $display("trace_tb: full-count run qubit %0d length %0d: DONE after %0d cycles", settings.qubit,
+             FullCountLength, cycle - start);
+    check(ref_count[0] == TRACE_MAX_WINDOWS && ref_length[0] == FullCountLength &&
+          !ref_invalid[0] && ref_mismatch[0] == 0 && ref_skipped[0] == 0,
+          "full-count run fills bin 0 alone");
+
+    // The reference must hold exactly N times each extreme sample
+    for (int n = 0; n < FullCountLength; n++) begin
+      sample_t value;
+      value = extreme_sample(n);
+      for (int half = 0; half < 2; half++) begin
+        expected = longint'(TRACE_MAX_WINDOWS) *
+            signed_sample(value[half*SampleWidth+:SampleWidth]);
+        check(ref_sum[0][n][half] == expected, $sformatf(
+              "reference sum of entry %0d half %0d is %0d, expected %0d", n, half,
+              ref_sum[0][n][half], expected));
+      end
+    end
+
+    settings.arm = 1'b0;
+    write_cfg(settings);
+    full_count = 1'b0;
+    while (status.busy) begin
+      @(negedge clk);
+    end
+    exact_sums = 1'b1;
+    sweep();
+    exact_sums = 1'b0;
+    check(exact_reads == 2 * FullCountLength, $sformatf(
+          "%0d extreme sums read back, expected %0d", exact_reads, 2 * FullCountLength));
+    $display("trace_tb: full-count run: %0d windows, %0d tainted, %0d sums of +/-%0d read back",
+             ref_count[0], ref_tainted[0], exact_reads, longint'(TRACE_MAX_WINDOWS) * ExtremeSample);
+  endtask
+
   initial begin
     for (int q = 0; q < NumQubits; q++) begin
       causes[q] = '0;
@@ -618,6 +716,9 @@ module trace_tb;
 
     for (int r = 0; r < Runs; r++) begin
       run(r);
+    end
+    if (SampleWidth == DDC_WIDTH && SumWidth == TRACE_SUM_WIDTH) begin
+      full_count_run();
     end
 
     $display("trace_tb: %0d windows sent, %0d captured (%0d in an arm cycle), %0d stopped",

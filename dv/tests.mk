@@ -102,6 +102,17 @@ TEST_tracesmall_GEN =
 TEST_tracesmall_ARGS =
 TEST_tracesmall_CHECK =
 
+# Trace averaging at full size with the full-count run's windows at 1,024 samples, so that every
+# entry of the bin reaches the extreme sums. It runs for about a quarter of an hour in Verilator,
+# so CI leaves it out.
+TEST_tracefull_TOP := trace_tb
+TEST_tracefull_DIR := dv/unit/trace
+TEST_tracefull_FILES := $(TEST_trace_FILES)
+TEST_tracefull_PARAMS := FullCountLength=1024
+TEST_tracefull_GEN =
+TEST_tracefull_ARGS =
+TEST_tracefull_CHECK =
+
 UNIT_TESTS := nco accuracy feedback lane stream regs regs1x4 engine feedforward tracker decoder \
   trace tracesmall
 
@@ -142,7 +153,7 @@ test-$(1)-vl: gen-$(1) $(VL_DIR)/$(1)/$$(TEST_$(1)_TOP)
 test-$(1): test-$(1)-sim test-$(1)-vl
 endef
 
-$(foreach t,$(UNIT_TESTS),$(eval $(call test_rules,$(t))))
+$(foreach t,$(UNIT_TESTS) tracefull,$(eval $(call test_rules,$(t))))
 
 test: $(addprefix test-,$(UNIT_TESTS))
 

@@ -5,6 +5,13 @@ VL_DIR := $(BUILD)/vl
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 RTL_SOURCES := $(RTL_SIM) $(RTL_SYN) $(wildcard rtl/*/*.sv rtl/include/*)
 
+# Once a model's binary links, its folder keeps only the binary and build.log. The generated C++,
+# objects and precompiled headers fill up to 830 MB a model and are never read again, because every
+# model rule empties its folder before it runs Verilator. VL_KEEP=1 keeps them for debugging.
+VL_KEEP ?=
+# vl_prune(folder, binary)
+vl_prune = $(if $(VL_KEEP),:,find $(1) -mindepth 1 -maxdepth 1 ! -name $(2) ! -name build.log -exec rm -rf {} +)
+
 # NCO spur level and bit-exact LO
 TEST_nco_TOP := nco_tb
 TEST_nco_FILES := -f dv/unit/nco/nco_tb.f
@@ -131,6 +138,7 @@ $(VL_DIR)/$(1)/$$(TEST_$(1)_TOP): $(RTL_SOURCES) $(wildcard $(call test_dir,$(1)
 	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) -f $(RTL_SIM) $$(TEST_$(1)_FILES) $$(call test_vl_params,$(1)) \
 	  --top-module $$(TEST_$(1)_TOP) --Mdir $(VL_DIR)/$(1) -o $$(TEST_$(1)_TOP) \
 	  > $(VL_DIR)/$(1)/build.log 2>&1 || { tail -40 $(VL_DIR)/$(1)/build.log; exit 1; }
+	$(call vl_prune,$(VL_DIR)/$(1),$$(TEST_$(1)_TOP))
 
 test-$(1)-vl: gen-$(1) $(VL_DIR)/$(1)/$$(TEST_$(1)_TOP)
 	rm -rf $(TESTS_DIR)/$(1)/vl && mkdir -p $(TESTS_DIR)/$(1)/vl
@@ -176,6 +184,7 @@ $(call top_binary,$(1)): $(TOP_SOURCES)
 	$(VERILATOR) $(VERILATOR_TOP_FLAGS) $(TOP_FILES) --top-module tb_qcu $(call top_params,$(1)) \
 	  --Mdir $(VL_DIR)/top-$(1) -o tb_qcu > $(VL_DIR)/top-$(1)/build.log 2>&1 \
 	  || { tail -40 $(VL_DIR)/top-$(1)/build.log; exit 1; }
+	$(call vl_prune,$(VL_DIR)/top-$(1),tb_qcu)
 endef
 
 $(foreach b,$(BUILDS),$(eval $(call top_binary_rules,$(b))))

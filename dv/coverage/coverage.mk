@@ -26,6 +26,7 @@ $(COV_VL)/$(1)/$$(TEST_$(1)_TOP): $(RTL_SOURCES) $(wildcard $(call test_dir,$(1)
 	$(VERILATOR) $(VERILATOR_BUILD_FLAGS) $(COV_FLAGS) -f $(RTL_SIM) $$(TEST_$(1)_FILES) \
 	  $$(call test_vl_params,$(1)) --top-module $$(TEST_$(1)_TOP) --Mdir $(COV_VL)/$(1) -o $$(TEST_$(1)_TOP) \
 	  > $(COV_VL)/$(1)/build.log 2>&1 || { tail -40 $(COV_VL)/$(1)/build.log; exit 1; }
+	$(call vl_prune,$(COV_VL)/$(1),$$(TEST_$(1)_TOP))
 
 cov-unit-$(1): gen-$(1) $(COV_VL)/$(1)/$$(TEST_$(1)_TOP)
 	rm -rf $(COV_DIR)/unit/$(1) $(COV_DATA)/unit_$(1).dat && mkdir -p $(COV_DIR)/unit/$(1) $(COV_DATA)
@@ -46,6 +47,7 @@ $(call cov_top_binary,$(1)): $(TOP_SOURCES)
 	$(VERILATOR) $(VERILATOR_TOP_FLAGS) $(COV_FLAGS) $(TOP_FILES) --top-module tb_qcu \
 	  $(call top_params,$(1)) --Mdir $(COV_VL)/top-$(1) -o tb_qcu > $(COV_VL)/top-$(1)/build.log 2>&1 \
 	  || { tail -40 $(COV_VL)/top-$(1)/build.log; exit 1; }
+	$(call vl_prune,$(COV_VL)/top-$(1),tb_qcu)
 endef
 
 $(foreach b,$(BUILDS),$(eval $(call cov_top_binary_rules,$(b))))

@@ -6,7 +6,8 @@ and its old text is replaced by its new text at the line that its stated line ha
 the draw's commit (see locate). The row's test then runs through its make target with
 RTL_SIM naming the copy, so the simulator, testbench and checks are those of the test target.
 Stimulus is generated once per test and shared by the rows. A survivor whose reason names a new
-test ("new test test-<name>-sim") runs against that test instead.
+test ("new test test-<name>-sim") runs against that test instead. Once a row has its result, its
+copy is deleted and every file over 1 MB that its run wrote is compressed with gzip.
 
 Results: killed (the test failed: a check, an assertion or the testbench's cycle watchdog),
 survived (the test passed), waived or equivalent (survived, with a waiver or a proof named in the
@@ -18,6 +19,7 @@ test does not pass without the fault, so the row says nothing yet).
 import argparse
 import concurrent.futures
 import difflib
+import gzip
 import os
 import re
 import shutil
@@ -34,6 +36,9 @@ MAKE = os.environ.get("MAKE", "make")
 CHILD_ENV = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 SEARCH_WINDOW = 80
 TIMEOUT_S = 600
+# A killed row can log 150 MB of one assertion message over and over. Such files are compressed at
+# gzip's fastest level, because the rows are the longest chain of the CI run.
+COMPRESS_OVER = 1 << 20
 COMPILE_ERROR = re.compile(r"^\S+:\d+(:\d+)?: error: ", re.MULTILINE)
 PASSING = {"killed", "waived", "equivalent"}
 
@@ -269,13 +274,29 @@ def test_of(row):
     return found.group(1) if found else row["test"]
 
 
+def tidy(build):
+    """Drop a finished run's RTL copy and compress the files over COMPRESS_OVER that it wrote.
+    The shared stimulus is a link and stays as it is. --prepare writes the copy again."""
+    shutil.rmtree(build / "rtl", ignore_errors=True)
+    for folder, _, files in os.walk(build):
+        for name in files:
+            path = Path(folder) / name
+            if path.is_symlink() or path.suffix == ".gz" or path.stat().st_size <= COMPRESS_OVER:
+                continue
+            with path.open("rb") as source, gzip.open(f"{path}.gz", "wb", compresslevel=1) as target:
+                shutil.copyfileobj(source, target, 1 << 20)
+            path.unlink()
+
+
 def run_row(root, row, rev, timeout):
     build = root / row.get("build_name", row["id"])
     copy_rtl(build)
     number = apply_fault(build, row, rev)
     if number is None:
+        tidy(build)
         return dict(row, outcome="line-gone", seconds=0.0, detail="old text not near the line", at="")
     outcome, seconds, detail = run_test(root, build, row["test"], timeout)
+    tidy(build)
     result = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
     # a survivor may carry a waiver, or a proof that the make target mutants-equiv repeats
     for word in ("waived", "equivalent"):
@@ -288,6 +309,7 @@ def run_baseline(root, test, timeout):
     build = root / "base" / re.sub(r"\W", "_", test)
     copy_rtl(build)
     outcome, seconds, detail = run_test(root, build, test, timeout)
+    tidy(build)
     return test, outcome, seconds, detail
 
 

@@ -1420,6 +1420,7 @@ def generate(seed, build=None):
     quiet_ends = {}
 
     durations = []
+    lane_ends = []
     drive_low = []
     lookups = []
     spans = []
@@ -1495,6 +1496,7 @@ def generate(seed, build=None):
             lane.history.append(lane.windows_until)
             drive_low.extend([lane.qubit.index, shot, port] for port in lane.quiet_low)
         durations.append(max(ends.values()) + STROBE_MARGIN)
+        lane_ends.append(ends)
         lookups.extend((shot, act, table, lane.qubit.index) for lane in lanes
                        for act, table in lane.lookups)
         if shot == 0:
@@ -1534,6 +1536,7 @@ def generate(seed, build=None):
     # its strobe, and an early strobe comes only after those of the shot before. A lost strobe
     # leaves lanes a shot apart for the rest of the case, so it needs a case without short
     # windows from its shot on. The draws are made anyway to keep the random sequence
+    back_to_back = None
     if source != "periodic" and shot_count > 1 and rng.random() < 0.3:
         shot = rng.randrange(1, shot_count)
         early = rng.randint(1, durations[shot - 1] // 3)
@@ -1559,6 +1562,16 @@ def generate(seed, build=None):
             if illegal:
                 illegal["shot"] = moved(illegal["shot"])
             shot_count += 1
+
+            # A restarted group may still wait when the early strobe comes. It then takes that
+            # strobe, holds the second one instead of losing it and runs two of its shots back to
+            # back
+            if illegal and shot >= illegal["shot"] + 2:
+                first = shot - illegal["shot"] - 2
+                members = groups[illegal["group"]]
+                length = sum(max(lane_ends[k][q] for q in members) + STROBE_MARGIN
+                             for k in (first, first + 1))
+                back_to_back = (extra, length - gap)
 
     # The consumer may stay off the bus until every shot is done, so records past the ring's room
     # can drop. Otherwise the first write burst may fail, and software recovers the stream from
@@ -1610,8 +1623,12 @@ def generate(seed, build=None):
     else:
         case["shots"] = {"offsets": offsets}
     # A group that lost a strobe or was restarted runs an earlier shot's program after the last
-    # strobe, so the case lasts for the longest shot
+    # strobe, so the case lasts for the longest shot. It lasts longer where a restarted group runs
+    # two shots back to back from the early strobe
     case["shot_cycles"] = max(durations) + 400
+    if back_to_back:
+        extra, length = back_to_back
+        case["shot_cycles"] = max(case["shot_cycles"], offsets[extra] + length - offsets[-1] + 400)
     case["trace"] = {"noise": round(rng.uniform(1.0, 3.5), 2)}
     overrange = []
     for shot in range(shot_count):

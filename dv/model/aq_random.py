@@ -1190,7 +1190,11 @@ def measured_lengths(lane):
 
 
 def other_length(tr, used):
-    return tr.choice([n for n in (*MEASURE_LENGTHS, tr.randint(4, 1024)) if n not in used])
+    lengths = [n for n in (*MEASURE_LENGTHS, tr.randint(4, 1024)) if n not in used]
+    # A qubit may measure every listed length and the drawn one as well
+    while not lengths:
+        lengths = [n for n in (tr.randint(4, 1024),) if n not in used]
+    return tr.choice(lengths)
 
 
 def draw_tracking(tr, case, lanes, excluded, shot_count):

@@ -41,6 +41,19 @@ ifneq ($(PNR_BUILD),2x8)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
 endif
 
+# Full build only, so the 1 x 4 figures stand. Its macro placer lines most core edges with RAMs,
+# and the pin placer put the drive channels' valid outputs behind the integrator's kernel RAMs,
+# where their port buffers found no room, so pins are kept off the edges that macros face. With
+# that alone make pnr-cts still missed setup by 63 ps at other outputs, because placement sees the
+# ideal clock latency and the tree comes about 150 ps later, so the registers that drive outputs
+# are also held at their pins during global placement.
+ifeq ($(PNR_BUILD),2x8)
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/pin_exclusions.tcl
+export PIN_EXCLUSION_HALO = $(MACRO_PLACE_HALO)
+export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/port_registers.tcl
+export POST_GLOBAL_PLACE_TCL = $(SYN_DIR)/port_registers_release.tcl
+endif
+
 # The stock floorplan and post-place repair steps set no dont-use cells of their own, and the
 # repair at the floorplan put about 23,000 of them in
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/dont_use.tcl

@@ -41,17 +41,16 @@ foreach port [get_ports -quiet * -filter "direction == output"] {
   set chain {}
   set usable 1
   foreach cell [get_fanin -to $port -flat -only_cells] {
-    set lib_cell [get_lib_cells -quiet -of_objects $cell]
-    if {[llength $lib_cell] == 0} {
+    if {[get_property $cell is_hierarchical]} {
       continue
     }
     set name [get_full_name $cell]
-    if {[get_property $cell is_sequential]} {
-      if {$register ne "" || [[[$block findInst $name] getMaster] isBlock]} {
+    if {[llength [get_pins -quiet -of_objects $cell -filter "is_register_clock"]] > 0} {
+      if {$register ne "" || [get_property $cell is_memory]} {
         set usable 0
       }
       set register $name
-    } elseif {[get_property $lib_cell is_buffer] || [get_property $lib_cell is_inverter]} {
+    } elseif {[get_property $cell is_buffer] || [get_property $cell is_inverter]} {
       lappend chain $name
     } else {
       set usable 0

@@ -1289,6 +1289,16 @@ case                               what it shows
 ``small_trace``                    the 1 x 4 build, with a QUBIT that the build does not have
 ``trace_off_on``                   capture on, against ``trace_off_on_plain`` without it: the model
                                    requires identical records, triggers, converter words and beats
+``trace_host_rules``               the 1 x 4 build: refused settings and disarms, BIN captures in
+                                   one-bin runs, counts read in an arm's cycle 3, ignored writes and
+                                   the read wait after them, TRACE_DONE through INT_ENABLE and
+                                   ``irq_o``, and a run to N = 16,384
+``trace_reset_flags``              the first window of a heralded reset with LRU, SHELVE and DEPLETE
+                                   beside the decoder port, flushes of other groups, back-to-back
+                                   mismatches across the bins, flushes at T(0) - 1, T(0),
+                                   T(L - 1) - 1 and T(L - 1)
+``trace_full_scale``               samples near both ends of the 18-bit range, and faults through a
+                                   rotated feedline
 ================================== ================================================================
 
 Depletion cases

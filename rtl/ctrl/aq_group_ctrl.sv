@@ -290,7 +290,13 @@ module aq_group_ctrl
     end
   end
 
-  // Status, the first halt wins until restart
+  // Status, the first halt wins until restart. The cause of a halt in h is latched in h, a cycle
+  // after halted, so a restart in h must win over that latch. Otherwise the cause of the halt that
+  // the restart clears would outlive it.
+  logic [NumGroups-1:0] status_clear;
+
+  assign status_clear = restart_cmd_i & ~halt_event;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halted_q <= '0;
@@ -304,14 +310,14 @@ module aq_group_ctrl
         end else if (restart_cmd_i[g]) begin
           halted_q[g] <= 1'b0;
         end
-        if (latch_q[g]) begin
-          halt_cause_o[g] <= event_cause[g];
-          halt_lane_o[g] <= event_lane[g];
-          halt_pc_o[g] <= event_pc[g];
-        end else if (restart_cmd_i[g]) begin
+        if (status_clear[g]) begin
           halt_cause_o[g] <= HALT_NONE;
           halt_lane_o[g] <= '0;
           halt_pc_o[g] <= '0;
+        end else if (latch_q[g]) begin
+          halt_cause_o[g] <= event_cause[g];
+          halt_lane_o[g] <= event_lane[g];
+          halt_pc_o[g] <= event_pc[g];
         end
       end
     end
@@ -371,6 +377,10 @@ module aq_group_ctrl
                clk_i, rst_ni)
 `endif
     `AQ_ASSERT(a_trip_not_open, trip[g] |-> !open_q[g], clk_i, rst_ni)
+    `AQ_ASSERT(a_restart_clears_status,
+               status_clear[g] |=> !halted_q[g] && halt_cause_o[g] == HALT_NONE
+                   && halt_lane_o[g] == '0 && halt_pc_o[g] == '0,
+               clk_i, rst_ni)
     `AQ_COVER(c_restart_flush, restart_flush[g], clk_i, rst_ni)
     `AQ_COVER(c_release, open_q[g] && !halted_q[g], clk_i, rst_ni)
     `AQ_COVER(c_watchdog, trip[g], clk_i, rst_ni)

@@ -2,8 +2,8 @@
 """Summary of a layout, read from the flow's reports, metrics and logs.
 
 After the finish stage (the default) every figure is held against its target. After the clock tree
-(--stage cts) only setup at the slow corner and hold at the fast one are held against theirs: no
-negative setup slack, and hold with the margin that the repair aimed at."""
+(--stage cts) only the timing is: no negative setup or hold slack at either corner, and hold at the
+fast corner with the margin that the repair aimed at."""
 
 import argparse
 import fnmatch
@@ -112,7 +112,8 @@ def stage_times(logs, last):
 
 
 def corner_rows(reports, stage, rows, failures):
-    """Worst and total slack of setup and hold at each corner from the corner reports."""
+    """Worst and total slack of setup and hold at each corner from the corner reports. A negative
+    worst slack in any of the four checks misses the target."""
     for corner in CORNERS:
         for check in ("setup", "hold"):
             stem = reports / f"{stage}_{check}_{corner}"
@@ -120,7 +121,7 @@ def corner_rows(reports, stage, rows, failures):
             total = total_negative_slack(Path(f"{stem}_failing.rpt"))
             rows.append((f"{check} worst slack {corner} (ps)", f"{worst:.2f}"))
             rows.append((f"{check} total negative slack {corner} (ps)", f"{total:.2f}"))
-            if (check, corner) in (("setup", "WC"), ("hold", "BC")) and worst < 0:
+            if worst < 0:
                 failures.append(f"{check} slack at {corner} is {worst:.2f} ps")
 
 

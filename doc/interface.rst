@@ -68,6 +68,11 @@ and valid outputs are low, the AXI4 master's valid outputs are low, no drive or 
 Decoder port gives the beats that it loses. A register access presented in the first cycle out of reset is
 accepted normally.
 
+``rst_ni`` is also the reset of the memory side of the AXI4 write port (its ARESETn). So no write response
+is offered while the block is in reset, and no response of a burst issued before a reset arrives after
+it. The bursts in flight and the records in the FIFO are lost at a reset, and ``m_axi_bready_o`` is high
+in reset.
+
 The cycle counter ``NOW`` reads 0 in the first cycle out of reset and counts every cycle after that, so it
 reads n in the cycle that begins with the (n + 2)-th rising edge at which ``rst_ni`` is high. Record
 timestamps use this counter.

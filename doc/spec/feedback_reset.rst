@@ -427,7 +427,9 @@ discard set for every measure after the late strobe. No shot error record follow
 has been reported. If the late strobe came after the last record instead, the shot would end with a shot
 error record carrying late.
 
-``cause_event`` pulses each cause one cycle after it is found, for the sticky status bits.
+``cause_event`` pulses each cause one cycle after it is found, for the sticky status bits. The halt
+cause pulses in h + 1 with the halt record, so the sticky HALT bit shows from h + 3, and the ERROR
+interrupt of a halt raises ``irq_o`` in h + 4.
 
 Counter events
 ~~~~~~~~~~~~~~
@@ -562,9 +564,9 @@ c + 3       lanes stopped, engines ready
 The halted status, cause, lane and PC are not set, so no interrupt follows, but each halt record sets
 the qubit's sticky HALT bit as usual. No trigger of the group reaches the drive port after h, except one
 that is in its port cycle in h. A release that was under way is dropped, a halt request of a member in h
-is ignored (it comes from an instruction that acted before the flush), and the barrier watchdog starts
-again from 0. A halt request or a watchdog trip in cycle c wins over the restart, and the group halts as
-in Halts.
+is ignored (it comes from an instruction that acted before the flush), and so is a watchdog trip in h, so
+the group is only restarted, with one halt record per member. The barrier watchdog starts again from 0.
+A halt request or a watchdog trip in cycle c wins over the restart, and the group halts as in Halts.
 
 For example, a member whose first reset window ends in E0 = 500 raises its trigger request in 521. A
 restart command in 521 flushes the group in 522, which drops the trigger from the channel's first stage,
@@ -602,8 +604,9 @@ engine trigger in c      c                 c                 c + 2      c + 3
 
 A channel is busy from the cycle a request reaches it to the cycle of its fault report, so a lane that
 sees its drive channels idle knows that every fault of its triggers has been reported. For a
-FEEDFORWARD the feedforward block is busy from A + 1 to A + 4, and the lane's drive busy is the OR of
-the two, which covers A + 1 to A + 7 for every lane trigger. In reset ``drive_valid_o`` is low.
+FEEDFORWARD the feedforward block is busy from A + 1 through A + 7, up to the cycle of the timeout or
+adc mark, for every lookup, hit or miss. The lane's drive busy is the OR of the two, which covers A + 1 to
+A + 7 for every lane trigger. In reset ``drive_valid_o`` is low.
 
 Two lane triggers never meet in one port cycle, since a lane acts at most one instruction per cycle and
 every lane trigger has the same latency. A lane trigger and an engine trigger can meet, for example a

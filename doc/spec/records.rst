@@ -4,9 +4,10 @@ Result stream and records
 Every record descriptor that a reset engine builds goes to the result stream, which writes it as a
 record into a ring in host memory over the AXI4 write port. Each qubit has a staging queue of two
 descriptors. A round-robin arbiter moves one record per cycle from the queues into a record FIFO of 128
-entries, and the record takes its sequence number there. An AXI4 write master drains the FIFO in bursts
-into the ring and reports how many bytes of the ring hold acknowledged records (head). Software reads
-records behind head and returns the space by moving tail.
+entries, and the record takes its sequence number there. It takes the qubits in turn, starting from the
+qubit after the one it served last (qubit 0 after reset), as the decoder port's arbiter does. An AXI4
+write master drains the FIFO in bursts into the ring and reports how many bytes of the ring hold
+acknowledged records (head). Software reads records behind head and returns the space by moving tail.
 
 ================== ====== ===============================================================================
 port               dir    meaning
@@ -114,6 +115,7 @@ Software sees 41 and 43 and knows that one record was lost between them.
 
 Up to 16 queues can drop in one cycle, while drop_o carries one drop per cycle. Every qubit has a
 32-bit backlog of drops not yet reported, and a round-robin picks one qubit with a backlog each cycle.
+It takes the qubits in turn, starting from the qubit after the one reported last (qubit 0 after reset).
 A drop in cycle t appears on drop_o in t + 3 at the earliest. Under a long overload the reports lag the
 drops, but none is lost, and the drop counters see the same total as the sequence numbers.
 
@@ -139,9 +141,11 @@ finished record. The stream sees tail about three cycles late, which only delays
 
 The write response is registered at the port, and the stream acts on it one cycle later. For a response
 with bvalid high in cycle t, the stream moves head and frees the burst's FIFO entries in t + 1, head_o
-shows the new value from t + 2, and busy_o falls in t + 2 when it was the last response. The W beats
-leave through a register slice, whose timing at the port is that of a plain output register (see the
-port timing section).
+shows the new value from t + 2, and busy_o falls in t + 2 when it was the last response. The FIFO counts
+a record from the cycle in which the arbiter moves it, and the burst's entries leave that count at the
+end of t + 1, so the arbiter can move a record into them from t + 2, and that record is written in t + 3.
+The W beats leave through a register slice, whose timing at the port is that of a plain output register
+(see the port timing section).
 
 A burst is an INCR burst of 1 to 16 beats of 16 bytes (awsize 4, awid 0, all strobes set). It never
 leaves the 256-byte block in which it starts. Ring sizes are multiples of 4 KB and the base is aligned,

@@ -54,8 +54,9 @@ count cycles from the cycle in which the later of the two handshakes completes (
 * cycle 2, the write is executed, and the register holds the new value from cycle 3
 * cycle 3, BVALID is asserted and stays asserted until BREADY
 
-The one exception is the write that commits an instruction (see RAM windows). It waits for the lane's
-answer, so its BVALID is asserted in cycle 6.
+The one exception is a write that commits an instruction and reaches the lane (see RAM windows). It waits
+for the lane's answer, so its BVALID is asserted in cycle 6. A commit that the block refuses in its check
+cycle never reaches the lane and answers in cycle 3.
 
 For a read, cycle 0 is the cycle of the AR handshake:
 
@@ -117,7 +118,9 @@ The block registers these inputs on entry: ``counter_event_i``, ``cause_event_i`
 ``drop_qubit_i``, ``track_alarm_i``, ``shot_start_i`` with ``shot_i``, ``group_halted_i``,
 ``stream_error_i``, ``stream_busy_i``, ``tail_error_i``, ``timebase_running_i``, ``timebase_done_i``,
 and ``qubit_idle_i`` where it decides a configuration copy. An event on one of them in cycle c acts at the end of cycle c + 1,
-together with a write whose execute cycle is c + 1, and shows in the registers from cycle c + 2. The other
+together with a write whose execute cycle is c + 1, and shows in the counters, ERROR bits and interrupts
+from cycle c + 2. TB_STATUS, STREAM_STATUS and GROUP_HALTED show the registered copy of their inputs as a
+level, so they show a change of their input in cycle c to a read whose cycle 2 is c + 1 or later. The other
 inputs are read as they are in the read's cycle 2. ``qubit_idle_i`` and ``ff_open_i`` are used
 unregistered for the window and table checks, and ``instr_error_i`` is taken with the read data of its
 request.
@@ -146,8 +149,12 @@ offset  name             type   reset        fields
 0x030   TB_STATUS        RO     input        [0] running, [1] done
 0x034   NOW_LO           RO     input        NOW[31:0], latches NOW[47:32] into NOW_HI
 0x038   NOW_HI           RO     0            [15:0] NOW[47:32] latched by the last NOW_LO read
-0x03C   SHOT_NUMBER      RO     input        shot number of the timebase
-0x040   ROTATION         RW     0            [2f+1:2f] sample rotation of feedline f
+0x03C   SHOT_NUMBER      RO     input        number of the last strobe sent, from that strobe's
+                                             cycle on, and 0 after reset and from a start until
+                                             the run's first strobe
+0x040   ROTATION         RW     0            [2f+1:2f] sample rotation of feedline f, the bits
+                                             of a feedline that the build lacks read 0 and
+                                             ignore writes
 0x080   STREAM_CTRL      RW     0            [0] ENABLE, [1] FULL_MODE
 0x084   RING_BASE_LO     RW     0            [31:12] ring base bits 31:12
 0x088   RING_BASE_HI     RW     0            [7:0] ring base bits 39:32
@@ -426,8 +433,8 @@ The lane owns its instruction RAM port and makes the last check itself. It refus
 it while it is not stopped or halted, or while its ``run_i`` is high, and reports the refusal on
 ``instr_error_i[q]`` with the read data. A request reaches the lane in cycle 3 of a read and in cycle 4
 of a commit write. A refused read returns 0 with SLVERR in cycle 6 as usual, and a refused commit writes
-nothing and answers SLVERR. A commit therefore answers in cycle 6 whether it is refused or not. The
-kernel RAM needs no such check, because a run that starts after the check cycle reaches the kernel with
+nothing and answers SLVERR. A commit that reaches the lane therefore answers in cycle 6 whether the lane
+refuses it or not. The kernel RAM needs no such check, because a run that starts after the check cycle reaches the kernel with
 its first window many cycles after the access.
 
 A host access can meet a lane event in one cycle. The outcome is fixed in each case:

@@ -193,7 +193,8 @@ group in which some member holds a strobe. The held flags are registers, so ``st
 high in the cycle a held strobe is taken. A strobe that arrives while ``strobe_lose_i`` is high is lost to
 that lane. It is neither taken nor held, even by a lane that waits for a strobe, and the lane raises
 ``cause_o.late`` in the cycle after it takes its next strobe. This marks the next shot, and only that one,
-as late. A lane also loses a strobe while it holds one itself.
+as late. A strobe lost in the cycle of a take marks the shot of the following take, so the shot taken in
+that cycle is clean. A lane also loses a strobe while it holds one itself.
 
 For example, take lanes 0 and 1 of one group. Both take strobe 40 in cycle 1000, and both still run when
 strobe 41 arrives in 1015, so both hold it. Strobe 42 arrives in 1017 and is lost to both. Lane 0 takes

@@ -377,10 +377,10 @@ module aq_group_ctrl
                clk_i, rst_ni)
 `endif
     `AQ_ASSERT(a_trip_not_open, trip[g] |-> !open_q[g], clk_i, rst_ni)
-    `AQ_ASSERT(a_restart_clears_status,
-               status_clear[g] |=> !halted_q[g] && halt_cause_o[g] == HALT_NONE
-                   && halt_lane_o[g] == '0 && halt_pc_o[g] == '0,
-               clk_i, rst_ni)
+    `AQ_ASSERT(
+        a_status_only_halted,
+        !halted_q[g] |-> halt_cause_o[g] == HALT_NONE && halt_lane_o[g] == '0 && halt_pc_o[g] == '0,
+        clk_i, rst_ni)
     `AQ_COVER(c_restart_flush, restart_flush[g], clk_i, rst_ni)
     `AQ_COVER(c_release, open_q[g] && !halted_q[g], clk_i, rst_ni)
     `AQ_COVER(c_watchdog, trip[g], clk_i, rst_ni)

@@ -546,6 +546,8 @@ Restart
 
 A restart command returns a group to its start state. For a stopped or halted group, ``restart`` pulses
 for every member in the next cycle, and the halted status, cause, lane and PC are cleared in that cycle.
+A halt request of a member in the command's cycle wins over the restart of a halted group too: no
+``restart`` pulses, and the group stays halted with the status of its first halt.
 
 A group is running when it is not halted and the lane of at least one member is running. The restart
 pulse alone would abandon the engines' windows with their results still in the signal path, so a running

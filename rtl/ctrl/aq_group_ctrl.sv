@@ -246,11 +246,14 @@ module aq_group_ctrl
   pc_t          [NUM_QUBITS-1:0] pc_snapshot_q;
   halt_cause_e  [NUM_QUBITS-1:0] cause_snapshot_q;
 
+  // Only the event that sets halted takes the latch. A halt event of a group already halted, even
+  // in the cycle of a restart command, leaves the group halted and the restart dropped, so its
+  // status stays that of the first halt.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       latch_q <= '0;
     end else begin
-      latch_q <= halt_event & (~halted_q | restart_cmd_i);
+      latch_q <= halt_event & ~halted_q;
     end
   end
 
@@ -381,6 +384,11 @@ module aq_group_ctrl
         a_status_only_halted,
         !halted_q[g] |-> halt_cause_o[g] == HALT_NONE && halt_lane_o[g] == '0 && halt_pc_o[g] == '0,
         clk_i, rst_ni)
+    // Once latched, the status of a group that stays halted does not change
+    `AQ_ASSERT(a_status_kept,
+               halted_q[g] && $past(halted_q[g]) && $past(halted_q[g], 2) |->
+                   $stable(halt_cause_o[g]) && $stable(halt_lane_o[g]) && $stable(halt_pc_o[g]),
+               clk_i, rst_ni)
     `AQ_COVER(c_restart_flush, restart_flush[g], clk_i, rst_ni)
     `AQ_COVER(c_release, open_q[g] && !halted_q[g], clk_i, rst_ni)
     `AQ_COVER(c_watchdog, trip[g], clk_i, rst_ni)

@@ -1363,7 +1363,7 @@ class Lane:
         self.last_pc = pc
         halt = now + 2
         group = self.model.group_of(self.qubit)
-        group.halt_due = halt
+        group.halts_due.add(halt)
         self.model.at(halt, -1, lambda: group.halt(halt, self.qubit, pc, cause))
 
     def jump(self, now, instruction):
@@ -1387,7 +1387,9 @@ class Group:
         self.waited_from = None
         self.halted_at = None
         self.status = None
-        self.halt_due = None
+        # Keep every halt cycle, so that a member's later request cannot hide an earlier one from a
+        # restart
+        self.halts_due = set()
         self.flushed_at = None
 
     def holds_strobe(self):
@@ -1431,7 +1433,7 @@ class Group:
         if self.watchdog and now - self.waited_from + 1 == self.watchdog:
             lane = min(q for q, (a, _) in zip(self.members, states) if not a)
             pc = self.model.lanes[lane].last_pc
-            self.halt_due = now + 2
+            self.halts_due.add(now + 2)
             self.model.at(now + 2, -1, lambda: self.halt(now + 2, lane, pc, HDR.HALT_WATCHDOG))
 
     def halt(self, cycle, lane, pc, cause):
@@ -1454,8 +1456,9 @@ class Group:
 
     def restart(self, cycle):
         """A running group is flushed like a halt first, with halt records, then restarted."""
-        # A halt request or watchdog trip in the command's cycle wins
-        if self.halt_due == cycle:
+        # A halt request or watchdog trip in the command's cycle wins, whether the group is running
+        # or already halted
+        if cycle in self.halts_due:
             return
         # Members as they were in the command's own cycle, one before they see it
         running = any(self.model.lanes[q].running_in(cycle - 1) for q in self.members)

@@ -4,7 +4,7 @@ NETLIST ?= $(BUILD)/pnr/results/asap7/aq_qcu/base/6_final.v
 NETLIST_DIR := $(BUILD)/netlist
 NETLIST_BUILD := 1x4
 NETLIST_CASES := small_plain small_branch small_cond_reset small_barrier small_halt small_dec shelve_withhold \
-  small_trace
+  small_trace small_restart_second_halt
 NETLIST_STARTS := x random
 NETLIST_FILES := $(call sim_define,NETLIST) -f dv/netlist/tb_netlist.f dv/tb/tb_dpi.c $(NETLIST) \
   $(call top_sim_params,$(NETLIST_BUILD))

@@ -1653,6 +1653,19 @@ None of the ten rows is waived. M122, M125 and M126 fail the unit's own assertio
 rows the register test's read-back of TRACE_CTRL, and the others the unit test's checks of BUSY and of
 window reads against its reference.
 
+The group controller's late latch of a halt's cause, lane and PC has one row of its own, drawn from
+the lines changed with the rule that a halt request wins over the restart of a halted group:
+
+==== ====================================================== ==================================== ======
+row  fault                                                  test                                 result
+==== ====================================================== ==================================== ======
+M129 the latch takes every halt event, also one of a group  ``test-top-restart_second_halt-sim`` killed
+     already halted
+==== ====================================================== ==================================== ======
+
+M129 survived ``group_barrier``, which never halts a group, and every older halt and restart case,
+because none of them has a member request its halt after its group has halted.
+
 Deliberate simulation test bugs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1671,12 +1684,20 @@ row compares only bits 7:0 of the shot in a feedforward lookup. ``ff_shot_high``
 keeps its entry of shot 3 while the target looks it up in every shot up to 8,199, so the shots 259,
 515 and so on to 8,195 differ from it only in bits 8 to 13.
 
+The fourth and fifth rows concern GROUP_STATUS around a restart. In the fourth, the late latch of a
+halt's cause, lane and PC wins over a restart command in the halt cycle, so the status of a halt that
+the restart cleared comes back. ``restart_halt_cycle`` and ``small_restart_halt_cycle`` catch it. In
+the fifth, a restart command re-arms the latch of a group that is already halted, so a second
+member's halt request in the halt cycle, which wins over that restart, replaces the first halt's
+status from h + 2. ``restart_second_halt`` and ``small_restart_second_halt`` catch it, by the model's
+GROUP_STATUS reads and by ``a_status_kept``.
+
 Netlist runs
 ~~~~~~~~~~~~
 
-``make test-netlist`` runs eight small cases of the 1 x 4 build (``small_plain``, ``small_branch``,
-``small_cond_reset``, ``small_barrier``, ``small_halt``, ``small_dec``, ``shelve_withhold`` and
-``small_trace``) on the routed netlist, with the ASAP7 cell
+``make test-netlist`` runs nine small cases of the 1 x 4 build (``small_plain``, ``small_branch``,
+``small_cond_reset``, ``small_barrier``, ``small_halt``, ``small_dec``, ``shelve_withhold``,
+``small_trace`` and ``small_restart_second_halt``) on the routed netlist, with the ASAP7 cell
 models without timing and our own models of the RAM macros. Each case runs twice, once with every
 register and RAM word starting unknown (X) and once with the whole netlist starting at random two-state
 values. In both runs ``rst_ni`` falls at 0.5 ns, before the first clock edge. The testbench compares the

@@ -19,6 +19,11 @@ module aq_qcu_props
     input logic            [NUM_QUBITS-1:0]                drive_valid_o,
     input logic            [NUM_QUBITS-1:0]                member_halt,
     input logic            [NUM_QUBITS-1:0]                member_release,
+    input logic            [NUM_QUBITS-1:0]                member_restart,
+    // per group: restart commands and halted status
+    input logic            [NUM_QUBITS-1:0]                restart_cmd,
+    input logic            [NUM_QUBITS-1:0]                group_halted,
+    input logic            [NUM_QUBITS-1:0]                halt_req,
     input logic            [NUM_QUBITS-1:0]                lane_arrive,
     input logic            [NUM_QUBITS-1:0]                engine_arrive,
     input logic            [NUM_QUBITS-1:0]                lane_running,
@@ -682,6 +687,36 @@ module aq_qcu_props
     `AQ_ASSERT(a_ff_open, ff_open[t] |-> !ff_cfg[t].enable && !ff_enable_q[t] && !in_flight, clk_i,
                rst_n)
     `AQ_ASSERT(a_ff_ram_one_user, !(ff_host_req[t] && ff_enable_q[t]), clk_i, rst_n)
+  end
+
+  // Restart of a halted group dropped for a member's halt request in the command's cycle. The
+  // group map is registered as in the group controller. A watchdog trip never meets a halted
+  // group, because its watchdog is held while halted.
+  logic [NUM_QUBITS-1:0][NUM_QUBITS-1:0] member_q;
+  logic [NUM_QUBITS-1:0]                 restart_dropped;
+  logic [NUM_QUBITS-1:0]                 restart_dropped_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      member_q <= '0;
+      restart_dropped_q <= '0;
+    end else begin
+      for (int g = 0; g < NUM_QUBITS; g++) begin
+        for (int q = 0; q < NUM_QUBITS; q++) begin
+          member_q[g][q] <= 32'(qubit_cfg[q].group) == g;
+        end
+      end
+      restart_dropped_q <= restart_dropped;
+    end
+  end
+
+  for (genvar g = 0; g < NUM_QUBITS; g++) begin : g_group
+    assign restart_dropped[g] = restart_cmd[g] && group_halted[g] && |(halt_req & member_q[g]);
+
+    `AQ_ASSERT(a_dropped_restart_kept_halted,
+               restart_dropped_q[g] |-> group_halted[g] && (member_restart & member_q[g]) == '0,
+               clk_i, rst_n)
+    `AQ_COVER(c_restart_dropped, restart_dropped[g], clk_i, rst_n)
   end
 
   // Property 4: in the write data of one run, each record's number follows the one before it by one

@@ -117,6 +117,7 @@ module tb_cover
   int trace_add;
   int trace_bin;
   int trace_event;
+  int group_event;
 
   covergroup opcodes;
     opcode: coverpoint opcode {
@@ -599,6 +600,15 @@ module tb_cover
   trace_adds trace_adds_seen = new();
   trace_bins trace_bins_seen = new();
   trace_events trace_events_seen = new();
+
+  // Group events from the property checks bound into the design
+  covergroup group_events;
+    event_id: coverpoint group_event {
+      bins restart_dropped = {1};
+    }
+  endgroup
+
+  group_events group_events_seen = new();
 
   // Register addresses
   longint retry_addr[NumQubits];
@@ -1607,6 +1617,18 @@ module tb_cover
       trace_tap_bin_q <= tag.trace.bin;
       trace_status_q <= status;
       trace_cfg_q <= cfg;
+    end
+  end
+
+  // A restart of a halted group that a member's halt request dropped, once per group
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int g = 0; g < int'(NumQubits); g++) begin
+        if (tb_qcu.dut.u_props.restart_dropped[g]) begin
+          group_event = 1;
+          group_events_seen.sample();
+        end
+      end
     end
   end
 `endif

@@ -1170,6 +1170,22 @@ The nineteen trace cases hit every trace bin (first_write 70 times, later_window
 write_buffer 5, full 13, invalid 2, mismatch 1, skipped 12, tainted 3, done 40 and done_interrupt 17
 in ``make coverage`` on those cases alone).
 
+A restart that a halt request drops shows at no port, because the port shows only a restart that
+never came. Its bin is therefore taken from the property checks bound into ``aq_qcu``, which also
+require that the group is still halted and that no member gets a restart pulse in the next cycle:
+
+=================================== ============== ===================================================
+bin                                 taken from     hit by
+=================================== ============== ===================================================
+``group_events``:                   bound checks   a restart command for a halted group in a cycle
+``restart_dropped``                                with a halt request of one of its members, counted
+                                                   once per group
+=================================== ============== ===================================================
+
+A watchdog trip never drops the restart of a halted group, because the watchdog cannot trip while its
+group is halted, and the bin has no watchdog counterpart. ``restart_second_halt`` and
+``small_restart_second_halt`` hit it twice each, in their first two shots.
+
 Decoder port cases
 ~~~~~~~~~~~~~~~~~~
 

@@ -690,8 +690,8 @@ module aq_qcu_props
   end
 
   // Restart of a halted group dropped for a member's halt request in the command's cycle. The
-  // group map is registered as in the group controller. A watchdog trip never meets a halted
-  // group, because its watchdog is held while halted.
+  // group map is registered as in the group controller. A watchdog trip can't stand in for the
+  // request, because the watchdog never trips while its group is halted.
   logic [NUM_QUBITS-1:0][NUM_QUBITS-1:0] member_q;
   logic [NUM_QUBITS-1:0]                 restart_dropped;
   logic [NUM_QUBITS-1:0]                 restart_dropped_q;

@@ -389,6 +389,16 @@ module aq_group_ctrl
                halted_q[g] && $past(halted_q[g]) && $past(halted_q[g], 2) |->
                    $stable(halt_cause_o[g]) && $stable(halt_lane_o[g]) && $stable(halt_pc_o[g]),
                clk_i, rst_ni)
+    `AQ_ASSERT(a_status_set, halted_q[g] && $past(halted_q[g]) |-> halt_cause_o[g] != HALT_NONE,
+               clk_i, rst_ni)
+
+    // A restart reaches only a group that it releases, and a group leaves halted only by one. The
+    // pulses follow the membership of the cycle before, which the group map may have changed since.
+    `AQ_ASSERT(a_restart_not_halted, |(restart_o & $past(member_q[g])) |-> !halted_q[g], clk_i,
+               rst_ni)
+    `AQ_ASSERT(a_unhalt_restarts,
+               $fell(halted_q[g]) |-> (restart_o & $past(member_q[g])) == $past(member_q[g]),
+               clk_i, rst_ni)
     `AQ_COVER(c_restart_flush, restart_flush[g], clk_i, rst_ni)
     `AQ_COVER(c_release, open_q[g] && !halted_q[g], clk_i, rst_ni)
     `AQ_COVER(c_watchdog, trip[g], clk_i, rst_ni)

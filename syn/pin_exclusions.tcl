@@ -84,3 +84,5 @@ if {[info exists ::env(PLACE_PINS_ARGS)]} {
 puts "Pin exclusions beside macros: [expr {[llength $exclusions] / 2}] stretches,\
   [format %.1f [expr {double($total) / $dbu}]] um of edge"
 puts "  [join $exclusions { }]"
+
+source [file join [file dirname [info script]] pin_groups.tcl]

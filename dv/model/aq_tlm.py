@@ -1391,6 +1391,7 @@ class Group:
         # restart
         self.halts_due = set()
         self.flushed_at = None
+        self.changes = [(-(1 << 60), None)]
 
     def holds_strobe(self):
         return any(self.model.lanes[q].held is not None for q in self.members)
@@ -1445,9 +1446,11 @@ class Group:
             if cycle == self.halted_at and lane < self.status[0]:
                 self.status = (lane, pc, cause)
                 self.model.halts[-1] = (cycle, lane, pc, cause)
+                self.note(cycle)
             return
         self.halted_at = cycle
         self.status = (lane, pc, cause)
+        self.note(cycle)
         self.quiet_until = 1 << 60
         self.model.halts.append((cycle, lane, pc, cause))
         for q in self.members:
@@ -1470,11 +1473,23 @@ class Group:
                 self.model.engines[q].halt(cycle)
         self.halted_at = None
         self.status = None
+        self.note(cycle)
         self.quiet_until = -1
         self.waited_from = None
         for q in self.members:
             self.model.lanes[q].restart()
             self.model.engines[q].restart(cycle)
+
+    def note(self, cycle):
+        """Keeps the status, None or (lane, PC, cause), that the group holds from `cycle` on."""
+        if self.changes[-1][0] == cycle:
+            self.changes.pop()
+        if self.changes[-1][1] != self.status:
+            self.changes.append((cycle, self.status))
+
+    def status_in(self, cycle):
+        """The status held in `cycle` and the cycle it was set in."""
+        return next((start, status) for start, status in reversed(self.changes) if start <= cycle)
 
 
 # Qubit configuration
@@ -1754,6 +1769,8 @@ class Model:
         self.counter_writes = []
         self.counter_reads = []
         self.loose_counter_accesses = []
+        self.group_reads = []
+        self.host_group_commands = []
         self.overrange = []
         self.invalid = []
         trace = case.get("trace", {})
@@ -2388,6 +2405,65 @@ def counter_problems(model):
     return problems
 
 
+GROUP_REGISTERS = ("GROUP_STATUS", "REG_GROUP_HALTED")
+
+
+def group_word(status):
+    if status is None:
+        return 0
+    lane, pc, cause = status
+    return HDR.GROUP_STATUS_HALTED_MASK | (cause << HDR.GROUP_STATUS_CAUSE_SHIFT) \
+        | (lane << HDR.GROUP_STATUS_LANE_SHIFT) | (pc << HDR.GROUP_STATUS_PC_SHIFT)
+
+
+def group_value(model, name, index, cycle):
+    """GROUP_STATUS or GROUP_HALTED as a read whose cycle 2 is `cycle` sees it. GROUP_HALTED is a
+    registered copy and shows a change a cycle late. GROUP_STATUS shows halted in the halt cycle
+    and the cause, lane and PC a cycle later, so we give no value (None) for a read in the very
+    cycle in which the status changes."""
+    if name == "REG_GROUP_HALTED":
+        return sum(1 << g for g, group in model.groups.items() if group.status_in(cycle - 1)[1])
+    group = model.groups.get(index)
+    if group is None:
+        return 0
+    start, status = group.status_in(cycle)
+    return None if start == cycle else group_word(status)
+
+
+def group_read(model, name, index, element, mask, resp, cycle, timed):
+    """A read of GROUP_STATUS or GROUP_HALTED that the model answers. The status must hold still
+    over every cycle in which the read may sample. Only group commands of the case reach the
+    model, so a case that writes GROUP_CMD itself gives its own values."""
+    read = {"name": name, "index": index, "mask": mask, "first": cycle + 2,
+            "last": cycle + 2 if timed else cycle + 2 + LOOSE_SPAN}
+    model.group_reads.append(read)
+
+    def line():
+        seen = group_seen(model, read)
+        value = seen.pop() if len(seen) == 1 and None not in seen and resp == 0 else 0
+        return f"rd {name} {index} {element} {value:08x} {mask:08x} {resp}"
+    return Deferred(line)
+
+
+def group_seen(model, read):
+    return {group_value(model, read["name"], read["index"], cycle)
+            for cycle in range(read["first"], read["last"] + 1)}
+
+
+def group_problems(model):
+    problems = []
+    if model.group_reads and model.host_group_commands:
+        problems.append(f"GROUP_CMD written by the host in {model.host_group_commands[0]}, which the"
+                        " model does not follow, so it cannot answer GROUP_STATUS or GROUP_HALTED")
+    for read in model.group_reads:
+        where = f"{read['name']} read of group {read['index']} sampling in {read['first']}"
+        seen = group_seen(model, read)
+        if None in seen or len(seen) > 1:
+            problems.append(f"{where}: the status changes where the read may sample, so it must move"
+                            " or be timed")
+    return problems
+
+
 def host_actions(model, case, script, strobe_cycles):
     """Register accesses placed relative to the strobes, in time order."""
     actions = []
@@ -2501,9 +2577,21 @@ def host_actions(model, case, script, strobe_cycles):
             else:
                 place(shot, offset, [line])
             continue
+        if op == "rd" and args[0] in GROUP_REGISTERS and args[3] == "auto":
+            name, index, element, _, mask, resp = args
+            cycle = strobe_cycles[int(shot)] + int(offset)
+            line = group_read(model, name, int(index), int(element), int(mask), int(resp), cycle,
+                              timed)
+            if timed:
+                exact(cycle, line)
+            else:
+                place(shot, offset, [line])
+            continue
         if op == "wr":
             name, index, element, value, resp = args
             value = resolve(value, index, element)
+            if name == "GROUP_CMD":
+                model.host_group_commands.append(strobe_cycles[int(shot)] + int(offset))
             line = f"wr {name} {index} {element} {value & 0xFFFFFFFF:08x} {resp}"
         elif op == "rd":
             name, index, element, value, mask, resp = args
@@ -3000,7 +3088,7 @@ KIND_NAMES = {"measure": KIND_MEASURE, "reset": KIND_RESET, "shot_error": KIND_S
 
 def check_expectations(case, model):
     """What the case says it shows, checked on the model's own results before any simulation."""
-    problems = counter_problems(model) + feedforward_expectations(case, model)
+    problems = counter_problems(model) + group_problems(model) + feedforward_expectations(case, model)
     for want in case.get("expect", []):
         found = [r for r in model.records
                  if r.qubit == int(want["qubit"])

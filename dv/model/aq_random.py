@@ -182,6 +182,25 @@ SHORT_MORE_SLOTS_CHANCE = 0.3
 # last word that any other lane of the feedline can still sample in that shot
 QUIET_GUARD = 16
 
+# Second halts, from a stream of their own: another member of the halted group meets an illegal
+# word 0 to 2 cycles after the first, and a restart command pulses in h - 1, h or h + 1 for the
+# first halt h. The first word acts late enough that the command keeps clear of a soft shot write
+# before it, and the shot lasts long enough for the status reads after it
+SECOND_HALT_CHANCE = 0.2
+SECOND_HALT_GAPS = (1, 1, 1, 1, 0, 2)
+SECOND_HALT_OFFSETS = (-1, 0, 0, 1)
+SECOND_HALT_FROM = 64
+SECOND_HALT_ROOM = 200
+SECOND_HALT_KINDS = ("opcode", "opcode", "reserved", "window")
+
+# Status reads after a restart
+STATUS_READ_GAP = 10
+GROUP_STATUS_FIELDS = aq_tlm.HDR.GROUP_STATUS_HALTED_MASK | aq_tlm.HDR.GROUP_STATUS_CAUSE_MASK \
+    | aq_tlm.HDR.GROUP_STATUS_LANE_MASK | aq_tlm.HDR.GROUP_STATUS_PC_MASK
+
+# Bus time of a patch's two loose writes, each of which the consumer may share
+PATCH_SPAN = 4 * aq_tlm.HostScript.WRITE_COST
+
 # Chances of the trace averaging draws, from a stream of their own. Every lane flags some of
 # its measures, and the unit takes those of the selected qubit alone
 TRACE_CASE_CHANCE = 0.65
@@ -896,6 +915,11 @@ def emit_illegal(rng, lane, kind):
             table = ff.randrange(FF_TABLES)
         lane.emit(lookup, "feedforward", table, 0)
         ts = lookup + gap
+    return ts, illegal_word(rng, ff, lane, kind, ts)
+
+
+def illegal_word(rng, ff, lane, kind, ts):
+    """The illegal word itself, acting in `ts`. Returns its PC."""
     pc = len(lane.words)
     if kind == "opcode":
         # Every sub-opcode of EXT but FEEDFORWARD's halts
@@ -940,7 +964,7 @@ def emit_illegal(rng, lane, kind):
         lane.tail = {DEPTH - 2: [max(0, ts - rng.randint(0, 4)), "play", rng.randint(0, 255)],
                      DEPTH - 1: [ts + rng.randint(1, 3), "play", rng.randint(0, 255)]}
     lane.earliest = ts + 1
-    return ts, pc
+    return pc
 
 
 def reserved_bit(rng, opcode):
@@ -966,6 +990,33 @@ def partition_groups(rng, count):
             groups[q] = min(members)
         position += size
     return groups
+
+
+def draw_second_halt(sd, illegal, groups, shot_count):
+    """Now and then a second halt in the group of the illegal word: another member's own illegal
+    word, its gap to the first word, and the restart command's pulse against the first halt. A
+    case without an illegal word in a group of several qubits gets one here, and a run-off gives
+    way to another kind, since it halts well after its word acts. Returns the illegal draw and
+    the second one, or None."""
+    shared = sorted(g for g, members in groups.items() if len(members) > 1)
+    if shot_count < 3 or not shared or sd.random() >= SECOND_HALT_CHANCE:
+        return illegal, None
+    if illegal is None or illegal["group"] not in shared:
+        group = sd.choice(shared)
+        illegal = {"shot": sd.randrange(shot_count - 2), "group": group,
+                   "qubit": sd.choice(groups[group]), "kind": "runoff"}
+    if illegal["kind"] == "runoff":
+        illegal["kind"] = sd.choice(SECOND_HALT_KINDS)
+    others = [q for q in groups[illegal["group"]] if q != illegal["qubit"]]
+    second = {"qubit": sd.choice(others), "kind": sd.choice(SECOND_HALT_KINDS),
+              "gap": sd.choice(SECOND_HALT_GAPS), "offset": sd.choice(SECOND_HALT_OFFSETS)}
+    return illegal, second
+
+
+def status_reads(group, count):
+    """Timed reads of a group's GROUP_STATUS and of GROUP_HALTED, which the model answers."""
+    return [["rd@", "GROUP_STATUS", group, 0, "auto", GROUP_STATUS_FIELDS, 0],
+            ["rd@", "REG_GROUP_HALTED", 0, 0, "auto", (1 << count) - 1, 0]]
 
 
 def depletion_delay(dp):
@@ -1408,6 +1459,8 @@ def generate(seed, build=None):
         illegal = {"shot": rng.randrange(shot_count - 2), "group": rng.choice(sorted(groups))}
         illegal["qubit"] = rng.choice(groups[illegal["group"]])
         illegal["kind"] = rng.choice(("opcode", "opcode", "reserved", "window", "runoff"))
+    sd = random.Random(f"second halt {seed}")
+    illegal, second = draw_second_halt(sd, illegal, groups, shot_count)
 
     # Short windows come last in their shot, once no other lane of the feedline can still
     # sample. A restarted group runs its programs again from the second strobe after its halt,
@@ -1449,15 +1502,26 @@ def generate(seed, build=None):
             start = 0
             for segment in range(syncs + 1):
                 arrivals = []
-                for q in rng.sample(members, len(members)):
+                order = rng.sample(members, len(members))
+                halting = illegal and illegal["shot"] == shot and group == illegal["group"] \
+                    and segment == 0
+                if halting and second:
+                    # The second word is placed against the first one
+                    pair = [illegal["qubit"], second["qubit"]]
+                    order = pair + [q for q in order if q not in pair]
+                for q in order:
                     lane = lanes[q]
                     if segment > 0:
                         lane.begin_segment(start, RELEASE_GAP, slack)
-                    if illegal and illegal["shot"] == shot and q == illegal["qubit"] \
-                            and segment == 0:
+                    if halting and q == illegal["qubit"]:
+                        if second:
+                            lane.earliest = max(lane.earliest, SECOND_HALT_FROM)
                         if (lane.qubit.delay or 0) >= 24 and dp.random() < DEPLETION_HALT_CHANCE:
                             lane.depletion_before_halt()
                         illegal["ts"], illegal["pc"] = emit_illegal(rng, lane, illegal["kind"])
+                    elif halting and second and q == second["qubit"]:
+                        second["ts"] = illegal["ts"] + second["gap"]
+                        second["pc"] = illegal_word(sd, sd, lane, second["kind"], second["ts"])
                     sources = [a for other in lanes if other is not lane
                                and getattr(other, "written", -1) == shot for a in other.anchors]
                     lane.block(sources if segment == 0 else [])
@@ -1500,6 +1564,8 @@ def generate(seed, build=None):
             lane.history.append(lane.windows_until)
             drive_low.extend([lane.qubit.index, shot, port] for port in lane.quiet_low)
         durations.append(max(ends.values()) + STROBE_MARGIN)
+        if second and shot == illegal["shot"]:
+            durations[-1] = max(durations[-1], illegal["ts"] + SECOND_HALT_ROOM)
         lane_ends.append(ends)
         lookups.extend((shot, act, table, lane.qubit.index) for lane in lanes
                        for act, table in lane.lookups)
@@ -1547,6 +1613,10 @@ def generate(seed, build=None):
         if shot - 1 in quiet_ends:
             early = min(early, durations[shot - 1] - quiet_ends[shot - 1] - QUIET_GUARD)
         held = early > 0 and shot not in quiet_ends
+        # Lanes of a second halt take their strobe on time and in step, as the command's timing
+        # needs
+        if second and shot <= illegal["shot"]:
+            held = False
         if held:
             offsets[shot] -= early
 
@@ -1584,6 +1654,9 @@ def generate(seed, build=None):
     pick = rng.random()
     pause = pick < 0.25
     recover = not pause and pick < 0.65 and first_measures >= 4
+    # The recovery keeps shot 0 free of timed accesses, which a second halt there needs
+    if second and illegal["shot"] == 0:
+        recover = False
     if recover:
         offsets = offsets[:1] + [offset + RECOVERY_SPAN for offset in offsets[1:]]
         if source == "periodic":
@@ -1697,13 +1770,27 @@ def generate(seed, build=None):
 
     # Patch, restart and run of the halted group, one shot after the halt
     commands = []
+    follow = {}
     if illegal:
         shot = illegal["shot"] + 1
         offset = rng.randint(5, max(5, durations[shot] - 120))
-        commands.append([shot, offset, illegal["group"], "restart"])
-        commands.append([shot, offset + rng.randint(100, 140), illegal["group"], "run"])
+        restart = [shot, offset, illegal["group"], "restart"]
+        run = [shot, offset + rng.randint(100, 140), illegal["group"], "run"]
+        commands += [restart, run]
         case["patches"] = [[shot, offset + 20, illegal["qubit"], illegal["pc"],
                             [illegal["ts"], "play", rng.randint(0, 255)]]]
+
+    # A second halt's restart, timed against the first halt, with status reads after it and after
+    # the restart that follows. The first word acts in T0 + ts and halts the group in
+    # h = T0 + ts + 2, and a command written in p pulses in p + 3. The run waits for both patches
+    if second:
+        timed = [illegal["shot"], illegal["ts"] - 1 + second["offset"], illegal["group"], "restart"]
+        commands.insert(0, timed)
+        follow[id(timed)] = status_reads(illegal["group"], count)
+        follow[id(restart)] = status_reads(illegal["group"], count)[:1]
+        case["patches"].append([shot, offset + 20, second["qubit"], second["pc"],
+                                [second["ts"], "play", sd.randint(0, 255)]])
+        run[1] += PATCH_SPAN
 
     # A group restarted in the middle of its traffic, or stopped at the end of a shot, stays
     # stopped and lets the strobes that follow pass
@@ -1721,12 +1808,16 @@ def generate(seed, build=None):
     # reset, whose run drops the first run's traffic from the cut on
     cycles = [offset - 4 for offset in offsets] if source == "software" else []
     kept = []
+    reads = []
     for command in commands:
         cycle = offsets[command[0]] + command[1]
         if any(abs(cycle - other) < 60 for other in cycles):
             continue
         kept.append(command)
         cycles.append(cycle)
+        for number, read in enumerate(follow.get(id(command), []), 1):
+            reads.append([command[0], command[1] + number * STATUS_READ_GAP, *read])
+            cycles.append(cycle + number * STATUS_READ_GAP)
     if "reset" in case:
         cut = offsets[case["reset"]["shot"]] + case["reset"]["offset"]
         if any(cut - 260 < cycle < cut + 140 for cycle in cycles):
@@ -1735,20 +1826,23 @@ def generate(seed, build=None):
         case["group_commands"] = kept
 
     # The patch goes out on the bus as two loose writes, which must be done before the next
-    # timed write. It moves later while the group is halted, or is left out
+    # timed write. It moves later while the group is halted, or is left out. A second halt's
+    # patch follows in the same place
     if "patches" in case:
         patch = case["patches"][0]
         shot, offset = patch[0], patch[1]
         run = next((c[1] for c in kept if c[0] == shot and c[3] == "run"), offset + 100)
+        room = 70 + PATCH_SPAN * (len(case["patches"]) - 1)
         free = [o for o in range(offset, max(offset, run - 40) + 1, 4)
-                if not any(0 <= other - (offsets[shot] + o) < 70 for other in cycles)]
+                if not any(0 <= other - (offsets[shot] + o) < room for other in cycles)]
         if free:
-            patch[1] = free[0]
+            for entry in case["patches"]:
+                entry[1] = free[0]
         else:
             del case["patches"]
 
     # Table sessions keep apart from the other timed writes, the patch and the global reset
-    host = []
+    host = reads
     patched = [offsets[p[0]] + p[1] for p in case.get("patches", [])]
     cut = offsets[case["reset"]["shot"]] + case["reset"]["offset"] if "reset" in case else None
     quiet = {(command[0], q) for command in kept for q in groups[command[2]]}
@@ -2149,6 +2243,8 @@ def features(case):
             found.add("stream error with halt")
     if error and "reset" in case:
         found.add("stream error with reset")
+    if len(case.get("patches", [])) > 1:
+        found.add("second halt")
     if case["stream"].get("pause"):
         found.add("stream pause")
     if "reset" in case:
@@ -2393,6 +2489,43 @@ def trace_outcomes(case):
     return counts
 
 
+def second_halt_outcomes(case):
+    """What the model makes of a case's second halt, over every run: the gap between the two
+    illegal words, the restart command's pulse against the first halt h, and whether the group is
+    still halted after it or the restart took. A member that took the shot's strobe late moves
+    its word, so such halts are counted apart."""
+    names = ("second halts", "gap 0", "gap 1", "gap 2", "restart h-1", "restart h", "restart h+1",
+             "restart elsewhere", "halt kept", "restart taken", "late strobe")
+    counts = dict.fromkeys(names, 0)
+    patches = case.get("patches", [])
+    if len(patches) < 2:
+        return counts
+    first, second = patches[:2]
+    shot = first[0] - 1
+    group = case["qubits"][first[2]]["group"]
+    command = next((c for c in case.get("group_commands", []) if c[0] == shot and c[2] == group),
+                   None)
+    if command is None:
+        return counts
+    phases, ends = model_phases(case)
+    for model, end in zip(phases, ends):
+        strobe = model.strobe_cycles[shot]
+        halts = [cycle for cycle, lane, _, _ in model.halts
+                 if case["qubits"][lane]["group"] == group and cycle >= strobe]
+        if not halts or min(halts) >= end:
+            continue
+        h = min(halts)
+        pulse = strobe + command[1] + 3
+        counts["second halts"] += 1
+        counts[f"gap {second[4][0] - first[4][0]}"] += 1
+        counts[{-1: "restart h-1", 0: "restart h", 1: "restart h+1"}.get(pulse - h,
+                                                                          "restart elsewhere")] += 1
+        held = model.groups[group].status_in(pulse + 2 * STATUS_READ_GAP)[1]
+        counts["halt kept" if held else "restart taken"] += 1
+        counts["late strobe"] += any((q, strobe) not in model.shot_starts for q in (first[2], second[2]))
+    return counts
+
+
 def depletion_outcomes(case):
     """What the model's readout channels make of a case, over every run: windows with the flag by
     kind, triggers at the port, dropped by a low ready or let out by a flush in their port cycle,
@@ -2459,13 +2592,18 @@ def main(argv=None):
                              "records and the mixed qubit's classes")
     parser.add_argument("--trace", action="store_true",
                         help="run the model on the case and count what its trace unit does")
+    parser.add_argument("--halts", action="store_true",
+                        help="run the model on the case and count its second halts by gap, by the "
+                             "restart's cycle against the first halt and by outcome")
     args = parser.parse_args(argv)
     if args.features:
         print(f"{args.seed}: " + ", ".join(features(generate(args.seed, args.build))))
         return 0
-    if args.tracking or args.depletion or args.shelving or args.short or args.trace:
+    if args.tracking or args.depletion or args.shelving or args.short or args.trace or args.halts:
         case = generate(args.seed, args.build)
-        if args.trace:
+        if args.halts:
+            counts = second_halt_outcomes(case)
+        elif args.trace:
             counts = trace_outcomes(case)
         elif args.short:
             counts = short_outcomes(case)

@@ -1414,7 +1414,8 @@ Random cases
 from random streams of their own, seeded from the seed and the feature's name, so a new feature
 leaves the draws of the earlier ones as they were wherever its own choices do not move a timestamp or
 a shot's length. ``--features`` lists what a case holds, and ``--tracking``, ``--depletion``,
-``--shelving``, ``--short`` and ``--trace`` run the model on it and count what the feature did.
+``--shelving``, ``--short``, ``--trace`` and ``--halts`` run the model on it and count what the
+feature did.
 ``make sweep-random`` runs many seeds (1000 to 1199 unless SWEEP_SEEDS names others) in Verilator
 alone and writes one line per seed with its result and the model's count of its shelving events.
 
@@ -1551,6 +1552,14 @@ each refusal, and the reads of the registers and of the sums.
 A MEASURE word that the generator halts for a reserved bit draws that bit as it always did, from
 bits 13 to 20, and moves a bit of 13 to 16 up by four. Bits 15 and 16 are now CAPTURE and BIN, so
 every such word halts on a bit of 17 to 20, and the seeds keep their later draws.
+
+A fifth of the cases that can hold it draw a second halt, from a stream of their own. A group of two
+or more qubits gets an illegal word if the case has none, and a second member gets one of its own
+1 cycle after the first (sometimes 0 or 2). The restart command is timed so that it reaches the
+group in h - 1, h or h + 1 of the first halt h, and GROUP_STATUS and GROUP_HALTED reads follow it,
+whose values the model gives from the cycles in which each group's status changes. A read that may
+sample in the cycle of a change is not drawn. Both words are then patched and the group runs again.
+``--halts`` counts a case's second halts by the gap, the restart's cycle and the outcome.
 
 Mutants
 ~~~~~~~
